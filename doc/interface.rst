@@ -1,0 +1,263 @@
+Interface
+=========
+
+imb_top is the converter-control fast path of one three-level NPC power
+stage. It runs on one 80 MHz clock. Twelve sigma-delta bitstreams come in,
+one control tick is computed per carrier apex, and twelve interlocked gate
+signals go out. The host configures the block through an APB4 port.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - System clock, 80 MHz. The only clock of the block.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Reset, active low. It passes a two-flop reset synchronizer, so it
+       takes effect and releases two clocks after the pin. Every flop behind
+       it has a synchronous reset.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes of a write.
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection. Accepted and ignored.
+   * - ``o_pready``, ``o_prdata``, ``o_pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response. ``o_pready`` is low while the block is in reset.
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, high while any enabled sticky status bit is set.
+   * - ``o_sd_clk``
+     - out
+     - 1
+     - Modulator clock, ``i_clk`` divided by four (20 MHz), from a flop.
+   * - ``i_sd_clk``
+     - in
+     - 1
+     - Modulator clock as it returns through the isolators. Asynchronous.
+   * - ``i_sd_data``
+     - in
+     - 12
+     - Modulator bitstreams. Asynchronous. Channel order below.
+   * - ``o_gate``
+     - out
+     - 12
+     - Gate signals. Bits 4p+3 down to 4p are S1, S2, S3, S4 of phase p
+       (a = 0, b = 1, c = 2).
+   * - ``i_desat``
+     - in
+     - 6
+     - Desaturation detector outputs, one per outer and inner switch pair.
+       Asynchronous. Not connected yet (imb_prot is not built).
+   * - ``i_trip_n``
+     - in
+     - 1
+     - Trip input from a shared trip bus, active low. Asynchronous. Not
+       connected yet (imb_prot is not built).
+   * - ``o_trip``
+     - out
+     - 1
+     - Trip output, high while a locally originated fault is latched.
+   * - ``i_sync``
+     - in
+     - 1
+     - Carrier sync input from a parallel stage. Asynchronous.
+   * - ``o_sync``
+     - out
+     - 1
+     - Carrier sync output, one clock at each valley.
+
+Every asynchronous input passes a two-flop synchronizer before use, so an
+input edge is seen two clocks late.
+
+.. list-table:: Measurement channels
+   :header-rows: 1
+
+   * - Channel
+     - Signal
+     - Default full scale
+   * - 0, 1, 2
+     - Grid voltages va, vb, vc
+     - 2.0 pu
+   * - 3, 4, 5
+     - Grid-side currents
+     - 3.0 pu
+   * - 6, 7, 8
+     - Converter-side currents
+     - 3.0 pu
+   * - 9, 10
+     - Upper and lower DC half-link voltages Vp and Vn
+     - 2.0 pu
+   * - 11
+     - Spare (decimated and framed, feeds no loop)
+     - none
+
+Per unit is the nominal peak phase voltage and the rated peak current. A
+modulator bit 1 counts +1 and a bit 0 counts -1.
+
+Number formats
+--------------
+
+Every loop state is Q12.20 signed (32 bits). Coefficients are 18-bit signed
+mantissas whose scaling the step that uses them fixes. sin and cos are Q2.16.
+Angles are in turns, Q12.20, wrapped to [-0.5, 0.5). doc/engine.rst gives the
+arithmetic, including rounding and saturation.
+
+Control tick
+------------
+
+The carrier counts 0 up to T_HALF and back down to 0. Both turning points are
+apexes, so a control tick lasts T_HALF clocks (5,000 clocks, 62.5 us, by
+default). At an apex the following happens in the same clock:
+
+#. imb_pwm copies the shadow compare set to the active set.
+#. imb_regs copies every pending coefficient bank to the active bank if a
+   commit is pending.
+#. imb_seq advances the tick count and the outer-loop phase.
+
+The sinc3 window of the apex is centred on it, so its frame becomes valid
+about 1.5 R modulator bits after the apex (doc/sdm.rst gives the exact clock).
+That clock is the frame strobe F. Every control unit starts its schedule at F
+and the shadow compare set is written at a fixed clock after F. imb_seq
+measures the clocks from F to the shadow write and suppresses the write when
+it is later than the latency limit (480 clocks by default and at most), so
+the compare set of tick k is applied from apex k+1.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While the synchronized reset
+is asserted, ``o_pready`` is low and no APB transfer is accepted. Every
+register returns to its reset value, the coefficient banks return to their
+reset contents, and the engines reload their register files. The gate stage
+follows its own turn-off order (doc/pwm.rst): outer gates clear in the first
+reset clock and inner gates clear one maximum dead time later, and the gate
+stage stays in an internal reset until the maximum dead time after the reset
+ends. The first frame after reset comes one full sinc3 window after the first
+apex.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Region
+     - Specification
+   * - 0x000
+     - Global control, status and interrupt
+     - doc/regs.rst
+   * - 0x080
+     - Sequencer
+     - doc/seq.rst
+   * - 0x100
+     - Measurement
+     - doc/sdm.rst
+   * - 0x180
+     - PWM and gate stage
+     - doc/pwm.rst
+   * - 0x200
+     - Protection (not built yet)
+     - doc/regs.rst
+   * - 0x280
+     - Outer loop configuration (not built yet)
+     - doc/regs.rst
+   * - 0x300
+     - Fault recorder (not built yet)
+     - doc/regs.rst
+   * - 0x400
+     - imb_sync coefficient bank, pending copy
+     - doc/sync.rst
+   * - 0x500
+     - imb_cc coefficient bank, pending copy
+     - doc/cc.rst
+   * - 0x600
+     - imb_outer coefficient bank, pending copy (not built yet)
+     - doc/regs.rst
+   * - 0x700
+     - imb_mod coefficient bank, pending copy
+     - doc/mod.rst
+   * - 0x800 to 0xBFF
+     - Active copies of the four banks, read only
+     - doc/regs.rst
+
+.. include:: regs_glb.rst
+.. include:: regs_seq.rst
+.. include:: regs_sdm.rst
+.. include:: regs_pwm.rst
+.. include:: regs_sync.rst
+.. include:: regs_cc.rst
+.. include:: regs_mod.rst
+.. include:: regs_prot.rst
+.. include:: regs_outer.rst
+.. include:: regs_rec.rst
+
+Observation points
+------------------
+
+The testbench may tap the following signals to log each tick. Paths are
+relative to the ``imb_top`` instance. The control datapath harness
+instantiates ``imb_ctrl`` as ``u_ctrl`` so the same paths apply below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Sampled
+     - Content
+   * - ``u_ctrl.i_start``, ``u_ctrl.i_frame``
+     - at F
+     - Frame strobe, raw words and the normalisation they were decimated with
+   * - ``u_ctrl.i_run``, ``u_ctrl.i_outer_phase``, ``u_ctrl.i_t_half``
+     - at F
+     - Run state, outer-loop phase and half period
+   * - ``u_ctrl.i_sync_coef``, ``u_ctrl.i_cc_coef``, ``u_ctrl.i_mod_coef``
+     - at F
+     - Active coefficient banks
+   * - ``u_ctrl.u_sync.u_eng.o_reg``, ``.o_flags``
+     - in the clock of ``u_ctrl.o_sync_done``
+     - imb_sync register file and engine flags
+   * - ``u_ctrl.u_cc.u_eng.o_reg``, ``.o_flags``
+     - in the clock of ``u_ctrl.o_cc_done``
+     - imb_cc register file and engine flags
+   * - ``u_ctrl.u_mod.u_eng.o_reg``, ``.o_flags``
+     - in the clock of ``u_ctrl.o_mod_done``
+     - imb_mod register file and engine flags
+   * - ``u_ctrl.o_shadow_req``, ``u_ctrl.o_shadow``, ``u_ctrl.o_cmp_sat``
+     - at the shadow request
+     - Compare values, levels and the compare saturation flag
+   * - ``u_ctrl.o_sync_flags``
+     - at ``u_ctrl.o_sync_done``
+     - Lock, phase jump, loss of sync and frequency clamp
+   * - ``u_seq.o_stat``
+     - any time
+     - Last and maximum latency, overrun count

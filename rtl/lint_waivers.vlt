@@ -1,0 +1,2 @@
+`verilator_config
+// Waivers, one reason each
