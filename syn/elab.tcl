@@ -12,7 +12,7 @@ close $fh
 puts "elab: reading [llength $files] files"
 read_slang -D SYNTHESIS +incdir+rtl/pkg {*}$files --top imb_top
 hierarchy -check -top imb_top
-proc
+yosys proc
 flatten
 opt_clean
 
