@@ -80,12 +80,12 @@ package imb_sched_pkg;
   // slot start offsets are clocks after the frame strobe
   localparam int unsigned N_SLOTS = 8;
   localparam slot_t CORDIC_SLOTS[N_SLOTS] = '{
-    '{offset: 9'd30, owner: OWN_MOD, mode: CORDIC_LIN},
-    '{offset: 9'd58, owner: OWN_MOD, mode: CORDIC_LIN},
+    '{offset: 9'd10, owner: OWN_MOD, mode: CORDIC_LIN},
+    '{offset: 9'd38, owner: OWN_MOD, mode: CORDIC_LIN},
     '{offset: 9'd100, owner: OWN_SYNC, mode: CORDIC_VEC},
     '{offset: 9'd128, owner: OWN_SYNC, mode: CORDIC_VEC},
-    '{offset: 9'd180, owner: OWN_MOD, mode: CORDIC_VEC},
-    '{offset: 9'd208, owner: OWN_MOD, mode: CORDIC_ROT},
+    '{offset: 9'd156, owner: OWN_MOD, mode: CORDIC_VEC},
+    '{offset: 9'd184, owner: OWN_MOD, mode: CORDIC_ROT},
     '{offset: 9'd236, owner: OWN_SYNC, mode: CORDIC_ROT},
     '{offset: 9'd264, owner: OWN_SYNC, mode: CORDIC_ROT}
   };

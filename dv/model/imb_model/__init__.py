@@ -1,0 +1,1 @@
+"""Imabari-PCS reference model"""

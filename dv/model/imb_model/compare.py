@@ -1,0 +1,143 @@
+"""Tick log comparison against the integer model"""
+import argparse
+import sys
+import time
+from pathlib import Path
+
+from .ctrl import CtrlModel, TickInputs
+from .engine import to_signed
+from .ticklog import UNITS, LogError, read_log
+
+LATENCY_MAX = 480
+Q_ONE = 1 << 20
+
+
+class Mismatch(Exception):
+    pass
+
+
+def tick_inputs(tick):
+    missing = [name for name in ("raw", "norm", "t_half") if getattr(tick, name) is None]
+    missing += [f"{unit} bank" for unit in UNITS if unit not in tick.banks]
+    if missing:
+        raise LogError(f"tick {tick.number} (line {tick.line}): no {', '.join(missing)}")
+    return TickInputs(raw=tick.raw, norm=tick.norm, run=tick.run, outer_phase=tick.outer_phase,
+                      t_half=tick.t_half, banks=tick.banks)
+
+
+def check_latency(ticks, limit=LATENCY_MAX):
+    """Every tick but a trailing one needs an L record at or under the limit."""
+    worst = 0
+    for index, tick in enumerate(ticks):
+        if tick.latency is None:
+            if index == len(ticks) - 1:
+                continue
+            raise Mismatch(f"tick {tick.number}: no latency record")
+        worst = max(worst, tick.latency)
+        if tick.latency > limit:
+            raise Mismatch(f"tick {tick.number}: latency {tick.latency} clocks, limit {limit}")
+    return worst
+
+
+class ErrorBound:
+    """Largest difference between the integer model and its exact twin, per register."""
+
+    def __init__(self):
+        self.worst = {}
+
+    def add(self, unit, index, name, exact, integer):
+        error = abs(exact - to_signed(integer, 32))
+        key = (unit, index)
+        if error > self.worst.get(key, (0.0, name))[0]:
+            self.worst[key] = (error, name)
+
+    def report(self, model, limit=None):
+        lines = []
+        for (unit, index), (error, name) in sorted(self.worst.items()):
+            if limit is not None and error > limit:
+                continue
+            lines.append(f"  {unit:4s} r{index:<2d} {name:22s} {error:12.1f} LSB")
+        return lines
+
+
+def compare_ticks(ticks, model=None, bound=None, progress=None):
+    """Replay the logged inputs and return the number of ticks that matched."""
+    model = model or CtrlModel()
+    exact = model.exact_twin() if bound is not None else None
+    model.reset()
+
+    for count, tick in enumerate(ticks):
+        inputs = tick_inputs(tick)
+        if exact is not None:
+            exact.load_state(model)
+            exact_out = exact.run_tick(inputs)
+        out = model.run_tick(inputs)
+        problems = []
+
+        for unit in model.units:
+            if unit not in tick.regs:
+                raise Mismatch(f"tick {tick.number}: no R record for {unit}")
+            seen = tick.regs[unit]
+            expected = out.regs[unit]
+            for index in range(64):
+                if seen[index] != expected[index]:
+                    problems.append(f"{unit} r{index} ({model.reg_name(unit, index)}): "
+                                    f"expected {expected[index]:08x} seen {seen[index]:08x}")
+                elif exact is not None and index in model.reg_names(unit):
+                    bound.add(unit, index, model.reg_name(unit, index),
+                              exact_out.regs[unit][index], expected[index])
+            if tick.flags[unit] != out.flags[unit]:
+                problems.append(f"{unit} flags: expected {out.flags[unit]:02x} "
+                                f"seen {tick.flags[unit]:02x}")
+
+        if model.has_shadow:
+            if tick.shadow is None:
+                raise Mismatch(f"tick {tick.number}: no S record")
+            if tuple(tick.shadow) != tuple(out.shadow):
+                names = ("cmp0", "cmp1", "cmp2", "upper", "cmp_sat")
+                for name, seen, expected in zip(names, tick.shadow, out.shadow):
+                    if seen != expected:
+                        problems.append(f"shadow {name}: expected {expected:x} seen {seen:x}")
+        if tick.sync_flags is not None and out.sync_flags is not None \
+                and tick.sync_flags != out.sync_flags:
+            problems.append(f"sync flags: expected {out.sync_flags:x} seen {tick.sync_flags:x}")
+
+        if problems:
+            detail = "\n  ".join(problems[:12])
+            more = f"\n  ... {len(problems) - 12} more" if len(problems) > 12 else ""
+            raise Mismatch(f"first mismatch in tick {tick.number} (log line {tick.line}):\n"
+                           f"  {detail}{more}")
+        if progress and count % progress == 0:
+            print(f"  tick {tick.number} matches")
+    return len(ticks)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Replay tick logs through the integer model")
+    parser.add_argument("logs", nargs="+", type=Path)
+    parser.add_argument("--bound", action="store_true", help="report the float error bound")
+    args = parser.parse_args(argv)
+
+    status = 0
+    for path in args.logs:
+        started = time.time()
+        print(f"{path}: reading")
+        try:
+            ticks = read_log(path)
+            worst = check_latency(ticks)
+            bound = ErrorBound() if args.bound else None
+            model = CtrlModel()
+            matched = compare_ticks(ticks, model, bound, progress=500)
+            print(f"{path}: {matched} ticks match, worst latency {worst} clocks, "
+                  f"{time.time() - started:.1f} s")
+            if bound is not None:
+                print("float error bound per register:")
+                print("\n".join(bound.report(model)))
+        except (LogError, Mismatch, OSError) as error:
+            print(f"{path}: {error}")
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

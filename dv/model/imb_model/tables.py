@@ -1,0 +1,272 @@
+"""Schedule tables read from the unit specifications"""
+import re
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+DOC = ROOT / "doc"
+
+
+class TableError(Exception):
+    pass
+
+
+def simple_tables(path):
+    """Yield every reStructuredText simple table as (header cells, rows of cells)."""
+    lines = Path(path).read_text().splitlines()
+    index = 0
+    while index < len(lines):
+        if not re.fullmatch(r"=+( +=+)+ *", lines[index]):
+            index += 1
+            continue
+        border = lines[index]
+        spans = [(m.start(), m.end()) for m in re.finditer(r"=+", border)]
+        body = []
+        index += 1
+        while index < len(lines) and lines[index].strip() != border.strip():
+            body.append(lines[index])
+            index += 1
+        header = body
+        index += 1
+        rows = []
+        while index < len(lines) and lines[index].strip() != border.strip():
+            if lines[index].strip():
+                rows.append(_cells(lines[index], spans))
+            index += 1
+        index += 1
+        yield [_cells(h, spans) for h in header][0] if header else [], rows
+
+
+def _cells(line, spans):
+    cells = []
+    for number, (start, end) in enumerate(spans):
+        stop = spans[number + 1][0] if number + 1 < len(spans) else len(line)
+        cells.append(line[start:stop].strip())
+    return cells
+
+
+def find_table(path, first_column, must_have):
+    for header, rows in simple_tables(path):
+        if header and header[0] == first_column and all(h in header for h in must_have):
+            return header, rows
+    raise TableError(f"{path}: no schedule table with columns {must_have}")
+
+
+def _int(text, context):
+    try:
+        return int(text, 0)
+    except ValueError:
+        raise TableError(f"{context}: bad number {text!r}") from None
+
+
+def _steps(text, context):
+    match = re.fullmatch(r"(\d+)(?:\s*-\s*(\d+))?", text)
+    if not match:
+        raise TableError(f"{context}: bad step {text!r}")
+    low = int(match.group(1))
+    high = int(match.group(2) or low)
+    return range(low, high + 1)
+
+
+def _bubble():
+    return {"mac": 0}
+
+
+def cc_table(path=DOC / "cc.rst"):
+    """The imb_cc schedule. Returns a list of step dicts."""
+    return _cc_parse(path)[0]
+
+
+def cc_names(path=DOC / "cc.rst"):
+    """Register names taken from the Result column of the last step writing each one."""
+    return _cc_parse(path)[1]
+
+
+def _cc_parse(path):
+    header, rows = find_table(path, "Step", ("Op", "A", "B", "Shift", "Dest", "Clamp",
+                                             "Predicate", "Flag"))
+    col = {name: header.index(name) for name in header}
+    table = {}
+    names = {}
+    for cells in rows:
+        context = f"{path.name} step {cells[col['Step']]}"
+        numbers = _steps(cells[col["Step"]], context)
+        op = cells[col["Op"]]
+        for number in numbers:
+            if number in table:
+                raise TableError(f"{context}: step {number} twice")
+            if op == "nop":
+                table[number] = _bubble()
+                continue
+            if op not in ("start", "add"):
+                raise TableError(f"{context}: bad op {op!r}")
+            step = {"mac": 1, "start": int(op == "start")}
+            step.update(_cc_a(cells[col["A"]], context))
+            step.update(_cc_b(cells[col["B"]], context))
+            shift = cells[col["Shift"]]
+            if shift == "frame":
+                step["shift_ext"] = 1
+            else:
+                step["shift"] = _int(shift, context)
+            dest = cells[col["Dest"]]
+            if dest != "-":
+                step["wb"] = 1
+                step["wb_idx"] = _reg(dest, context)
+                if "Result" in col:
+                    names[step["wb_idx"]] = cells[col["Result"]]
+            clamp = cells[col["Clamp"]]
+            if clamp != "-":
+                step["lim"] = _int(clamp, context)
+            predicate = cells[col["Predicate"]]
+            if predicate != "-":
+                match = re.fullmatch(r"([cf])(\d)\s*=\s*([01])", predicate)
+                if not match:
+                    raise TableError(f"{context}: bad predicate {predicate!r}")
+                offset = 8 if match.group(1) == "c" else 0
+                step.update(pred_en=1, pred_idx=offset + int(match.group(2)),
+                            pred_pol=int(match.group(3)))
+            flag = cells[col["Flag"]]
+            if flag != "-":
+                match = re.fullmatch(r"(sign|clamp)\s+f(\d)", flag)
+                if not match:
+                    raise TableError(f"{context}: bad flag {flag!r}")
+                step["flag_mode"] = "FL_SIGN" if match.group(1) == "sign" else "FL_CLAMP"
+                step["flag_idx"] = int(match.group(2))
+            table[number] = step
+    return _dense(table, path), names
+
+
+def step_count(path, pattern):
+    match = re.search(pattern, Path(path).read_text())
+    if not match:
+        raise TableError(f"{path}: no step count")
+    return int(match.group(1))
+
+
+def _dense(table, path):
+    count = step_count(path, r"table of (\d+) steps")
+    missing = [n for n in range(count) if n not in table]
+    if missing or max(table) >= count:
+        raise TableError(f"{path}: {count} steps, rows missing {missing[:8]}, last {max(table)}")
+    return [table[n] for n in range(count)]
+
+
+def _reg(text, context):
+    match = re.fullmatch(r"r(\d+)(?:\s+\w+)?", text)
+    if not match or int(match.group(1)) > 63:
+        raise TableError(f"{context}: bad register {text!r}")
+    return int(match.group(1))
+
+
+def _cc_a(text, context):
+    if text == "one":
+        return {"a_src": "A_ONE"}
+    match = re.fullmatch(r"(ext|bank)\s+(\d+)", text)
+    if match:
+        return {"a_src": "A_EXT" if match.group(1) == "ext" else "A_COEF",
+                "a_idx": int(match.group(2))}
+    return {"a_src": "A_REG", "a_idx": _reg(text, context)}
+
+
+def _cc_b(text, context):
+    match = re.fullmatch(r"(ext|bank|imm)\s+(-?\d+)", text)
+    if match:
+        kind, value = match.group(1), int(match.group(2))
+        if kind == "imm":
+            return {"b_src": "B_IMM", "b_imm": value}
+        return {"b_src": "B_EXT" if kind == "ext" else "B_COEF", "b_idx": value}
+    if text.startswith("reg "):
+        return {"b_src": "B_REG", "b_idx": _reg(text[4:], context)}
+    raise TableError(f"{context}: bad B operand {text!r}")
+
+
+# imb_mod names, as listed in doc/mod.rst and doc/regs_mod.rst
+MOD_A_EXT = {"RAW_VP": 0, "RAW_VN": 1, "CORDIC_X": 2, "CORDIC_Y": 3, "CORDIC_Z": 4,
+             "VREF_PD": 5, "VREF_PQ": 6, "VREF_ND": 7, "VREF_NQ": 8, "DAMP_ALPHA": 9,
+             "DAMP_BETA": 10, "MAX": 11, "MIN": 12, "RAW_ICA": 13, "RAW_ICB": 14,
+             "RAW_ICC": 15}
+MOD_B_EXT = {"MANT": 0, "COS": 1, "SIN": 2, "SIN_NEG": 3, "T_HALF": 4, "SIGN_A": 5,
+             "SIGN_B": 6, "SIGN_C": 7}
+MOD_BANK = {"OFS_VP": 0, "GAIN_VP": 1, "OFS_VN": 2, "GAIN_VN": 3, "K_LIM": 4, "K_NP": 5}
+MOD_LIMITS = {"POS": 1, "VEC": 2, "ZERO": 3, "CMP": 4}
+MOD_PREDICATES = {"VLIM": (0, 1), "SENS_NEG": (1, 1), "SENS_POS": (1, 0),
+                  "UPPER_A": (9, 0), "LOWER_A": (9, 1), "UPPER_B": (10, 0),
+                  "LOWER_B": (10, 1), "UPPER_C": (11, 0), "LOWER_C": (11, 1)}
+MOD_FLAGS = {"VLIM": ("FL_CLAMP", 0), "SENS": ("FL_SIGN", 1), "ZERO": ("FL_CLAMP", 2),
+             "SAT_A": ("FL_CLAMP", 3), "SAT_B": ("FL_CLAMP", 4), "SAT_C": ("FL_CLAMP", 5)}
+
+
+def mod_table(path=DOC / "mod.rst"):
+    return _mod_parse(path)[0]
+
+
+def mod_names(path=DOC / "mod.rst"):
+    return _mod_parse(path)[1]
+
+
+def _mod_parse(path):
+    n_steps = step_count(path, r"schedule has (\d+) steps")
+    header, rows = find_table(path, "Step", ("Acc", "A", "B", "Shift", "Destination",
+                                             "Clamp", "Predicate", "Flag"))
+    col = {name: header.index(name) for name in header}
+    table = {}
+    names = {}
+    for cells in rows:
+        context = f"{path.name} step {cells[col['Step']]}"
+        number = _int(cells[col["Step"]], context)
+        if number in table:
+            raise TableError(f"{context}: step twice")
+        step = {"mac": 1, "start": int(cells[col["Acc"]] == "start")}
+        if cells[col["Acc"]] not in ("start", "add"):
+            raise TableError(f"{context}: bad Acc {cells[col['Acc']]!r}")
+
+        a = cells[col["A"]]
+        if a.startswith("ext "):
+            step.update(a_src="A_EXT", a_idx=_name(MOD_A_EXT, a[4:], context))
+        elif a.startswith("bank "):
+            step.update(a_src="A_COEF", a_idx=_name(MOD_BANK, a[5:], context))
+        elif a == "one":
+            step.update(a_src="A_ONE")
+        else:
+            step.update(a_src="A_REG", a_idx=_reg(a, context))
+
+        b = cells[col["B"]]
+        if b.startswith("ext "):
+            step.update(b_src="B_EXT", b_idx=_name(MOD_B_EXT, b[4:], context))
+        elif b.startswith("bank "):
+            step.update(b_src="B_COEF", b_idx=_name(MOD_BANK, b[5:], context))
+        elif b.startswith("reg "):
+            step.update(b_src="B_REG", b_idx=_reg(b[4:], context))
+        else:
+            step.update(b_src="B_IMM", b_imm=_int(b, context))
+
+        shift = cells[col["Shift"]]
+        if shift == "frame":
+            step["shift_ext"] = 1
+        else:
+            step["shift"] = _int(shift, context)
+        dest = cells[col["Destination"]]
+        if dest:
+            step.update(wb=1, wb_idx=_reg(dest, context))
+            names[step["wb_idx"]] = " ".join(dest.split()[1:])
+        clamp = cells[col["Clamp"]]
+        if clamp:
+            step["lim"] = _name(MOD_LIMITS, clamp, context)
+        predicate = cells[col["Predicate"]]
+        if predicate:
+            index, polarity = _name(MOD_PREDICATES, predicate, context)
+            step.update(pred_en=1, pred_idx=index, pred_pol=polarity)
+        flag = cells[col["Flag"]]
+        if flag:
+            mode, index = _name(MOD_FLAGS, flag, context)
+            step.update(flag_mode=mode, flag_idx=index)
+        table[number] = step
+    if max(table) >= n_steps:
+        raise TableError(f"{path}: step {max(table)} past {n_steps} steps")
+    return [table.get(n, _bubble()) for n in range(n_steps)], names
+
+
+def _name(names, text, context):
+    key = text.split()[0] if text else text
+    if key not in names:
+        raise TableError(f"{context}: unknown name {text!r}")
+    return names[key]

@@ -1,0 +1,141 @@
+"""Default current-loop gains"""
+import argparse
+import math
+import sys
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import replace
+
+import numpy as np
+
+from .loop import ClosedLoop, LoopGains, PlantParams, simulate_sag, simulate_step
+
+TARGET_OVERSHOOT = 0.05
+MARGIN_OVERSHOOT = 0.03
+SCR_SWEEP = (2.0, 3.0, 6.0, 10.0, 20.0, math.inf)
+SCR_STEP = (3.0, 6.0, 20.0, math.inf)
+MODE_RADIUS_MAX = 0.97
+
+# Tuned defaults and the fractional bits of their bank words
+DEFAULT_GAINS = LoopGains(kp=1.0, ki_ts=2.0**-10, kd=2.0, l_dec=0.14, k_ff=0.5)
+FRACTION_BITS = {"kp": 14, "ki_ts": 18, "kd": 14, "l_dec": 14, "k_ff": 14}
+BANK_NAMES = {"kp": "kp", "ki_ts": "ki_ts", "kd": "k_d", "l_dec": "x_dec", "k_ff": "k_ff"}
+
+
+def bank_word(gains, name):
+    return round(getattr(gains, name) * (1 << FRACTION_BITS[name])) & 0x3FFFF
+
+
+def bank_words(gains):
+    return {BANK_NAMES[name]: bank_word(gains, name) for name in FRACTION_BITS}
+
+
+def quantized(gains):
+    """Gains as the engine sees them after rounding to their bank words."""
+    values = {name: round(getattr(gains, name) * (1 << bits)) / (1 << bits)
+              for name, bits in FRACTION_BITS.items()}
+    return replace(gains, **values)
+
+
+def mode_radius(params, gains):
+    """Largest pole radius among the oscillatory modes (the LCL resonance)."""
+    matrix, _ = ClosedLoop(params, gains, substeps=1).affine_map()
+    poles = np.linalg.eigvals(matrix)
+    fast = poles[np.abs(np.angle(poles)) > 0.15]
+    return float(np.max(np.abs(fast))) if len(fast) else 0.0, float(np.max(np.abs(poles)))
+
+
+def evaluate(gains, substeps=4):
+    steps = {scr: simulate_step(PlantParams(scr=scr), gains, substeps=substeps)
+             for scr in SCR_STEP}
+    radii = [mode_radius(PlantParams(scr=scr), gains) for scr in SCR_SWEEP]
+    return {
+        "gains": gains,
+        "overshoot": steps[6.0].overshoot,
+        "worst": max(result.overshoot for result in steps.values()),
+        "rise": steps[6.0].rise_time,
+        "mode_radius": max(r[0] for r in radii),
+        "radius": max(r[1] for r in radii),
+    }
+
+
+def _evaluate_point(point):
+    kp, kd, ki_ts, k_ff = point
+    return evaluate(LoopGains(kp=kp, ki_ts=ki_ts, kd=kd, k_ff=k_ff))
+
+
+def search(jobs=8):
+    """Grid search. Keep gains whose worst step overshoot over SCR 3 to a stiff grid is
+    within the margin and whose resonance is damped at every SCR, then take the
+    strongest integrator and the least worst overshoot."""
+    points = [(kp, kd, ki_ts, k_ff)
+              for kp in (1.0, 1.25, 1.5)
+              for kd in (1.2, 1.6, 2.0)
+              for ki_ts in (0.0005, 0.001, 0.002, 0.004)
+              for k_ff in (0.5, 0.75, 1.0)]
+    with ProcessPoolExecutor(jobs) as pool:
+        results = list(pool.map(_evaluate_point, points, chunksize=2))
+    allowed = [r for r in results if r["mode_radius"] <= MODE_RADIUS_MAX and r["radius"] < 1.0
+               and r["worst"] <= MARGIN_OVERSHOOT]
+    allowed.sort(key=lambda r: (-r["gains"].ki_ts, r["worst"]))
+    return allowed
+
+
+def sensitivity(gains, substeps=8):
+    """Overshoot at SCR 6 with each gain moved by 20 % and at other grid strengths."""
+    rows = []
+    for name in ("kp", "ki_ts", "kd", "k_ff"):
+        for factor in (0.8, 1.2):
+            moved = replace(gains, **{name: getattr(gains, name) * factor})
+            result = simulate_step(PlantParams(scr=6.0), moved, substeps=substeps)
+            rows.append((f"{name} x{factor}", result.overshoot))
+    for scr in (3.0, 10.0, 20.0, math.inf):
+        result = simulate_step(PlantParams(scr=scr), gains, substeps=substeps)
+        rows.append((f"SCR {scr:g}", result.overshoot))
+    sag = simulate_sag(PlantParams(scr=6.0), gains, substeps=substeps)
+    rows.append(("sag to 0.5 pu, peak current error", sag))
+    for k in (1.0, 2.0):
+        result = simulate_step(PlantParams(scr=6.0), replace(gains, sogi_k=k), substeps=substeps)
+        rows.append((f"DSOGI k {k:g}", result.overshoot))
+    return rows
+
+
+def report(gains):
+    gains = quantized(gains)
+    print(f"gains: Kp {gains.kp:.4f}  Ki Ts {gains.ki_ts:.6f}  K_d {gains.kd:.4f}  "
+          f"X_dec {gains.l_dec:.4f}  K_ff {gains.k_ff:.4f}")
+    print("words: " + "  ".join(f"{name} 0x{word:05X}" for name, word in bank_words(gains).items()))
+    nominal = simulate_step(PlantParams(scr=6.0), gains, substeps=16)
+    radii = [mode_radius(PlantParams(scr=scr), gains) for scr in SCR_SWEEP]
+    print(f"SCR 6 step: overshoot {100 * nominal.overshoot:.2f} %  rise {1e6 * nominal.rise_time:.0f} us"
+          f"  settle (2 %) {1e3 * nominal.settle_time:.1f} ms  q-axis peak {100 * nominal.cross_peak:.1f} %")
+    for scr, (mode, whole) in zip(SCR_SWEEP, radii):
+        print(f"SCR {scr:g}: resonant-mode radius {mode:.3f}  largest pole {whole:.4f}")
+    for name, value in sensitivity(gains):
+        if name.startswith("sag"):
+            print(f"{name}: {value:.3f} pu")
+        else:
+            print(f"{name}: overshoot {100 * value:.2f} %")
+    return nominal
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--search", action="store_true", help="run the grid search first")
+    parser.add_argument("--jobs", type=int, default=8)
+    args = parser.parse_args(argv)
+
+    if args.search:
+        print("searching gains")
+        ranked = search(args.jobs)
+        for result in ranked[:10]:
+            g = result["gains"]
+            print(f"  Kp {g.kp:.2f} K_d {g.kd:.2f} Ki Ts {g.ki_ts:.4f} K_ff {g.k_ff:.2f}: "
+                  f"overshoot {100 * result['overshoot']:.2f} % at SCR 6, worst "
+                  f"{100 * result['worst']:.2f} %, rise {1e6 * result['rise']:.0f} us, "
+                  f"mode radius {result['mode_radius']:.3f}")
+    nominal = report(DEFAULT_GAINS)
+    return 0 if nominal.overshoot <= TARGET_OVERSHOOT else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
