@@ -1,10 +1,78 @@
 // cc coefficient bank
 
-localparam int unsigned CC_BANK_WORDS = 1;
+localparam int unsigned CC_BANK_WORDS = 21;
 
+// Words 21 to 26 are kept for the negative-sequence controller
 typedef struct packed {
-  logic [31:0] reserved;
+  logic [31:0] iq_ref;
+  logic [31:0] id_ref;
+  logic [31:0] out_max;
+  logic [31:0] int_max;
+  logic [31:0] k_d;
+  logic [31:0] k_ff;
+  logic [31:0] x_dec;
+  logic [31:0] ki_ts;
+  logic [31:0] kp;
+  logic [31:0] gain_icc;
+  logic [31:0] ofs_icc;
+  logic [31:0] gain_icb;
+  logic [31:0] ofs_icb;
+  logic [31:0] gain_ica;
+  logic [31:0] ofs_ica;
+  logic [31:0] gain_igc;
+  logic [31:0] ofs_igc;
+  logic [31:0] gain_igb;
+  logic [31:0] ofs_igb;
+  logic [31:0] gain_iga;
+  logic [31:0] ofs_iga;
 } cc_coef_t;
 
-localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = '0;
-localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_WMASK = '0;
+// Reset values, word 0 last
+localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
+  32'h0000_0000,
+  32'h0000_0000,
+  32'h0020_0000,
+  32'h0018_0000,
+  32'h0000_8000,
+  32'h0000_2000,
+  32'h0000_08F6,
+  32'h0000_0100,
+  32'h0000_4000,
+  32'h0000_C000,
+  32'h0000_0000,
+  32'h0000_C000,
+  32'h0000_0000,
+  32'h0000_C000,
+  32'h0000_0000,
+  32'h0000_C000,
+  32'h0000_0000,
+  32'h0000_C000,
+  32'h0000_0000,
+  32'h0000_C000,
+  32'h0000_0000
+};
+
+// Write masks, word 0 last
+localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_WMASK = {
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF
+};

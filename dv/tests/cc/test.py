@@ -1,0 +1,297 @@
+#!/usr/bin/env python3
+"""Current control: document check and bit-exact replay of the logged ticks"""
+import re
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+from imb_model import engine  # noqa: E402
+
+N_REGS = 64
+N_FLAGS = 8
+Q_W = 32
+COEF_W = 18
+OMEGA_SHIFT = 6
+
+# step_t fields from the most significant bit down
+STEP_LAYOUT = (
+    ("mac", 1), ("start", 1), ("a_src", 2), ("a_idx", 6), ("b_src", 2),
+    ("b_idx", 6), ("b_imm", 18), ("shift_ext", 1), ("shift", 5), ("wb", 1),
+    ("wb_idx", 6), ("lim", 4), ("pred_en", 1), ("pred_pol", 1),
+    ("pred_idx", 4), ("flag_mode", 2), ("flag_idx", 3),
+)
+STEP_W = sum(width for _, width in STEP_LAYOUT)
+
+# bank words read by the side logic
+K_INT_MAX = 17
+K_OUT_MAX = 18
+
+# condition and flag numbers of the side logic
+C_RUN, C_INT_D, C_INT_Q = 0, 1, 2
+FL_ED, FL_EQ, FL_UD, FL_UQ = 0, 1, 2, 3
+
+failures = 0
+
+
+def fail(message):
+    global failures
+    failures += 1
+    if failures <= 20:
+        print(f"  {message}")
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def decode_step(word):
+    fields = {}
+    position = STEP_W
+    for name, width in STEP_LAYOUT:
+        position -= width
+        fields[name] = (word >> position) & ((1 << width) - 1)
+    fields["b_imm"] = signed(fields["b_imm"], COEF_W)
+    return fields
+
+
+def simple_table(text, label):
+    """Rows of the reST simple table that follows a label."""
+    lines = text[text.index(f".. _{label}:"):].splitlines()
+    rules = [number for number, line in enumerate(lines) if re.fullmatch(r"=+( +=+)*", line)]
+    if len(rules) < 3:
+        raise ValueError(f"table {label} not found")
+    starts = [match.start() for match in re.finditer(r"=+", lines[rules[0]])]
+    rows = []
+    for line in lines[rules[1] + 1:rules[2]]:
+        cells = []
+        for index, start in enumerate(starts):
+            end = starts[index + 1] if index + 1 < len(starts) else len(line)
+            cells.append(line[start:end].strip())
+        rows.append(cells)
+    return rows
+
+
+def parse_operand(text, sources):
+    if text == "one":
+        return sources["one"], 0
+    match = re.fullmatch(r"r(\d+)|ext (\d+)|bank (\d+)|imm (-?\d+)", text)
+    if not match:
+        raise ValueError(f"bad operand {text}")
+    if match.group(1):
+        return sources["reg"], int(match.group(1))
+    if match.group(2):
+        return sources["ext"], int(match.group(2))
+    if match.group(3):
+        return sources["bank"], int(match.group(3))
+    return sources["imm"], int(match.group(4))
+
+
+def doc_schedule(text):
+    """The schedule of doc/cc.rst as engine step dictionaries."""
+    a_sources = {"reg": 0, "ext": 1, "bank": 2, "one": 3}
+    b_sources = {"imm": 0, "bank": 1, "reg": 2, "ext": 3}
+    steps = {}
+    for cells in simple_table(text, "cc-schedule"):
+        number, operation, a_text, b_text, shift, dest, clamp, predicate, flag = cells[:9]
+        first, _, last = number.partition("-")
+        numbers = range(int(first), int(last or first) + 1)
+        step = {name: 0 for name, _ in STEP_LAYOUT}
+        if operation != "nop":
+            step["mac"] = 1
+            step["start"] = int(operation == "start")
+            step["a_src"], step["a_idx"] = parse_operand(a_text, a_sources)
+            step["b_src"], value = parse_operand(b_text, b_sources)
+            if step["b_src"] == b_sources["imm"]:
+                step["b_imm"] = value
+            else:
+                step["b_idx"] = value
+            if shift == "frame":
+                step["shift_ext"] = 1
+            else:
+                step["shift"] = int(shift)
+            if dest != "-":
+                step["wb"] = 1
+                step["wb_idx"] = int(dest.lstrip("r"))
+            if clamp != "-":
+                step["lim"] = int(clamp)
+            if predicate != "-":
+                match = re.fullmatch(r"c(\d) = ([01])", predicate)
+                step["pred_en"] = 1
+                step["pred_pol"] = int(match.group(2))
+                step["pred_idx"] = N_FLAGS + int(match.group(1))
+            if flag != "-":
+                match = re.fullmatch(r"sign f(\d)", flag)
+                step["flag_mode"] = engine.FLAG_MODE["FL_SIGN"]
+                step["flag_idx"] = int(match.group(1))
+        for index in numbers:
+            if index in steps:
+                raise ValueError(f"step {index} listed twice")
+            steps[index] = dict(step)
+    count = max(steps) + 1
+    if sorted(steps) != list(range(count)):
+        raise ValueError("schedule has gaps")
+    return [steps[index] for index in range(count)]
+
+
+def doc_bank(text):
+    """Reset values and write masks of doc/regs_cc.rst."""
+    words = []
+    for cells in simple_table(text, "cc-bank"):
+        number, _, form, reset = cells[:4]
+        if int(number) != len(words):
+            raise ValueError(f"bank word {number} out of order")
+        mask = 0xFFFFFFFF if form == "Q12.20" else 0x3FFFF
+        words.append((int(reset.replace("_", ""), 16), mask))
+    return words
+
+
+class TickEnv:
+    """Engine inputs and side logic of one tick, as doc/cc.rst gives them."""
+
+    def __init__(self, eng, frame, bank, side, run):
+        self.eng = eng
+        raw = [signed(word, 26) for word in frame[:12]]
+        norm = frame[12]
+        self.shift = (norm >> 27) & 0x1F
+        mant = (norm >> 9) & 0x3FFFF
+        omega, sin_cur, cos_cur, vp_d, vp_q, limit = side
+        self.a_words = raw[3:9] + [signed(vp_d, Q_W), signed(vp_q, Q_W)]
+        omega = signed(omega, Q_W)
+        omega_b = engine.sat((omega + (1 << (OMEGA_SHIFT - 1))) >> OMEGA_SHIFT, COEF_W)
+        self.b_words = [mant, signed(cos_cur, COEF_W), signed(sin_cur, COEF_W), omega_b]
+        self.bank = bank
+        self.run = run
+        self.limit_cur = limit
+
+    def coef(self, index):
+        return self.bank[index]
+
+    def a_ext(self, index, number):
+        return self.a_words[index]
+
+    def b_ext(self, index, number):
+        return self.b_words[index]
+
+    def shift_ext(self, number):
+        return self.shift
+
+    def limit(self, pair):
+        if pair == 1:
+            high = self.bank[K_INT_MAX]
+        elif pair == 2:
+            high = self.bank[K_OUT_MAX]
+        else:
+            return 0, 0
+        return (~high) & 0xFFFFFFFF, high
+
+    def cond(self, index, number):
+        flags = self.eng.flags
+        if index == C_RUN:
+            return self.run
+        if index == C_INT_D:
+            return self.run and not (self.limit_cur and flags[FL_ED] == flags[FL_UD])
+        if index == C_INT_Q:
+            return self.run and not (self.limit_cur and flags[FL_EQ] == flags[FL_UQ])
+        return 0
+
+
+def replay(path, table):
+    """Run every complete tick of a log through the engine model."""
+    eng = engine.Engine(table, [0] * N_REGS, name="cc")
+    ticks = 0
+    pending = {}
+    for line_number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if not fields:
+            continue
+        kind = fields[0]
+        if kind == "Z":
+            eng.reset()
+            pending = {}
+        elif kind == "T":
+            pending = {"run": int(fields[2])}
+        elif kind == "F":
+            pending["frame"] = [int(word, 16) for word in fields[1:]]
+        elif kind == "B":
+            pending["bank"] = [int(word, 16) for word in fields[1:]]
+        elif kind == "X":
+            pending["side"] = [int(word, 16) for word in fields[1:6]] + [int(fields[6])]
+        elif kind == "R":
+            env = TickEnv(eng, pending["frame"], pending["bank"], pending["side"],
+                          pending["run"])
+            eng.run(env)
+            seen = [int(word, 16) for word in fields[1:1 + N_REGS]]
+            seen_flags = int(fields[1 + N_REGS], 16)
+            expected = eng.reg_words()
+            for index in range(N_REGS):
+                if seen[index] != expected[index]:
+                    fail(f"{path.parent.name} line {line_number}: r{index} seen "
+                         f"{seen[index]:08x} expected {expected[index]:08x}")
+            if seen_flags != eng.flag_word:
+                fail(f"{path.parent.name} line {line_number}: flags seen {seen_flags:02x} "
+                     f"expected {eng.flag_word:02x}")
+            ticks += 1
+            pending = {}
+        else:
+            fail(f"{path.name} line {line_number}: unknown record {kind}")
+    return ticks
+
+
+def main():
+    build = Path(sys.argv[1])
+    started = time.time()
+    cc_doc = (ROOT / "doc" / "cc.rst").read_text()
+    regs_doc = (ROOT / "doc" / "regs_cc.rst").read_text()
+
+    print("cc: schedule in doc/cc.rst against the compiled table")
+    table = doc_schedule(cc_doc)
+    dump = (build / "run1" / "cc_table.log").read_text().splitlines()
+    compiled = [decode_step(int(line.split()[2], 16)) for line in dump if line.startswith("S ")]
+    if len(compiled) != len(table):
+        fail(f"table has {len(compiled)} steps, document {len(table)}")
+    for number, (seen, expected) in enumerate(zip(compiled, table)):
+        for name, _ in STEP_LAYOUT:
+            if seen[name] != expected[name]:
+                fail(f"step {number} field {name}: table {seen[name]} document {expected[name]}")
+
+    print("cc: three-step rule on the documented schedule")
+    try:
+        engine.check_table(table)
+    except engine.ScheduleError as error:
+        fail(str(error))
+
+    print("cc: bank in doc/regs_cc.rst against CC_BANK_RESET and CC_BANK_WMASK")
+    bank = doc_bank(regs_doc)
+    compiled_bank = [(int(line.split()[2], 16), int(line.split()[3], 16))
+                     for line in dump if line.startswith("K ")]
+    if len(compiled_bank) != len(bank):
+        fail(f"bank has {len(compiled_bank)} words, document {len(bank)}")
+    for number, (seen, expected) in enumerate(zip(compiled_bank, bank)):
+        if seen != expected:
+            fail(f"bank word {number}: compiled {seen[0]:08x}/{seen[1]:08x} "
+                 f"document {expected[0]:08x}/{expected[1]:08x}")
+
+    total = 0
+    logs = sorted(build.glob("run*/cc_ticks.log"))
+    if not logs:
+        fail("no tick logs")
+    for path in logs:
+        ticks = replay(path, table)
+        print(f"cc: {path.parent.name} replayed {ticks} ticks bit for bit")
+        if ticks == 0:
+            fail(f"{path.parent.name}: no complete tick")
+        total += ticks
+
+    print(f"cc: {total} ticks, {failures} mismatches, {time.time() - started:.1f} s")
+    if failures:
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
