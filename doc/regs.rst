@@ -1,0 +1,360 @@
+Registers
+=========
+
+imb_regs is the APB4 slave of the block. It holds the global control and
+status registers, the configuration words of the sequencer, measurement and
+PWM units, and the coefficient banks of imb_sync, imb_cc and imb_mod. Each
+bank exists twice. You write the pending copy, the units compute with the
+active copy, and a commit copies every pending bank to its active copy in the
+one clock of the next carrier apex, so a set of gains always changes between
+two ticks and never inside one.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 20 54
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous reset, active low.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr[11:0]``,
+       ``i_pwdata[31:0]``, ``i_pstrb[3:0]``, ``i_pprot[2:0]``
+     - in
+     - logic
+     - APB4 request.
+   * - ``o_pready``, ``o_prdata[31:0]``, ``o_pslverr``
+     - out
+     - logic
+     - APB4 response.
+   * - ``i_apex``
+     - in
+     - logic
+     - Carrier apex from imb_pwm, one clock.
+   * - ``o_glb_cfg``
+     - out
+     - ``glb_cfg_t``
+     - Gate enable level and the host trip, clear and commit pulses.
+   * - ``i_glb_stat``
+     - in
+     - ``glb_stat_t``
+     - Chip state shown in ``GLB_STAT``.
+   * - ``o_seq_cfg``, ``o_sdm_cfg``, ``o_pwm_cfg``
+     - out
+     - ``<u>_cfg_t``
+     - Configuration words of the unit.
+   * - ``i_seq_stat``, ``i_sdm_stat``, ``i_pwm_stat``
+     - in
+     - ``<u>_stat_t``
+     - Status words of the unit, read only.
+   * - ``o_sync_coef``, ``o_cc_coef``, ``o_mod_coef``
+     - out
+     - ``<u>_coef_t``
+     - Active coefficient banks.
+   * - ``i_ofs_wr``, ``i_ofs_ch[3:0]``, ``i_ofs_val``
+     - in
+     - logic, ``q_t``
+     - Auto-offset result from imb_sdm, one clock.
+   * - ``i_evt``
+     - in
+     - ``evt_t``
+     - Status events, one clock each.
+   * - ``o_irq``
+     - out
+     - logic
+     - Interrupt.
+
+APB transfers
+-------------
+
+Every transfer completes in its access clock (``i_psel`` and ``i_penable``
+high), so ``o_pready`` is high without wait states. While ``i_rst_n`` is low,
+``o_pready`` is low, no write takes effect, and a transfer that is in its
+access phase waits. It completes in the first clock after the reset ends,
+against the reset state.
+
+Read data is the register content during the access clock, before any update
+that the same clock makes. A write updates the register at the end of the
+access clock, so the new value is seen by the units and by a read from the
+next clock on.
+
+Bits 1:0 of ``i_paddr`` are ignored. ``i_pstrb`` selects the bytes that a
+write changes. ``i_pprot`` is accepted and ignored. The block has no
+secure or privileged registers.
+
+``o_pslverr`` is raised in the access clock of:
+
+* a read or write of an address that the map below does not hold, and
+* a write to a pending bank while a commit is pending.
+
+A transfer answered with an error changes no state. ``o_prdata`` is 0 for a
+write and for a read that is answered with an error.
+
+Access types
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Type
+     - Behaviour
+   * - RW
+     - Read and write. Bits outside the word's write mask are read only and
+       keep their reset value.
+   * - RO
+     - Read only. A write is ignored and answered without error.
+   * - W1C
+     - A written 1 clears the bit. A written 0 has no effect.
+   * - W1P
+     - A written 1 gives a one-clock pulse on the unit port in the clock
+       after the write. The bit reads as 0.
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Addresses
+     - Region
+     - Contents
+   * - 0x000 to 0x07F
+     - Global
+     - ``regs_glb`` table below, words 7 to 31 unmapped
+   * - 0x080 to 0x0FF
+     - Sequencer
+     - configuration, then status words
+   * - 0x100 to 0x17F
+     - Measurement
+     - configuration, then status words
+   * - 0x180 to 0x1FF
+     - PWM and gate stage
+     - configuration, then status words
+   * - 0x200 to 0x27F
+     - Protection
+     - not built, every access is an error
+   * - 0x280 to 0x2FF
+     - Outer loop configuration
+     - not built, every access is an error
+   * - 0x300 to 0x37F
+     - Fault recorder
+     - not built, every access is an error
+   * - 0x380 to 0x3FF
+     - none
+     - unmapped
+   * - 0x400, 0x500, 0x700 (+0x000 to 0x0FF)
+     - Pending bank of imb_sync, imb_cc and imb_mod
+     - ``<U>_BANK_WORDS`` words, the rest unmapped
+   * - 0x600 to 0x6FF
+     - Pending bank of imb_outer
+     - not built, every access is an error
+   * - 0x800 to 0xBFF
+     - Active copy of each bank, at its pending address plus 0x400
+     - read only, same words as the pending bank
+   * - 0xC00 to 0xFFF
+     - none
+     - unmapped
+
+Configuration regions
+^^^^^^^^^^^^^^^^^^^^^
+
+The sequencer, measurement and PWM regions share one layout. Word i of the
+region, for i below ``<U>_CFG_WORDS``, is configuration word i (RW through
+``<U>_CFG_WMASK``, reset ``<U>_CFG_RESET``). Status word j follows at word
+``<U>_CFG_WORDS`` + j (RO). Words beyond the status words are unmapped. The
+tables of each region are on the unit's own page.
+
+One configuration field is treated specially. A write that would set the
+sequencer latency limit (``SEQ_LIMIT.LAT_LIMIT``) above 480 stores 480. The
+write is not refused, because 480 is the limit that the specification sets.
+
+Coefficient banks
+^^^^^^^^^^^^^^^^^
+
+Word i of a bank is at its base plus 4i. Bits outside ``<U>_BANK_WMASK`` are
+read only and keep ``<U>_BANK_RESET``. In every bank, word 2i is the offset
+and word 2i+1 the gain of the unit's i-th calibrated channel. The active copy
+of a bank is read at the pending address plus 0x400. Writes there are
+ignored, because the active copy changes only by a commit or an auto-offset
+result.
+
+Regions not built yet
+^^^^^^^^^^^^^^^^^^^^^
+
+The protection, outer-loop and recorder regions and the outer-loop bank
+answer every read and write with ``o_pslverr`` until their units are built.
+Software can therefore tell a block without these units from one that has
+them. Their planned maps are given in the ``regs_prot``, ``regs_outer`` and
+``regs_rec`` tables.
+
+Commit
+------
+
+You write the new gains and limits into the pending banks, then write 1 to
+``GLB_CTRL.COMMIT``. The request sets ``GLB_COMMIT.PENDING`` at the end of
+its access clock. In the next clock in which ``i_apex`` is high and
+``PENDING`` is set:
+
+#. Every word of the sync, cc and mod pending banks is copied to its active
+   copy at the end of that clock. The units see the new banks from the next
+   clock on.
+#. ``PENDING`` clears at the end of that clock.
+#. ``GLB_STATUS.COMMIT_APPLIED`` is set in the next clock.
+
+While ``PENDING`` is set, a write to any pending bank is answered with
+``o_pslverr`` and changes nothing. This holds for the apex clock that applies
+the commit too, because ``PENDING`` clears only at its end. A bank that the
+active units use therefore never holds a mix of committed and uncommitted
+words. Poll ``GLB_COMMIT.PENDING``, or wait for ``COMMIT_APPLIED``, before
+you write the next set.
+
+The copy does not depend on the trip state. A commit requested while the
+gates are tripped is applied at the next apex as usual, because imb_pwm keeps
+the carrier and its apexes running while tripped.
+
+A commit in mid-set
+^^^^^^^^^^^^^^^^^^^
+
+Without the write lock, the following sequence would apply a pair of gains
+that was never committed. You write Kp = A and Ki = A and request a commit
+just after an apex. Before the next apex you write Kp = B. The copy at that
+apex would put Kp = B and Ki = A into use. With the lock the write of B is
+refused, the apex applies Kp = A and Ki = A, and the pending copy still reads
+Kp = A. Write B after ``PENDING`` has cleared and commit again.
+
+Auto offset
+-----------
+
+imb_sdm delivers an auto-offset result as ``i_ofs_wr`` with a channel and a
+Q12.20 value. In that clock the value is written to both copies of the
+channel's offset word (word 2i of the owning bank), through the word's write
+mask.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Bank
+     - Word
+   * - 0, 1, 2 (va, vb, vc)
+     - sync
+     - 0, 2, 4
+   * - 3 to 8 (grid and converter currents)
+     - cc
+     - 0, 2, 4, 6, 8, 10
+   * - 9, 10 (Vp, Vn)
+     - mod
+     - 0, 2
+   * - 11 to 15
+     - none
+     - ignored
+
+A result is written while a commit is pending as well, because the host write
+lock does not apply to it. It is the only way an active word changes outside
+a commit.
+
+Status and interrupt
+--------------------
+
+Each bit of ``GLB_STATUS`` is set in the clock after its event in ``i_evt``
+and stays set until you write 1 to it. ``COMMIT_APPLIED`` is set by imb_regs
+itself, ORed with the ``i_evt`` bit of that name (tie it low in the top).
+The spare bits behave the same way, so a later event source only needs a
+connection in the top.
+
+``o_irq`` is a flop. It is high in the clock after a clock in which
+``GLB_STATUS`` and ``GLB_IRQ_EN`` share a set bit, so it follows a status or
+enable change by one clock and an event by two clocks.
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in the same clock
+     - Outcome
+   * - Bank write in the apex clock of a pending commit
+     - Error, no state change. The apex applies the commit without it.
+   * - Bank write between a commit request and its apex
+     - Error, no state change.
+   * - Commit request while one is pending, also in the apex clock that
+       applies it
+     - Merged into the pending one. One copy, one ``COMMIT_APPLIED``. The
+       other fields of the ``GLB_CTRL`` write take effect.
+   * - Commit request in an apex clock with no commit pending
+     - ``PENDING`` is set. The copy waits for the next apex.
+   * - Commit pending while tripped, or ``i_evt.trip`` in the apex clock
+     - The copy is applied as usual.
+   * - Auto-offset result and a host write to the same pending word
+     - The host value goes to the pending copy, the offset to the active
+       copy.
+   * - Auto-offset result and a host write to another word
+     - Both take effect.
+   * - Auto-offset result in the apex clock of a pending commit
+     - The offset goes to both copies of its word. Every other word is copied
+       from the pending copy.
+   * - Event and a write of 1 to the same ``GLB_STATUS`` bit
+     - The bit stays set.
+   * - Transfer in its access phase when the reset starts
+     - The transfer waits with ``o_pready`` low. It completes against the
+       reset state in the first clock after the reset ends.
+
+Reset
+-----
+
+Reset returns every configuration word to ``<U>_CFG_RESET``, both copies of
+every bank to ``<U>_BANK_RESET``, ``GLB_CTRL.GATE_EN``, ``GLB_STATUS`` and
+``GLB_IRQ_EN`` to 0, and clears ``PENDING``, the pulses and ``o_irq``. A
+commit that is pending when reset starts is dropped. An access can complete
+in the first clock after the reset ends.
+
+Verification
+------------
+
+``make test-regs`` runs a testbench with its own APB host and a
+clock-by-clock model of this page, which checks every response and every
+output port in every clock. Its cases are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Case
+     - Content
+   * - ``map``
+     - All 1,024 word addresses after reset, then writes of all ones, all
+       zeros and random data with random byte strobes in random order, each
+       followed by a read. Unaligned addresses, control pulses and the
+       latency-limit clamp.
+   * - ``status``
+     - Every status bit, its interrupt enable and its clear, and an event in
+       the clock of its clear.
+   * - ``commit``
+     - Commit atomicity over all banks, the refused write between request
+       and apex (the Kp and Ki case above), every collision in the table,
+       and auto offset on every channel against host writes.
+   * - ``reset``
+     - Resets of one to six clocks during setup and access phases, an access
+       in the first clock after reset, and random resets in traffic.
+   * - ``random``
+     - 6,000 random transfers against random apexes, auto-offset results,
+       events and status inputs (two seeds).
+
+``make test-reg_header`` checks ``sw/imb_regs.h`` against the register
+package.
+
+The bank module also carries three properties for SymbiYosys under
+``FORMAL``: no host write reaches a locked bank, the active copy changes only
+by a commit or an auto-offset result, and a commit copies the whole pending
+bank. With imb_regs as the top they were proved by k-induction at depth 4
+(smtbmc with yices). The project has no make target for this proof yet.

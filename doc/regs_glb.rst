@@ -1,0 +1,69 @@
+Global registers
+----------------
+
+The global region at 0x000 identifies the block and holds the gate enable,
+the commit and fault-clear requests, the sticky status and the interrupt
+enable. Words 7 to 31 are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 14 9 13 55
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``GLB_ID``
+     - RO
+     - 0x494D_4250
+     - Block identifier.
+   * - 0x004
+     - ``GLB_VERSION``
+     - RO
+     - 0x0001_0000
+     - Register map version, [31:16] major and [15:0] minor.
+   * - 0x008
+     - ``GLB_CTRL``
+     - see bits
+     - 0
+     - [0] ``GATE_EN`` (RW), gate enable and run request.
+       [1] ``HOST_TRIP`` (W1P), host trip event to the fault logic.
+       [2] ``CLEAR`` (W1P), fault clear to the fault logic and the sequencer.
+       [3] ``COMMIT`` (W1P), commit request. All bits are written through
+       byte 0.
+   * - 0x00C
+     - ``GLB_COMMIT``
+     - RO
+     - 0
+     - [0] ``PENDING``, a commit waits for the next apex. Pending banks
+       refuse writes while it is set.
+   * - 0x010
+     - ``GLB_STATUS``
+     - W1C
+     - 0
+     - Sticky events, one bit each: [0] ``SDM_SAT`` modulator saturation,
+       [1] ``SDM_STUCK`` stuck channel, [2] ``SD_CLK_MISSING`` missing
+       modulator clock, [3] ``OFFSET_DONE`` auto offset finished,
+       [4] ``INTERLOCK`` gate interlock error, [5] ``CMP_SAT`` compare
+       saturation, [6] ``OVERRUN`` sequencer overrun, [7] ``WATCHDOG``,
+       [8] ``PHASE_JUMP``, [9] ``LOSS_OF_SYNC``, [10] ``TRIP``,
+       [11] ``COMMIT_APPLIED``, [31:12] spare event inputs.
+   * - 0x014
+     - ``GLB_IRQ_EN``
+     - RW
+     - 0
+     - Interrupt enable, one bit per ``GLB_STATUS`` bit.
+   * - 0x018
+     - ``GLB_STAT``
+     - RO
+     - inputs
+     - Chip state from the top: [4:0] ``FIRST_FAULT`` (``fault_e`` of the
+       first latched fault), [8] ``TRIPPED``, [9] ``GATES_OFF``, [10] ``RUN``
+       (gates enabled and not tripped), [11] ``LOCKED`` (PLL lock),
+       [13:12] ``SUP_STATE`` (ride-through supervisor). A field whose source
+       is not built reads 0.
+
+The auto-offset start and channel are in the measurement region. The gate
+enable lives here because it belongs to no single unit.
