@@ -11,9 +11,9 @@ SIM_TESTS := $(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f))
 PY_TESTS := $(patsubst dv/tests/%/test.py,%,$(wildcard dv/tests/*/test.py))
 ALL_TESTS := $(sort $(SIM_TESTS) $(PY_TESTS))
 
-.PHONY: all lint elab test clean $(addprefix test-,$(ALL_TESTS))
+.PHONY: all lint elab test formal mutants clean $(addprefix test-,$(ALL_TESTS))
 
-all: lint elab test
+all: lint elab test formal
 
 # lint every shipped file list
 lint:
@@ -30,6 +30,24 @@ test:
 
 $(addprefix test-,$(ALL_TESTS)): test-%:
 	@dv/scripts/run_test $* $(BUILD)
+
+# prove the properties under formal/ (the .sby files expect to run two levels below the root)
+FORMAL_SBY := $(wildcard formal/*/*.sby)
+formal:
+	mkdir -p build/formal
+	@fail=0; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); \
+	  echo "[formal] $$name"; \
+	  if (cd build/formal && sby -f -d $$name ../../$$sby >$$name.log 2>&1); then \
+	    echo "[formal] $$name PASS"; \
+	  else \
+	    echo "[formal] $$name FAIL (see build/formal/$$name.log)"; fail=1; \
+	  fi; \
+	done; exit $$fail
+
+# apply the mutant table to copies of the tree
+mutants:
+	dv/mutants/run
 
 clean:
 	rm -rf $(BUILD)
