@@ -49,7 +49,9 @@ enable. Words 7 to 31 are unmapped.
        [4] ``INTERLOCK`` gate interlock error, [5] ``CMP_SAT`` compare
        saturation, [6] ``OVERRUN`` sequencer overrun, [7] ``WATCHDOG``,
        [8] ``PHASE_JUMP``, [9] ``LOSS_OF_SYNC``, [10] ``TRIP``,
-       [11] ``COMMIT_APPLIED``, [31:12] spare event inputs.
+       [11] ``COMMIT_APPLIED``, [12] ``FRAME_DROP`` frame dropped by the
+       measurement, [13] ``OFFSET_ABORT`` auto offset aborted, [14] ``NORM_ERR``
+       OSR outside 32 to 256, [31:15] spare event inputs.
    * - 0x014
      - ``GLB_IRQ_EN``
      - RW

@@ -38,7 +38,10 @@ typedef struct packed {
 
 // status events, one clock each; STATUS and IRQ_EN use the same bits
 typedef struct packed {
-  logic [19:0] spare;
+  logic [16:0] spare;
+  logic norm_err;
+  logic ofs_abort;
+  logic frame_drop;
   logic commit_applied;
   logic trip;
   logic loss_of_sync;

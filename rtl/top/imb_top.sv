@@ -1,0 +1,323 @@
+// Imabari-PCS converter control fast path
+module imb_top
+  import imb_pkg::*;
+  import imb_reg_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_psel,
+    input  logic              i_penable,
+    input  logic              i_pwrite,
+    input  logic [ADDR_W-1:0] i_paddr,
+    input  logic [      31:0] i_pwdata,
+    input  logic [       3:0] i_pstrb,
+    input  logic [       2:0] i_pprot,
+    output logic              o_pready,
+    output logic [      31:0] o_prdata,
+    output logic              o_pslverr,
+    output logic              o_irq,
+    output logic              o_sd_clk,
+    input  logic              i_sd_clk,
+    input  logic [  N_CH-1:0] i_sd_data,
+    output logic [N_GATE-1:0] o_gate,
+    input  logic [2*N_PH-1:0] i_desat,
+    input  logic              i_trip_n,
+    output logic              o_trip,
+    input  logic              i_sync,
+    output logic              o_sync
+);
+
+  logic rst_n;
+
+  logic sd_clk_s;
+  logic [N_CH-1:0] sd_data_s;
+  logic sync_s;
+
+  glb_cfg_t glb_cfg;
+  glb_stat_t glb_stat;
+  seq_cfg_t seq_cfg;
+  seq_stat_t seq_stat;
+  sdm_cfg_t sdm_cfg;
+  sdm_stat_t sdm_stat;
+  pwm_cfg_t pwm_cfg;
+  pwm_stat_t pwm_stat;
+  sync_coef_t sync_coef;
+  cc_coef_t cc_coef;
+  mod_coef_t mod_coef;
+  evt_t evt;
+
+  logic apex;
+  logic apex_peak;
+  cnt_t to_apex;
+  cnt_t carrier;
+  cnt_t t_half;
+  logic gates_off;
+  logic interlock;
+
+  logic frame_valid;
+  frame_t frame;
+  logic [N_CH-1:0] sat;
+  logic [N_CH-1:0] stuck;
+  logic clk_missing;
+  logic ofs_wr;
+  logic [3:0] ofs_ch;
+  q_t ofs_val;
+  sdm_evt_t sdm_evt;
+
+  logic shadow_req;
+  shadow_t shadow_ctrl;
+  logic shadow_wr;
+  shadow_t shadow;
+  logic sync_done;
+  logic cc_done;
+  logic mod_done;
+  logic norm_valid;
+  q_t [N_CH-1:0] norm;
+  sync_flags_t sync_flags;
+  logic cmp_sat;
+  sync_exp_t sync_exp;
+  cc_exp_t cc_exp;
+  mod_exp_t mod_exp;
+
+  logic [31:0] tick;
+  logic [1:0] outer_phase;
+  logic overrun_evt;
+  logic watchdog_evt;
+  logic seq_fault;
+
+  logic trip;
+  logic host_trip_r;
+  logic run;
+
+  logic cmp_sat_r;
+  logic phase_jump_r;
+  logic loss_of_sync_r;
+  logic trip_r;
+  logic interlock_r;
+
+  // synchronize reset and pins
+  imb_rst_sync u_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
+  imb_cdc_sync #(
+      .WIDTH(N_CH + 2)
+  ) u_pin_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_d    ({i_sd_data, i_sd_clk, i_sync}),
+      .o_q    ({sd_data_s, sd_clk_s, sync_s})
+  );
+
+  // registers and host port
+  imb_regs u_regs (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pwrite   (i_pwrite),
+      .i_paddr    (i_paddr),
+      .i_pwdata   (i_pwdata),
+      .i_pstrb    (i_pstrb),
+      .i_pprot    (i_pprot),
+      .o_pready   (o_pready),
+      .o_prdata   (o_prdata),
+      .o_pslverr  (o_pslverr),
+      .i_apex     (apex),
+      .o_glb_cfg  (glb_cfg),
+      .i_glb_stat (glb_stat),
+      .o_seq_cfg  (seq_cfg),
+      .i_seq_stat (seq_stat),
+      .o_sdm_cfg  (sdm_cfg),
+      .i_sdm_stat (sdm_stat),
+      .o_pwm_cfg  (pwm_cfg),
+      .i_pwm_stat (pwm_stat),
+      .o_sync_coef(sync_coef),
+      .o_cc_coef  (cc_coef),
+      .o_mod_coef (mod_coef),
+      .i_ofs_wr   (ofs_wr),
+      .i_ofs_ch   (ofs_ch),
+      .i_ofs_val  (ofs_val),
+      .i_evt      (evt),
+      .o_irq      (o_irq)
+  );
+
+  // measurement
+  imb_sdm u_sdm (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (sdm_cfg),
+      .i_sd_clk_s   (sd_clk_s),
+      .i_sd_data_s  (sd_data_s),
+      .o_sd_clk     (o_sd_clk),
+      .i_apex       (apex),
+      .i_to_apex    (to_apex),
+      .o_frame_valid(frame_valid),
+      .o_frame      (frame),
+      .i_gates_off  (gates_off),
+      .i_norm_valid (norm_valid),
+      .i_norm       (norm),
+      .o_ofs_wr     (ofs_wr),
+      .o_ofs_ch     (ofs_ch),
+      .o_ofs_val    (ofs_val),
+      .o_sat        (sat),
+      .o_stuck      (stuck),
+      .o_clk_missing(clk_missing),
+      .o_stat       (sdm_stat),
+      .o_evt        (sdm_evt)
+  );
+
+  // tick sequencing
+  imb_seq u_seq (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (seq_cfg),
+      .i_apex        (apex),
+      .i_frame_valid (frame_valid),
+      .i_sync_done   (sync_done),
+      .i_cc_done     (cc_done),
+      .i_mod_done    (mod_done),
+      .i_shadow_req  (shadow_req),
+      .i_shadow      (shadow_ctrl),
+      .o_shadow_wr   (shadow_wr),
+      .o_shadow      (shadow),
+      .o_tick        (tick),
+      .o_outer_phase (outer_phase),
+      .i_clear       (glb_cfg.clear),
+      .o_overrun_evt (overrun_evt),
+      .o_watchdog_evt(watchdog_evt),
+      .o_fault       (seq_fault),
+      .o_stat        (seq_stat)
+  );
+
+  // control datapath
+  imb_ctrl u_ctrl (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_start      (frame_valid),
+      .i_frame      (frame),
+      .i_run        (run),
+      .i_outer_phase(outer_phase),
+      .i_t_half     (t_half),
+      .i_sync_coef  (sync_coef),
+      .i_cc_coef    (cc_coef),
+      .i_mod_coef   (mod_coef),
+      .o_shadow_req (shadow_req),
+      .o_shadow     (shadow_ctrl),
+      .o_sync_done  (sync_done),
+      .o_cc_done    (cc_done),
+      .o_mod_done   (mod_done),
+      .o_norm_valid (norm_valid),
+      .o_norm       (norm),
+      .o_sync_flags (sync_flags),
+      .o_cmp_sat    (cmp_sat),
+      .o_sync_exp   (sync_exp),
+      .o_cc_exp     (cc_exp),
+      .o_mod_exp    (mod_exp)
+  );
+
+  // PWM and gate stage
+  imb_pwm u_pwm (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (pwm_cfg),
+      .i_gate_en  (glb_cfg.gate_en),
+      .i_trip     (trip),
+      .i_clear    (glb_cfg.clear),
+      .i_shadow_wr(shadow_wr),
+      .i_shadow   (shadow),
+      .i_sync_s   (sync_s),
+      .o_sync     (o_sync),
+      .o_gate     (o_gate),
+      .o_apex     (apex),
+      .o_apex_peak(apex_peak),
+      .o_to_apex  (to_apex),
+      .o_carrier  (carrier),
+      .o_t_half   (t_half),
+      .o_gates_off(gates_off),
+      .o_interlock(interlock),
+      .o_stat     (pwm_stat)
+  );
+
+  // latch the host trip until a clear
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      host_trip_r <= 1'b0;
+    end else if (glb_cfg.clear) begin
+      host_trip_r <= 1'b0;
+    end else if (glb_cfg.host_trip) begin
+      host_trip_r <= 1'b1;
+    end
+  end
+
+  // Local faults trip the gate stage directly while imb_prot is absent
+  assign trip = seq_fault || interlock || host_trip_r;
+  assign o_trip = trip;
+  assign run = glb_cfg.gate_en && !trip;
+
+  // turn level flags into status events
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      cmp_sat_r <= 1'b0;
+      phase_jump_r <= 1'b0;
+      loss_of_sync_r <= 1'b0;
+      trip_r <= 1'b0;
+      interlock_r <= 1'b0;
+    end else begin
+      cmp_sat_r <= cmp_sat;
+      phase_jump_r <= sync_flags.phase_jump;
+      loss_of_sync_r <= sync_flags.loss_of_sync;
+      trip_r <= trip;
+      interlock_r <= interlock;
+    end
+  end
+
+  always_comb begin
+    evt = '0;
+    evt.sdm_sat = sdm_evt.sat;
+    evt.sdm_stuck = sdm_evt.stuck;
+    evt.sd_clk_missing = sdm_evt.clk_missing;
+    evt.offset_done = sdm_evt.ofs_done;
+    evt.frame_drop = sdm_evt.frame_drop;
+    evt.ofs_abort = sdm_evt.ofs_abort;
+    evt.norm_err = sdm_evt.norm_err;
+    evt.interlock = interlock && !interlock_r;
+    evt.cmp_sat = cmp_sat && !cmp_sat_r;
+    evt.overrun = overrun_evt;
+    evt.watchdog = watchdog_evt;
+    evt.phase_jump = sync_flags.phase_jump && !phase_jump_r;
+    evt.loss_of_sync = sync_flags.loss_of_sync && !loss_of_sync_r;
+    evt.trip = trip && !trip_r;
+  end
+
+  // gather chip state
+  always_comb begin
+    glb_stat = '0;
+    glb_stat.locked = sync_flags.locked;
+    glb_stat.run = run;
+    glb_stat.gates_off = gates_off;
+    glb_stat.tripped = trip;
+  end
+
+  // Fault pins and flags wait for imb_prot, the rest are observation only
+  logic unused;
+  assign unused = ^{
+    sat,
+    stuck,
+    clk_missing,
+    i_desat,
+    i_trip_n,
+    apex_peak,
+    carrier,
+    tick,
+    sync_exp,
+    cc_exp,
+    mod_exp,
+    sync_flags.freq_clamp,
+    glb_cfg.commit,
+    glb_cfg.reserved
+  };
+
+endmodule
