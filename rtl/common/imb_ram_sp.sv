@@ -1,7 +1,7 @@
 // Single-port RAM wrapper
 module imb_ram_sp #(
-    parameter int unsigned DEPTH = 512,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 512,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
