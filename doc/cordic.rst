@@ -242,9 +242,9 @@ Accuracy
 --------
 
 The CORDIC testbench compares every result with a floating-point reference.
-The bounds below are in Q12.20 LSBs, with |v| the magnitude of the input
-vector and |q| the exact quotient, both in LSBs. Results whose exact value is
-outside the 32-bit range are compared after saturation.
+The bounds below are in Q12.20 LSBs, with V the magnitude of the input
+vector and Q the magnitude of the exact quotient, both in LSBs. Results whose
+exact value is outside the 32-bit range are compared after saturation.
 
 .. list-table::
    :header-rows: 1
@@ -252,13 +252,13 @@ outside the 32-bit range are compared after saturation.
    * - Result
      - Error bound
    * - rotation, each of ``o_x`` and ``o_y``
-     - 2 + 2e-6 |v|
+     - 2 + 2e-6 V
    * - magnitude
-     - 1 + 2e-7 |v|
+     - 1 + 2e-7 V
    * - angle
-     - 1 + 65536 / |v|
+     - 1 + 65536 / V
    * - quotient
-     - 0.5 + 2e-6 |q|
+     - 0.5 + 2e-6 Q
 
 For the DC-link reciprocals (x from 0.3 to 2 pu, y = 1.0) the quotient error
 is at most 4 LSBs. The angle of a vector below about 0.05 pu carries a larger

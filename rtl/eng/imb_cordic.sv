@@ -397,9 +397,20 @@ module imb_cordic
   assign o_z = out_z_r;
 
 `ifndef SYNTHESIS
+  // Hold the checks until the first reset, because the state before it is
+  // random in simulation and the top releases its reset through a synchronizer.
+  /* verilator lint_off PROCASSINIT */
+  // The flag lives only in simulation and must start clear before any reset.
+  bit checks_on = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) checks_on <= 1'b1;
+  end
+
   // Check the slots and the latency
   a_request_in_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req |-> slot_match)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_req |-> slot_match)
   else
     $error(
         "imb_cordic: request by owner %0d mode %0d at clock %0d after F is outside its slot",
@@ -409,15 +420,15 @@ module imb_cordic
     );
 
   a_not_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !cap_valid_r && !iter_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) accept |-> !cap_valid_r && !iter_busy_r)
   else $error("imb_cordic: request while an operation is running");
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##CORDIC_LAT o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) accept |-> ##CORDIC_LAT o_valid)
   else $error("imb_cordic: result not valid CORDIC_LAT clocks after the request");
 
   a_valid_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> !o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_valid |=> !o_valid)
   else $error("imb_cordic: valid longer than one clock");
 `endif
 

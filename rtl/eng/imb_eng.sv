@@ -336,6 +336,17 @@ module imb_eng
   assign o_done = done_r;
 
 `ifndef SYNTHESIS
+  // Hold the checks until the first reset, because the state before it is
+  // random in simulation and the top releases its reset through a synchronizer.
+  /* verilator lint_off PROCASSINIT */
+  // The flag lives only in simulation and must start clear before any reset.
+  bit checks_on = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) checks_on <= 1'b1;
+  end
+
   // Check the table and the operands
   initial begin
     assert (N_STEPS >= 1 && N_STEPS <= (1 << STEP_W))
@@ -343,35 +354,35 @@ module imb_eng
   end
 
   a_restart_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_start |-> !o_busy)
   else $error("imb_eng: start while busy");
 
   a_a_ext_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     read_valid_r && i_step.mac && i_step.a_src == A_EXT |-> 32'(i_step.a_idx) < N_A_EXT)
   else $error("imb_eng: step %0d reads A_EXT %0d", pc_r, i_step.a_idx);
 
   a_b_ext_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     read_valid_r && i_step.mac && i_step.b_src == B_EXT |-> 32'(i_step.b_idx) < N_B_EXT)
   else $error("imb_eng: step %0d reads B_EXT %0d", pc_r, i_step.b_idx);
 
   a_coef_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     read_valid_r && i_step.mac && (i_step.a_src == A_COEF) |-> 32'(i_step.a_idx) < N_COEF)
   else $error("imb_eng: step %0d reads bank word %0d", pc_r, i_step.a_idx);
 
   a_coef_b_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     read_valid_r && i_step.mac && (i_step.b_src == B_COEF) |-> 32'(i_step.b_idx) < N_COEF)
   else $error("imb_eng: step %0d reads bank word %0d", pc_r, i_step.b_idx);
 
   a_done_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_done |-> !o_busy)
   else $error("imb_eng: done while busy");
 
   a_pc_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_valid_r |-> pc_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !read_valid_r |-> pc_r == '0)
   else $error("imb_eng: step counter moved while idle");
 `endif
 

@@ -1,5 +1,286 @@
 // mod schedule
 
-localparam int unsigned MOD_N_STEPS = 1;
-localparam step_t MOD_TABLE[MOD_N_STEPS] = '{STEP_NOP};
+// Engine register file
+localparam int unsigned MOD_R_NORM_VP = 0;
+localparam int unsigned MOD_R_NORM_VN = 1;
+localparam int unsigned MOD_R_VP = 2;
+localparam int unsigned MOD_R_VN = 3;
+localparam int unsigned MOD_R_VDIFF = 4;
+localparam int unsigned MOD_R_VDIFF_NEG = 5;
+localparam int unsigned MOD_R_VLIM = 6;
+localparam int unsigned MOD_R_NP_POS = 7;
+localparam int unsigned MOD_R_NP_NEG = 8;
+localparam int unsigned MOD_R_RECIP_P = 9;
+localparam int unsigned MOD_R_RECIP_N = 10;
+localparam int unsigned MOD_R_VALPHA_POS = 11;
+localparam int unsigned MOD_R_VBETA_POS = 12;
+localparam int unsigned MOD_R_VALPHA = 13;
+localparam int unsigned MOD_R_VBETA = 14;
+localparam int unsigned MOD_R_MAG = 15;
+localparam int unsigned MOD_R_VB = 16;
+localparam int unsigned MOD_R_VC = 17;
+localparam int unsigned MOD_R_V0_MM = 18;
+localparam int unsigned MOD_R_Z_HI = 19;
+localparam int unsigned MOD_R_Z_LO = 20;
+localparam int unsigned MOD_R_LEVEL_A = 21;
+localparam int unsigned MOD_R_LEVEL_B = 22;
+localparam int unsigned MOD_R_LEVEL_C = 23;
+localparam int unsigned MOD_R_NP_SENS = 24;
+localparam int unsigned MOD_R_NP = 25;
+localparam int unsigned MOD_R_V0 = 26;
+localparam int unsigned MOD_R_PHASE_A = 27;
+localparam int unsigned MOD_R_PHASE_B = 28;
+localparam int unsigned MOD_R_PHASE_C = 29;
+localparam int unsigned MOD_R_DUTY_A = 30;
+localparam int unsigned MOD_R_DUTY_B = 31;
+localparam int unsigned MOD_R_DUTY_C = 32;
+localparam int unsigned MOD_R_CMP_A = 33;
+localparam int unsigned MOD_R_CMP_B = 34;
+localparam int unsigned MOD_R_CMP_C = 35;
+
+// A_EXT inputs
+localparam int unsigned MOD_A_RAW_VP = 0;
+localparam int unsigned MOD_A_RAW_VN = 1;
+localparam int unsigned MOD_A_CORDIC_X = 2;
+localparam int unsigned MOD_A_CORDIC_Y = 3;
+localparam int unsigned MOD_A_CORDIC_Z = 4;
+localparam int unsigned MOD_A_VREF_PD = 5;
+localparam int unsigned MOD_A_VREF_PQ = 6;
+localparam int unsigned MOD_A_VREF_ND = 7;
+localparam int unsigned MOD_A_VREF_NQ = 8;
+localparam int unsigned MOD_A_DAMP_ALPHA = 9;
+localparam int unsigned MOD_A_DAMP_BETA = 10;
+localparam int unsigned MOD_A_MAX = 11;
+localparam int unsigned MOD_A_MIN = 12;
+localparam int unsigned MOD_A_RAW_ICA = 13;
+localparam int unsigned MOD_A_RAW_ICB = 14;
+localparam int unsigned MOD_A_RAW_ICC = 15;
+localparam int unsigned MOD_N_A_EXT = 16;
+
+// B_EXT inputs
+localparam int unsigned MOD_B_MANT = 0;
+localparam int unsigned MOD_B_COS = 1;
+localparam int unsigned MOD_B_SIN = 2;
+localparam int unsigned MOD_B_SIN_NEG = 3;
+localparam int unsigned MOD_B_T_HALF = 4;
+localparam int unsigned MOD_B_SIGN_A = 5;
+localparam int unsigned MOD_B_SIGN_B = 6;
+localparam int unsigned MOD_B_SIGN_C = 7;
+localparam int unsigned MOD_N_B_EXT = 8;
+
+// Bank words
+localparam int unsigned MOD_K_OFS_VP = imb_reg_pkg::MOD_W_OFS_VP;
+localparam int unsigned MOD_K_GAIN_VP = imb_reg_pkg::MOD_W_GAIN_VP;
+localparam int unsigned MOD_K_OFS_VN = imb_reg_pkg::MOD_W_OFS_VN;
+localparam int unsigned MOD_K_GAIN_VN = imb_reg_pkg::MOD_W_GAIN_VN;
+localparam int unsigned MOD_K_LIM = imb_reg_pkg::MOD_W_K_LIM;
+localparam int unsigned MOD_K_NP = imb_reg_pkg::MOD_W_K_NP;
+localparam int unsigned MOD_N_COEF = imb_reg_pkg::MOD_BANK_WORDS;
+
+// Limit pairs
+localparam int unsigned MOD_LIM_POS = 1;
+localparam int unsigned MOD_LIM_VEC = 2;
+localparam int unsigned MOD_LIM_ZERO = 3;
+localparam int unsigned MOD_LIM_CMP = 4;
+
+// Unit conditions
+localparam int unsigned MOD_C_RUN = 0;
+localparam int unsigned MOD_C_NEG_A = 1;
+localparam int unsigned MOD_C_NEG_B = 2;
+localparam int unsigned MOD_C_NEG_C = 3;
+
+// Engine flags
+localparam int unsigned MOD_FL_VLIM = 0;
+localparam int unsigned MOD_FL_SENS_NEG = 1;
+localparam int unsigned MOD_FL_ZERO_CLAMP = 2;
+localparam int unsigned MOD_FL_SAT_A = 3;
+localparam int unsigned MOD_FL_SAT_B = 4;
+localparam int unsigned MOD_FL_SAT_C = 5;
+
+// Predicates as {pred_en, pred_pol, pred_idx}
+localparam logic [5:0] MOD_P_ALWAYS = 6'b00_0000;
+localparam logic [5:0] MOD_P_VLIM = {2'b11, 4'(MOD_FL_VLIM)};
+localparam logic [5:0] MOD_P_SENS_NEG = {2'b11, 4'(MOD_FL_SENS_NEG)};
+localparam logic [5:0] MOD_P_SENS_POS = {2'b10, 4'(MOD_FL_SENS_NEG)};
+localparam logic [5:0] MOD_P_UPPER_A = {2'b10, 4'(N_FLAGS + MOD_C_NEG_A)};
+localparam logic [5:0] MOD_P_LOWER_A = {2'b11, 4'(N_FLAGS + MOD_C_NEG_A)};
+localparam logic [5:0] MOD_P_UPPER_B = {2'b10, 4'(N_FLAGS + MOD_C_NEG_B)};
+localparam logic [5:0] MOD_P_LOWER_B = {2'b11, 4'(N_FLAGS + MOD_C_NEG_B)};
+localparam logic [5:0] MOD_P_UPPER_C = {2'b10, 4'(N_FLAGS + MOD_C_NEG_C)};
+localparam logic [5:0] MOD_P_LOWER_C = {2'b11, 4'(N_FLAGS + MOD_C_NEG_C)};
+
+// Flag updates as {flag_mode, flag_idx}
+localparam logic [4:0] MOD_F_NONE = 5'b0_0000;
+localparam logic [4:0] MOD_F_VLIM = {FL_CLAMP, 3'(MOD_FL_VLIM)};
+localparam logic [4:0] MOD_F_SENS = {FL_SIGN, 3'(MOD_FL_SENS_NEG)};
+localparam logic [4:0] MOD_F_ZERO = {FL_CLAMP, 3'(MOD_FL_ZERO_CLAMP)};
+localparam logic [4:0] MOD_F_SAT_A = {FL_CLAMP, 3'(MOD_FL_SAT_A)};
+localparam logic [4:0] MOD_F_SAT_B = {FL_CLAMP, 3'(MOD_FL_SAT_B)};
+localparam logic [4:0] MOD_F_SAT_C = {FL_CLAMP, 3'(MOD_FL_SAT_C)};
+
+// Immediates: 1.0 and -1.0 at shift 16, -0.5 and sqrt(3)/2 at shift 17
+localparam int MOD_ONE = 65536;
+localparam int MOD_MINUS_ONE = -65536;
+localparam int MOD_MINUS_HALF = -65536;
+localparam int MOD_HALF_SQRT3 = 113512;
+localparam int MOD_RECIP_SCALE = 256;
+
+// Dividend of the half-link reciprocals, 2 - 2^-13 in Q12.20
+localparam logic signed [31:0] MOD_RECIP_DIVIDEND = 32'sh001F_FF80;
+
+// CORDIC slot rows of this unit
+localparam int unsigned MOD_SLOT_RECIP_P = 0;
+localparam int unsigned MOD_SLOT_RECIP_N = 1;
+localparam int unsigned MOD_SLOT_VEC = 4;
+localparam int unsigned MOD_SLOT_ROT = 5;
+
+localparam int MOD_SHIFT_FRAME = -1;
+localparam int MOD_NO_WB = -1;
+
+// Steps that side logic, other units and testbenches key on
+localparam int unsigned MOD_STEP_VP = 4;
+localparam int unsigned MOD_STEP_VN = 6;
+localparam int unsigned MOD_STEP_RECIP_P = 40;
+localparam int unsigned MOD_STEP_RECIP_N = 68;
+localparam int unsigned MOD_STEP_PARK_P_FIRST = 113;
+localparam int unsigned MOD_STEP_PARK_P_LAST = 116;
+localparam int unsigned MOD_STEP_PARK_N_FIRST = 135;
+localparam int unsigned MOD_STEP_PARK_N_LAST = 140;
+localparam int unsigned MOD_STEP_ALPHA = 137;
+localparam int unsigned MOD_STEP_BETA = 141;
+localparam int unsigned MOD_STEP_MAG = 184;
+localparam int unsigned MOD_STEP_ROT_X = 209;
+localparam int unsigned MOD_STEP_ROT_Y = 210;
+localparam int unsigned MOD_STEP_SENS = 234;
+localparam int unsigned MOD_STEP_V0 = 239;
+localparam int unsigned MOD_STEP_CMP_A = 254;
+localparam int unsigned MOD_STEP_CMP_C = 256;
+localparam int unsigned MOD_STEP_SHADOW = 257;
+localparam int unsigned MOD_N_STEPS = 258;
+
+// Build one step. A negative shift selects the frame shift, a negative
+// destination writes nothing.
+// Integer arguments keep the table readable, and only their low bits are used.
+/* verilator lint_off UNUSEDSIGNAL */
+function automatic step_t mod_step(
+    input bit start, input a_src_e a_src, input int a_idx, input b_src_e b_src, input int b_arg,
+    input int shift, input int dest, input int lim, input logic [5:0] pred, input logic [4:0] flag);
+  step_t step;
+  step = STEP_NOP;
+  step.mac = 1'b1;
+  step.start = start;
+  step.a_src = a_src;
+  step.a_idx = IDX_W'(a_idx);
+  step.b_src = b_src;
+  if (b_src == B_IMM) begin
+    step.b_imm = COEF_W'(b_arg);
+  end else begin
+    step.b_idx = IDX_W'(b_arg);
+  end
+  step.shift_ext = (shift < 0);
+  step.shift = (shift < 0) ? 5'd0 : 5'(shift);
+  step.wb = (dest >= 0);
+  step.wb_idx = (dest >= 0) ? IDX_W'(dest) : '0;
+  step.lim = LIM_W'(lim);
+  step.pred_en = pred[5];
+  step.pred_pol = pred[4];
+  step.pred_idx = pred[3:0];
+  step.flag_mode = flag_mode_e'(flag[4:3]);
+  step.flag_idx = flag[2:0];
+  return step;
+endfunction
+/* verilator lint_on UNUSEDSIGNAL */
+
+// Rows: start, A source and index, B source and index or immediate, shift,
+// destination, clamp pair, predicate, flag. Missing rows are bubbles.
+// verilog_format: off
+localparam step_t MOD_TABLE[MOD_N_STEPS] = '{
+    // Calibrate the half-link voltages
+      0: mod_step(1, A_EXT,  MOD_A_RAW_VP,     B_EXT,  MOD_B_MANT,     MOD_SHIFT_FRAME, MOD_R_NORM_VP,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      1: mod_step(0, A_COEF, MOD_K_OFS_VP,     B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VP,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      2: mod_step(1, A_EXT,  MOD_A_RAW_VN,     B_EXT,  MOD_B_MANT,     MOD_SHIFT_FRAME, MOD_R_NORM_VN,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      3: mod_step(0, A_COEF, MOD_K_OFS_VN,     B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VN,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      4: mod_step(1, A_REG,  MOD_R_VP,         B_COEF, MOD_K_GAIN_VP,  14,              MOD_R_VP,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      6: mod_step(1, A_REG,  MOD_R_VN,         B_COEF, MOD_K_GAIN_VN,  14,              MOD_R_VN,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Form the link difference, the vector limit and the neutral-point offsets
+      7: mod_step(1, A_REG,  MOD_R_VP,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      9: mod_step(0, A_REG,  MOD_R_VN,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VDIFF,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+     10: mod_step(1, A_REG,  MOD_R_VN,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+     11: mod_step(0, A_REG,  MOD_R_VP,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VDIFF_NEG,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
+     12: mod_step(1, A_REG,  MOD_R_VP,         B_COEF, MOD_K_LIM,      17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+     13: mod_step(0, A_REG,  MOD_R_VN,         B_COEF, MOD_K_LIM,      17,              MOD_R_VLIM,       MOD_LIM_POS,  MOD_P_ALWAYS,   MOD_F_NONE),
+     14: mod_step(1, A_REG,  MOD_R_VDIFF,      B_COEF, MOD_K_NP,       14,              MOD_R_NP_POS,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
+     15: mod_step(1, A_REG,  MOD_R_VDIFF_NEG,  B_COEF, MOD_K_NP,       14,              MOD_R_NP_NEG,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Store the half-link reciprocals in Q3.28, so that B_REG reads them in Q3.14
+     40: mod_step(1, A_EXT,  MOD_A_CORDIC_Z,   B_IMM,  MOD_RECIP_SCALE, 0,              MOD_R_RECIP_P,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+     68: mod_step(1, A_EXT,  MOD_A_CORDIC_Z,   B_IMM,  MOD_RECIP_SCALE, 0,              MOD_R_RECIP_N,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Rotate the positive sequence back
+    113: mod_step(1, A_EXT,  MOD_A_VREF_PD,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    114: mod_step(0, A_EXT,  MOD_A_VREF_PQ,    B_EXT,  MOD_B_SIN_NEG,  16,              MOD_R_VALPHA_POS, 0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    115: mod_step(1, A_EXT,  MOD_A_VREF_PD,    B_EXT,  MOD_B_SIN,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    116: mod_step(0, A_EXT,  MOD_A_VREF_PQ,    B_EXT,  MOD_B_COS,      16,              MOD_R_VBETA_POS,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Add the negative sequence and the damping term
+    134: mod_step(1, A_REG,  MOD_R_VALPHA_POS, B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    135: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    136: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_SIN,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    137: mod_step(0, A_EXT,  MOD_A_DAMP_ALPHA, B_IMM,  MOD_ONE,        16,              MOD_R_VALPHA,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    138: mod_step(1, A_REG,  MOD_R_VBETA_POS,  B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    139: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    140: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    141: mod_step(0, A_EXT,  MOD_A_DAMP_BETA,  B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Compare the magnitude with the linear limit
+    184: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_MAG,        MOD_LIM_VEC,  MOD_P_ALWAYS,   MOD_F_VLIM),
+    // Take the limited vector from the rotation
+    209: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_VALPHA,     0,            MOD_P_VLIM,     MOD_F_NONE),
+    210: mod_step(1, A_EXT,  MOD_A_CORDIC_Y,   B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_VLIM,     MOD_F_NONE),
+    // Split into phases, phase a is alpha
+    212: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    213: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM,  MOD_HALF_SQRT3, 17,              MOD_R_VB,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    214: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    215: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM, -MOD_HALF_SQRT3, 17,              MOD_R_VC,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Form the min-max zero sequence and its limits
+    218: mod_step(1, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    219: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_R_V0_MM,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    220: mod_step(1, A_REG,  MOD_R_VP,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    221: mod_step(0, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_HI,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    222: mod_step(1, A_REG,  MOD_R_VN,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    223: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_LO,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Find the levels with the min-max zero sequence
+    224: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    225: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    226: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    227: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    228: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    229: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Sign the neutral-point offset by the current sensitivity
+    232: mod_step(1, A_EXT,  MOD_A_RAW_ICA,    B_EXT,  MOD_B_SIGN_A,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    233: mod_step(0, A_EXT,  MOD_A_RAW_ICB,    B_EXT,  MOD_B_SIGN_B,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    234: mod_step(0, A_EXT,  MOD_A_RAW_ICC,    B_EXT,  MOD_B_SIGN_C,   0,               MOD_R_NP_SENS,    0,            MOD_P_ALWAYS,   MOD_F_SENS),
+    235: mod_step(1, A_REG,  MOD_R_NP_POS,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_NEG, MOD_F_NONE),
+    236: mod_step(1, A_REG,  MOD_R_NP_NEG,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_POS, MOD_F_NONE),
+    // Keep the total zero sequence inside both half-links
+    237: mod_step(1, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    239: mod_step(0, A_REG,  MOD_R_NP,         B_IMM,  MOD_ONE,        16,              MOD_R_V0,         MOD_LIM_ZERO, MOD_P_ALWAYS,   MOD_F_ZERO),
+    // Add the zero sequence to the phases
+    242: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    243: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    244: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    245: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    246: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    247: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Divide by the active half-link
+    248: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_A,     0,            MOD_P_UPPER_A,  MOD_F_NONE),
+    249: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_A,     0,            MOD_P_LOWER_A,  MOD_F_NONE),
+    250: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_B,     0,            MOD_P_UPPER_B,  MOD_F_NONE),
+    251: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_B,     0,            MOD_P_LOWER_B,  MOD_F_NONE),
+    252: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_C,     0,            MOD_P_UPPER_C,  MOD_F_NONE),
+    253: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_C,     0,            MOD_P_LOWER_C,  MOD_F_NONE),
+    // Scale to compare values, saturated at the carrier
+    254: mod_step(1, A_REG,  MOD_R_DUTY_A,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_A,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_A),
+    255: mod_step(1, A_REG,  MOD_R_DUTY_B,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_B,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_B),
+    256: mod_step(1, A_REG,  MOD_R_DUTY_C,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_C,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_C),
+    default: STEP_NOP
+};
+// verilog_format: on
+
 localparam logic [63:0][31:0] MOD_REG_RESET = '0;

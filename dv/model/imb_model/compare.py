@@ -4,7 +4,7 @@ import sys
 import time
 from pathlib import Path
 
-from .ctrl import CtrlModel, TickInputs
+from .ctrl import CtrlModel, TickInputs, norm_fields
 from .engine import to_signed
 from .ticklog import UNITS, LogError, read_log
 
@@ -40,23 +40,49 @@ def check_latency(ticks, limit=LATENCY_MAX):
 
 
 class ErrorBound:
-    """Largest difference between the integer model and its exact twin, per register."""
+    """Largest difference between the integer model and its exact twin, per register.
+
+    A tick counts only when its raw words lie inside the modulator range, the
+    twin took the same branches (flags, wrap and voltage conditions), and no
+    exact value left the 32-bit range, because a saturation or another branch
+    is a difference of behaviour and not of arithmetic.
+    """
 
     def __init__(self):
         self.worst = {}
+        self.used = 0
+        self.skipped = 0
 
-    def add(self, unit, index, name, exact, integer):
-        error = abs(exact - to_signed(integer, 32))
-        key = (unit, index)
-        if error > self.worst.get(key, (0.0, name))[0]:
-            self.worst[key] = (error, name)
+    def usable(self, inputs, out, exact_out, model, exact):
+        _, _, osr = norm_fields(inputs.norm)
+        full = osr ** 3
+        if any(abs(to_signed(raw, 26)) > full for raw in inputs.raw):
+            return False
+        if out.flags != exact_out.flags or out.sync_flags != exact_out.sync_flags:
+            return False
+        if (model.sync.cond_r, model.sync.cond4) != (exact.sync.cond_r, exact.sync.cond4):
+            return False
+        if out.shadow[3] != exact_out.shadow[3]:
+            return False
+        return all(-(1 << 31) <= value < (1 << 31)
+                   for regs in exact_out.regs.values() for value in regs)
 
-    def report(self, model, limit=None):
-        lines = []
+    def add_tick(self, inputs, out, exact_out, model, exact):
+        if not self.usable(inputs, out, exact_out, model, exact):
+            self.skipped += 1
+            return
+        self.used += 1
+        for unit in model.units:
+            for index, name in model.reg_names(unit).items():
+                error = abs(exact_out.regs[unit][index] - to_signed(out.regs[unit][index], 32))
+                if error > self.worst.get((unit, index), (-1.0, name))[0]:
+                    self.worst[(unit, index)] = (error, name)
+
+    def report(self, model):
+        lines = [f"  {self.used} ticks used, {self.skipped} left out (saturation, other branch "
+                 f"or raw word outside the modulator range)"]
         for (unit, index), (error, name) in sorted(self.worst.items()):
-            if limit is not None and error > limit:
-                continue
-            lines.append(f"  {unit:4s} r{index:<2d} {name:22s} {error:12.1f} LSB")
+            lines.append(f"  {unit:4s} r{index:<2d} {name:36s} {error:10.1f} LSB")
         return lines
 
 
@@ -83,9 +109,6 @@ def compare_ticks(ticks, model=None, bound=None, progress=None):
                 if seen[index] != expected[index]:
                     problems.append(f"{unit} r{index} ({model.reg_name(unit, index)}): "
                                     f"expected {expected[index]:08x} seen {seen[index]:08x}")
-                elif exact is not None and index in model.reg_names(unit):
-                    bound.add(unit, index, model.reg_name(unit, index),
-                              exact_out.regs[unit][index], expected[index])
             if tick.flags[unit] != out.flags[unit]:
                 problems.append(f"{unit} flags: expected {out.flags[unit]:02x} "
                                 f"seen {tick.flags[unit]:02x}")
@@ -101,6 +124,9 @@ def compare_ticks(ticks, model=None, bound=None, progress=None):
         if tick.sync_flags is not None and out.sync_flags is not None \
                 and tick.sync_flags != out.sync_flags:
             problems.append(f"sync flags: expected {out.sync_flags:x} seen {tick.sync_flags:x}")
+
+        if exact is not None and not problems:
+            bound.add_tick(inputs, out, exact_out, model, exact)
 
         if problems:
             detail = "\n  ".join(problems[:12])

@@ -38,7 +38,6 @@ class Unit:
     """One engine unit with its side logic. Subclasses fill in the engine inputs."""
 
     name = "unit"
-    owner = 0
     carried = ()
 
     def __init__(self, ctrl, table, reg_reset, exact=False):
@@ -101,7 +100,8 @@ class Unit:
         engine.acc = other.engine.acc
         engine.flags = list(other.engine.flags)
         for name in self.carried:
-            setattr(self, name, getattr(other, name))
+            value = getattr(other, name)
+            setattr(self, name, list(value) if isinstance(value, list) else value)
 
 
 class CcUnit(Unit):
@@ -155,7 +155,6 @@ class CcUnit(Unit):
 
 class ModUnit(Unit):
     name = "mod"
-    owner = OWN_MOD
     carried = ("run_r", "t_half", "limit_cur", "limit_next")
 
     # operands of the unit's CORDIC requests, in slot order
@@ -265,13 +264,178 @@ class ModUnit(Unit):
 
 
 class SyncUnit(Unit):
-    """imb_sync. Placeholder until its specification gives the schedule."""
-
     name = "sync"
-    owner = OWN_SYNC
+    carried = ("cond_r", "mag_p", "angle_p", "mag_n", "trig_nxt", "trig_cur", "omega_cur",
+               "good_count", "bad_count", "flags_r")
+
+    RESET = {34: 0x0010_0000, 35: 0x1000_0000, 40: TRIG_ONE, 42: TRIG_ONE}
+    COUNT_MAX = 0xFFFF
 
     def __init__(self, ctrl, exact=False):
-        raise tables.TableError("doc/sync.rst has no schedule table yet")
+        reset = [self.RESET.get(index, 0) for index in range(64)]
+        super().__init__(ctrl, tables.sync_table(), reset, exact)
+        self.reg_names = tables.sync_names()
+
+    def reset(self):
+        super().reset()
+        self.cond_r = (0, 0, 1)
+        self.mag_p = 0
+        self.angle_p = 0
+        self.mag_n = 0
+        self.trig_nxt = [TRIG_ONE, 0, TRIG_ONE, 0]
+        self.trig_cur = [TRIG_ONE, 0, TRIG_ONE, 0]
+        self.omega_cur = Q_ONE
+        self.cond4 = 0
+        self.good_count = 0
+        self.bad_count = 0
+        self.flags_r = 0
+        self.requests = {}
+
+    # exports read by the other units
+    @property
+    def cos_cur(self):
+        return self.trig_cur[0]
+
+    @property
+    def sin_cur(self):
+        return self.trig_cur[1]
+
+    @property
+    def cos_mod_cur(self):
+        return self.trig_cur[2]
+
+    @property
+    def sin_mod_cur(self):
+        return self.trig_cur[3]
+
+    def vp_d(self):
+        return self.regs[27]
+
+    def vp_q(self):
+        return self.regs[28]
+
+    def flag_word(self):
+        return self.flags_r
+
+    def start(self, inputs):
+        super().start(inputs)
+        self.trig_cur = list(self.trig_nxt)
+        self.omega_cur = self.regs[34]
+        self.requests = {}
+
+    def load_state(self, other):
+        super().load_state(other)
+        self.cond4 = other.cond4
+
+    def a_ext(self, index, number):
+        if index < 3:
+            return self.raw[index]
+        if index == 3:
+            return self.mag_p
+        if index == 4:
+            return self.angle_p
+        if index == 5:
+            return self.mag_n
+        if 6 <= index <= 9:
+            return self.trig_nxt[index - 6]
+        return 0
+
+    def b_ext(self, index, number):
+        if index == 0:
+            return self.mant
+        if index == 1:
+            return self.cos_cur
+        if index == 2:
+            return self.sin_cur
+        if index == 3:
+            return -self.sin_cur if self.exact else sat(-self.sin_cur, 18)
+        return 0
+
+    def limit(self, pair):
+        low = to_signed(self.coef(8), 32)
+        high = to_signed(self.coef(9), 32)
+        if pair == 1:
+            return low, high
+        if pair == 2:
+            return (to_signed((self.coef(8) & 0xFFFFFF) << 8, 32),
+                    to_signed((self.coef(9) & 0xFFFFFF) << 8, 32))
+        return 0, 0
+
+    def cond(self, index, number):
+        if index == 0:
+            return self.run_r
+        if 1 <= index <= 3:
+            return self.cond_r[index - 1]
+        if index == 4:
+            return self.cond4
+        return 0
+
+    def _wrapped(self, value):
+        if self.exact:
+            return (value + (1 << 19)) % (1 << 20) - (1 << 19)
+        return to_signed(value, 20)
+
+    def side(self, clock):
+        regs = self.regs
+        cordic = self.ctrl.cordic
+        slots = [s for s in cordic.slots if s[1] == OWN_SYNC]
+
+        # take the results of the own requests
+        due = self.requests.pop(clock, None)
+        if due is not None and cordic.valid and cordic.owner == OWN_SYNC:
+            if due == 0:
+                self.mag_p, self.angle_p = cordic.x, cordic.z
+                self.cond4 = int(cordic.x >= to_signed(self.coef(16), 32))
+            elif due == 1:
+                self.mag_n = cordic.x
+            elif due == 2:
+                self.trig_nxt[0:2] = [self.round_trig(cordic.x), self.round_trig(cordic.y)]
+            elif due == 3:
+                self.trig_nxt[2:4] = [self.round_trig(cordic.x), self.round_trig(cordic.y)]
+
+        # raise the own requests
+        for number, (offset, _, mode) in enumerate(slots):
+            if offset != clock:
+                continue
+            if number == 0:
+                cordic.request(clock, OWN_SYNC, mode, regs[27], regs[28], 0)
+            elif number == 1:
+                cordic.request(clock, OWN_SYNC, mode, regs[29], regs[30], 0)
+            elif number == 2:
+                cordic.request(clock, OWN_SYNC, mode, Q_ONE, 0, self._wrapped(regs[38]))
+            else:
+                cordic.request(clock, OWN_SYNC, mode, Q_ONE, 0, self._wrapped(regs[39]))
+            self.requests[clock + cordic.latency] = number
+
+        # register the angle-wrap conditions from the register file
+        angle = regs[36]
+        high = int(angle >= 1 << 27)
+        low = int(angle < -(1 << 27))
+        self.cond_r = (high, low, int(not (high or low)))
+
+        # update the flags in the write-back clock of the last step
+        if clock == self.engine.n_steps + 2:
+            self._flags()
+
+    def _flags(self):
+        regs = self.regs
+        error = abs(regs[31])
+        magnitude = regs[32]
+        clamp = self.engine.flags[0]
+        v_min = to_signed(self.coef(16), 32)
+        good = error <= to_signed(self.coef(14), 32) and not clamp and magnitude >= v_min
+        bad = error > to_signed(self.coef(15), 32) or clamp or magnitude < v_min
+        self.good_count = min(self.good_count + 1, self.COUNT_MAX) if good else 0
+        self.bad_count = min(self.bad_count + 1, self.COUNT_MAX) if bad else 0
+
+        locked = int(good and self.good_count >= to_signed(self.coef(17), 32))
+        loss = (self.flags_r >> 1) & 1
+        if bad and self.bad_count >= to_signed(self.coef(18), 32):
+            loss = 1
+        elif locked:
+            loss = 0
+        phase_jump = int(error > to_signed(self.coef(13), 32))
+        self.flags_r = (locked << 3) | (phase_jump << 2) | (loss << 1) | int(clamp)
 
 
 class CtrlModel:
@@ -312,7 +476,7 @@ class CtrlModel:
         for unit in self.unit_list:
             unit.start(inputs)
         done = {unit.name: unit.engine.done_clock() for unit in self.unit_list}
-        last = max(done.values())
+        last = max(done.values()) + 1
 
         for clock in range(last + 1):
             self.cordic.clock(clock)

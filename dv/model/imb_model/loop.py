@@ -1,6 +1,6 @@
 """Floating-point current loop and LCL plant"""
 import math
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass
 
 import numpy as np
 from scipy import linalg, signal
@@ -68,7 +68,6 @@ class StepResult:
     rise_time: float
     settle_time: float
     cross_peak: float
-    extra: dict = field(default_factory=dict)
 
 
 class LclPlant:
@@ -122,18 +121,14 @@ class Dsogi:
     """Positive-sequence extraction by a dual SOGI, discretised by the bilinear rule."""
 
     def __init__(self, k=math.sqrt(2.0), omega=OMEGA_BASE, ts=TS):
-        num_d = [k * omega, 0.0]
-        num_q = [k * omega * omega]
         den = [1.0, k * omega, omega * omega]
-        a, b, c, d = signal.tf2ss(num_d, den)
-        _, bq, cq, dq = signal.tf2ss(num_q, den)
-        sys = signal.cont2discrete((a, np.hstack([b, bq]), np.vstack([c, cq]),
-                                    np.array([[d[0, 0], 0.0], [dq[0, 0], 0.0]])), ts,
-                                   method="bilinear")
-        self.ad, self.bd, self.cd, self.dd = (np.asarray(m) for m in sys[:4])
-        # both filters share the state, so keep one state per axis
-        self.bd = self.bd[:, :1]
-        self.dd = self.dd[:, :1]
+        a, b, c, d = signal.tf2ss([k * omega, 0.0], den)
+        _, _, c_q, d_q = signal.tf2ss([k * omega * omega], den)
+
+        # both outputs share the state of the same denominator
+        discrete = signal.cont2discrete((a, b, np.vstack([c, c_q]), np.vstack([d, d_q])), ts,
+                                        method="bilinear")
+        self.ad, self.bd, self.cd, self.dd = (np.asarray(m) for m in discrete[:4])
         self.x_alpha = np.zeros(2)
         self.x_beta = np.zeros(2)
 
@@ -233,12 +228,6 @@ class ClosedLoop:
         """Put the loop in its steady state for a constant reference."""
         matrix, offset = self.affine_map(i_ref, amplitude)
         self.unpack(np.linalg.solve(np.eye(len(offset)) - matrix, offset))
-
-
-def spectral_radius(params, gains):
-    loop = ClosedLoop(params, gains, substeps=1)
-    matrix, _ = loop.affine_map()
-    return float(np.max(np.abs(np.linalg.eigvals(matrix))))
 
 
 def simulate_step(params, gains, step=0.5, q_ref=0.0, ticks=400, step_tick=16,

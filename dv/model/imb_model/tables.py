@@ -81,6 +81,15 @@ def cc_names(path=DOC / "cc.rst"):
     return _cc_parse(path)[1]
 
 
+def sync_table(path=DOC / "sync.rst"):
+    """The imb_sync schedule, in the same table layout as imb_cc."""
+    return _cc_parse(path)[0]
+
+
+def sync_names(path=DOC / "sync.rst"):
+    return _cc_parse(path)[1]
+
+
 def _cc_parse(path):
     header, rows = find_table(path, "Step", ("Op", "A", "B", "Shift", "Dest", "Clamp",
                                              "Predicate", "Flag"))

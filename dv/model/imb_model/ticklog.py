@@ -111,3 +111,24 @@ def read_log(path):
     if not ticks:
         raise LogError(f"{path}: no ticks")
     return ticks
+
+
+def format_tick(number, inputs, out, latency=None):
+    """Log lines of one tick in the order a testbench writes them."""
+    lines = [f"T {number} {inputs.run} {inputs.outer_phase}",
+             "F " + " ".join(f"{raw & 0xFFFFFFFF:08x}" for raw in inputs.raw) + f" {inputs.norm:08x}",
+             f"P {inputs.t_half:04x}"]
+    for unit in UNITS:
+        lines.append(f"B {unit} " + " ".join(f"{word:08x}" for word in inputs.banks[unit]))
+    for unit in UNITS:
+        if unit in out.regs:
+            words = " ".join(f"{word:08x}" for word in out.regs[unit])
+            lines.append(f"R {unit} {words} {out.flags[unit]:02x}")
+    if out.sync_flags is not None:
+        lines.append(f"Y {out.sync_flags:x}")
+    if out.shadow is not None:
+        cmp0, cmp1, cmp2, upper, cmp_sat = out.shadow
+        lines.append(f"S {cmp0:04x} {cmp1:04x} {cmp2:04x} {upper:x} {cmp_sat:x}")
+    if latency is not None:
+        lines.append(f"L {latency}")
+    return lines

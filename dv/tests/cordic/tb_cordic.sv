@@ -41,7 +41,7 @@ module tb_cordic;
       .o_z(result_z)
   );
 
-  // Clock and watchdog
+  // Run the clock and the watchdog
   longint unsigned clocks;
 
   initial begin
@@ -57,7 +57,7 @@ module tb_cordic;
     end
   end
 
-  // Directed operands, consumed before the random ones
+  // Queue directed operands ahead of the random ones
   typedef struct {
     q_t x;
     q_t y;
@@ -73,7 +73,7 @@ module tb_cordic;
   task automatic add_directed();
     q_t  angle;
     real vp;
-    // Rotations of the unit vector around the quadrant boundaries
+    // Rotate the unit vector around the quadrant boundaries
     for (int quarter = -2; quarter <= 2; quarter++) begin
       for (int delta = -2; delta <= 2; delta++) begin
         angle = q_t'(quarter * (1 << 18) + delta);
@@ -88,7 +88,7 @@ module tb_cordic;
     directed[CORDIC_ROT].push_back('{x: Q_MIN, y: Q_MIN, z: q_t'(-(1 << 17))});
     directed[CORDIC_ROT].push_back('{x: '0, y: '0, z: '0});
 
-    // Vectoring on the axes, the diagonals and at the extremes
+    // Vector on the axes, the diagonals and at the extremes
     directed[CORDIC_VEC].push_back('{x: Q_ONE, y: '0, z: '0});
     directed[CORDIC_VEC].push_back('{x: -Q_ONE, y: '0, z: '0});
     directed[CORDIC_VEC].push_back('{x: '0, y: Q_ONE, z: '0});
@@ -101,7 +101,7 @@ module tb_cordic;
     directed[CORDIC_VEC].push_back('{x: Q_MIN, y: Q_MIN, z: '0});
     directed[CORDIC_VEC].push_back('{x: Q_MIN, y: '0, z: '0});
 
-    // DC-link reciprocals over 0.3 .. 2 pu, then the special operands
+    // Divide over the DC-link range 0.3 .. 2 pu, then the special operands
     for (int k = 0; k <= 40; k++) begin
       vp = 0.3 + 1.7 * k / 40.0;
       directed[CORDIC_LIN].push_back('{x: pu(vp), y: Q_ONE, z: '0});
@@ -117,7 +117,7 @@ module tb_cordic;
     directed[CORDIC_LIN].push_back('{x: 3, y: -3, z: '0});
   endtask
 
-  // Random operands of a realistic size, with some full-range words
+  // Draw operands of a realistic size, with some full-range words
   function automatic q_t random_pu(int max_milli);
     return q_t'(longint'($urandom_range(0, 2 * max_milli)) - max_milli) * 1048576 / 1000;
   endfunction
@@ -256,21 +256,21 @@ module tb_cordic;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    if (test_case != "stray") add_directed();
+    if (test_case != "stray" && test_case != "owner") add_directed();
 
-    if (test_case == "stray") begin
-      // A request between slots must trip the slot assertion
+    if (test_case == "stray" || test_case == "owner") begin
+      // Request between slots or as the wrong owner, which must trip the slot assertion
       start = 1'b1;
       @(negedge clk);
       start = 1'b0;
-      repeat (CORDIC_SLOTS[0].offset + 2) @(negedge clk);
+      repeat (CORDIC_SLOTS[0].offset - 1 + (test_case == "stray" ? 3 : 0)) @(negedge clk);
       req   = 1'b1;
-      owner = CORDIC_SLOTS[0].owner;
+      owner = (test_case == "owner") ? OWN_SYNC : CORDIC_SLOTS[0].owner;
       mode  = CORDIC_SLOTS[0].mode;
       @(negedge clk);
       req = 1'b0;
       repeat (CORDIC_LAT + 4) @(negedge clk);
-      $display("TEST FAILED: the stray request was not reported");
+      $display("TEST FAILED: the %s request was not reported", test_case);
       $fatal(1);
     end
 

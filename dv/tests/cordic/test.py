@@ -102,15 +102,18 @@ def load_model():
 
 
 def check_stray(build):
-    """A request between slots must trip the slot assertion."""
+    """A request between slots or by the wrong owner must trip the slot assertion."""
     binary = (build / "obj" / "Vtb").resolve()
-    with tempfile.TemporaryDirectory() as folder:
-        result = subprocess.run([str(binary), "+case=stray", "+seed=1"], cwd=folder,
-                                capture_output=True, text=True, timeout=120, check=False)
-    output = result.stdout + result.stderr
-    caught = result.returncode != 0 and "outside its slot" in output
-    print(f"stray request: {'reported' if caught else 'NOT reported'}")
-    return 0 if caught else 1
+    failures = 0
+    for case in ("stray", "owner"):
+        with tempfile.TemporaryDirectory() as folder:
+            result = subprocess.run([str(binary), f"+case={case}", "+seed=1"], cwd=folder,
+                                    capture_output=True, text=True, timeout=120, check=False)
+        output = result.stdout + result.stderr
+        caught = result.returncode != 0 and "outside its slot" in output
+        print(f"{case} request: {'reported' if caught else 'NOT reported'}")
+        failures += 0 if caught else 1
+    return failures
 
 
 def main():

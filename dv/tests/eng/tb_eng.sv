@@ -83,7 +83,7 @@ module tb_eng;
       .o_done(done)
   );
 
-  // Clock and watchdog
+  // Run the clock and the watchdog
   longint unsigned clocks;
 
   initial begin
@@ -99,7 +99,7 @@ module tb_eng;
     end
   end
 
-  // Random operands weighted towards the extremes
+  // Draw operands weighted towards the extremes
   function automatic q_t random_word();
     unique case ($urandom_range(
         0, 9
@@ -127,7 +127,7 @@ module tb_eng;
     endcase
   endfunction
 
-  // Random table that honours the three-step rule
+  // Draw a table that honours the three-step rule
   function automatic logic [IDX_W-1:0] pick_register(int k, int last_write[N_REGS]);
     logic [IDX_W-1:0] r;
     do begin
@@ -174,7 +174,7 @@ module tb_eng;
     end
   endtask
 
-  // Random bank and limit pairs for one tick
+  // Draw the bank and the limit pairs of a tick
   task automatic build_bank();
     q_t first;
     q_t second;
@@ -232,7 +232,7 @@ module tb_eng;
       if (start) k = 0;
       since_start <= k;
 
-      // operands at the read clock
+      // Record the operands in the read clock
       if (!start && k >= 1 && k <= int'(N_STEPS)) begin
         s = table_r[k-1];
         if (pc != step_idx_t'(k - 1)) fail($sformatf("o_pc %0d, expected %0d", pc, k - 1));
@@ -241,7 +241,7 @@ module tb_eng;
         shift_seen[k-1] = shift_ext;
       end
 
-      // result at the write-back clock
+      // Log the result in the write-back clock
       if (!start && k >= 3 && k <= int'(N_STEPS) + 2) begin
         s = table_r[k-3];
         $fdisplay(log_fd, "W %0d %0d %016h %08h %05h %02h %02h %08h %08h %02h %0d %0d %08h", tick,
@@ -249,7 +249,7 @@ module tb_eng;
                   lim_hi[s.lim], flags, wb, wb_idx, wb_data);
       end
 
-      // busy and done windows
+      // Check the busy and done windows
       if (!start && k >= 1 && k <= int'(N_STEPS) + 2 && !busy) fail("o_busy low inside the tick");
       if ((k == 0 || k > int'(N_STEPS) + 2) && busy) fail("o_busy high outside the tick");
       if (done != (!start && k == int'(N_STEPS) + 3)) fail($sformatf("o_done %0d", done));

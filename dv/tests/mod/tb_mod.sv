@@ -1,0 +1,344 @@
+// Modulator unit testbench
+module tb_mod;
+
+  import imb_pkg::*;
+  import imb_sched_pkg::*;
+  import imb_reg_pkg::*;
+
+  localparam int unsigned WATCHDOG_CLOCKS = 400_000;
+  localparam int unsigned TICK_CLOCKS = 320;
+  localparam real TWO_PI = 6.283185307179586;
+
+  logic clk;
+  logic rst_n;
+  logic start;
+  frame_t frame;
+  logic run;
+  cnt_t t_half;
+  mod_coef_t coef;
+  sync_exp_t sync_exp;
+  cc_exp_t cc_exp;
+  logic cordic_req;
+  cordic_mode_e cordic_mode;
+  q_t cordic_in_x;
+  q_t cordic_in_y;
+  q_t cordic_in_z;
+  logic cordic_valid;
+  cordic_owner_e cordic_owner;
+  q_t cordic_x;
+  q_t cordic_y;
+  q_t cordic_z;
+  mod_exp_t mod_exp;
+  logic shadow_req;
+  shadow_t shadow;
+  logic cmp_sat;
+  q_t [1:0] norm;
+  logic done;
+
+  imb_mod u_mod (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_start       (start),
+      .i_frame       (frame),
+      .i_run         (run),
+      .i_t_half      (t_half),
+      .i_coef        (coef),
+      .i_sync_exp    (sync_exp),
+      .i_cc_exp      (cc_exp),
+      .o_cordic_req  (cordic_req),
+      .o_cordic_mode (cordic_mode),
+      .o_cordic_x    (cordic_in_x),
+      .o_cordic_y    (cordic_in_y),
+      .o_cordic_z    (cordic_in_z),
+      .i_cordic_valid(cordic_valid && cordic_owner == OWN_MOD),
+      .i_cordic_owner(cordic_owner),
+      .i_cordic_x    (cordic_x),
+      .i_cordic_y    (cordic_y),
+      .i_cordic_z    (cordic_z),
+      .o_exp         (mod_exp),
+      .o_shadow_req  (shadow_req),
+      .o_shadow      (shadow),
+      .o_cmp_sat     (cmp_sat),
+      .o_norm        (norm),
+      .o_done        (done)
+  );
+
+  imb_cordic u_cordic (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_start(start),
+      .i_req  (cordic_req),
+      .i_owner(cordic_req ? OWN_MOD : OWN_NONE),
+      .i_mode (cordic_mode),
+      .i_x    (cordic_in_x),
+      .i_y    (cordic_in_y),
+      .i_z    (cordic_in_z),
+      .o_valid(cordic_valid),
+      .o_owner(cordic_owner),
+      .o_x    (cordic_x),
+      .o_y    (cordic_y),
+      .o_z    (cordic_z)
+  );
+
+  // Run the clock and the watchdog
+  longint unsigned clocks;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    clocks <= clocks + 1;
+    if (clocks > WATCHDOG_CLOCKS) begin
+      $display("TEST FAILED: watchdog after %0d clocks", clocks);
+      $fatal(1);
+    end
+  end
+
+  // Describe one directed vector in float
+  typedef struct {
+    string name;
+    real   vp;
+    real   vn;
+    real   vpd;
+    real   vpq;
+    real   vnd;
+    real   vnq;
+    real   damp_alpha;
+    real   damp_beta;
+    real   theta;
+    real   ia;
+    real   ib;
+    real   ic;
+    real   k_np;
+    real   k_lim;
+  } case_t;
+
+  case_t cases[$];
+
+  function automatic q_t to_q(real value);
+    return q_t'($rtoi(value * 1048576.0 + (value >= 0.0 ? 0.5 : -0.5)));
+  endfunction
+
+  function automatic coef_t to_coef(real value, int frac);
+    return coef_t'($rtoi(value * (2.0 ** frac) + (value >= 0.0 ? 0.5 : -0.5)));
+  endfunction
+
+  // Build the directed vectors
+  task automatic add_cases();
+    real angle;
+    // Cross the sector boundaries on a balanced link, every 30 degrees and just beside
+    for (int k = 0; k < 12; k++) begin
+      for (int side = -1; side <= 1; side++) begin
+        angle = k / 12.0 + side * 0.0005;
+        cases.push_back('{name: $sformatf("sector_%0d_%0d", k, side + 1), vp: 1.0, vn: 1.0,
+                        vpd: 0.9, vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0,
+                        damp_beta: 0.0, theta: angle, ia: 0.5, ib: -0.2, ic: -0.3, k_np: 1.0,
+                        k_lim: 75674.0 / 131072.0});
+      end
+    end
+
+    // Overmodulate on a sagging, unbalanced link
+    for (int k = 0; k < 18; k++) begin
+      angle = k / 18.0 + 0.013;
+      cases.push_back(
+          '{name: $sformatf("overmod_%0d", k), vp: 0.80, vn: 0.70, vpd: 0.95, vpq: 0.25,
+          vnd: 0.05, vnq: -0.03, damp_alpha: 0.01, damp_beta: -0.02, theta: angle,
+          ia: 0.8 * $cos(TWO_PI * angle), ib: 0.8 * $cos(TWO_PI * (angle - 1.0 / 3.0)),
+          ic: 0.8 * $cos(TWO_PI * (angle + 1.0 / 3.0)), k_np: 1.0, k_lim: 75674.0 / 131072.0});
+    end
+
+    // Clamp the offset on every tick inside the linear range
+    for (int k = 0; k < 12; k++) begin
+      angle = k / 12.0 + 0.021;
+      cases.push_back('{name: $sformatf("zero_clamp_%0d", k), vp: 1.05, vn: 0.95, vpd: 1.0,
+                      vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0, damp_beta: 0.0,
+                      theta: angle, ia: 0.6 * $cos(TWO_PI * angle + 0.4),
+                      ib: 0.6 * $cos(TWO_PI * (angle - 1.0 / 3.0) + 0.4),
+                      ic: 0.6 * $cos(TWO_PI * (angle + 1.0 / 3.0) + 0.4), k_np: 3.5,
+                      k_lim: 75674.0 / 131072.0});
+    end
+
+    // Add the negative sequence and damping inside the range
+    for (int k = 0; k < 6; k++) begin
+      angle = k / 6.0 + 0.05;
+      cases.push_back('{name: $sformatf("sequences_%0d", k), vp: 0.95, vn: 1.02, vpd: 0.6,
+                      vpq: -0.2, vnd: 0.15, vnq: 0.1, damp_alpha: 0.03, damp_beta: -0.04,
+                      theta: angle, ia: -0.3, ib: 0.4, ic: -0.1, k_np: 0.5,
+                      k_lim: 75674.0 / 131072.0});
+    end
+
+    // Set the limit above the linear range, so the carrier is the backstop
+    for (int k = 0; k < 4; k++) begin
+      angle = k / 4.0 + 0.03;
+      cases.push_back('{name: $sformatf("backstop_%0d", k), vp: 0.9, vn: 0.9, vpd: 1.2,
+                      vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0, damp_beta: 0.0,
+                      theta: angle, ia: 0.1, ib: 0.1, ic: -0.2, k_np: 0.0, k_lim: 0.75});
+    end
+  endtask
+
+  // Drive one vector on the unit inputs
+  task automatic apply_case(case_t c);
+    logic [MOD_BANK_WORDS-1:0][31:0] words;
+    frame = '0;
+    frame.norm.mant = 18'h1_0000;
+    frame.norm.shift = 5'd20;
+    frame.norm.osr = 9'd256;
+    frame.raw[CH_VP] = raw_t'($rtoi(c.vp / 2.0 * 16777216.0));
+    frame.raw[CH_VN] = raw_t'($rtoi(c.vn / 2.0 * 16777216.0));
+    frame.raw[CH_ICA] = raw_t'($rtoi(c.ia * 4194304.0));
+    frame.raw[CH_ICB] = raw_t'($rtoi(c.ib * 4194304.0));
+    frame.raw[CH_ICC] = raw_t'($rtoi(c.ic * 4194304.0));
+    words = MOD_BANK_RESET;
+    words[MOD_W_K_NP] = 32'(to_coef(c.k_np, 14));
+    words[MOD_W_K_LIM] = 32'(to_coef(c.k_lim, 17));
+    coef = mod_coef_t'(words);
+    sync_exp = '0;
+    sync_exp.sin_mod_cur = to_coef($sin(TWO_PI * c.theta), 16);
+    sync_exp.cos_mod_cur = to_coef($cos(TWO_PI * c.theta), 16);
+    sync_exp.trig_mod_cur_valid = 1'b1;
+    cc_exp.vref_pd = to_q(c.vpd);
+    cc_exp.vref_pq = to_q(c.vpq);
+    cc_exp.vref_nd = to_q(c.vnd);
+    cc_exp.vref_nq = to_q(c.vnq);
+    cc_exp.damp_alpha = to_q(c.damp_alpha);
+    cc_exp.damp_beta = to_q(c.damp_beta);
+    cc_exp.vref_p_valid = 1'b1;
+    cc_exp.vref_n_valid = 1'b1;
+    cc_exp.damp_valid = 1'b1;
+  endtask
+
+  function automatic logic [31:0] trig_word(coef_t value);
+    return 32'(value) & 32'h0003_ffff;
+  endfunction
+
+  function automatic logic [31:0] coef_words(int word);
+    logic [MOD_BANK_WORDS-1:0][31:0] words;
+    words = coef;
+    return words[word];
+  endfunction
+
+  // Run one tick and check its timing
+  int errors;
+  int log_fd;
+  shadow_t seen_shadow;
+  logic seen_sat;
+  logic [N_FLAGS-1:0] seen_flags;
+  q_t [63:0] seen_regs;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors < 20) $display("  error: %s", what);
+  endfunction
+
+  task automatic run_tick();
+    int requests;
+    int shadow_clock;
+    int done_clock;
+    requests = 0;
+    shadow_clock = -1;
+    done_clock = -1;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    for (int clock = 1; clock < int'(TICK_CLOCKS); clock++) begin
+      if (shadow_req) begin
+        requests++;
+        shadow_clock = clock;
+        seen_shadow = shadow;
+        seen_sat = cmp_sat;
+        seen_flags = u_mod.flags;
+        seen_regs = u_mod.regs;
+      end
+      if (done) done_clock = clock;
+      @(negedge clk);
+    end
+    if (requests != 1 || shadow_clock != int'(MOD_STEP_SHADOW) + 3) begin
+      fail($sformatf("%0d shadow requests, last at clock %0d after F", requests, shadow_clock));
+    end
+    if (done_clock != int'(MOD_N_STEPS) + 3)
+      fail($sformatf("done at clock %0d after F", done_clock));
+  endtask
+
+  // Run the vectors
+  string test_case;
+
+  initial begin
+    if (!$value$plusargs("case=%s", test_case)) test_case = "directed";
+    $display("mod: case %s", test_case);
+    $fflush();
+    $system("date +'mod: wall clock at start %T'");
+    log_fd = $fopen("mod.log", "w");
+    clocks = 0;
+    errors = 0;
+    start = 1'b0;
+    run = 1'b1;
+    t_half = cnt_t'(5000);
+    frame = '0;
+    coef = mod_coef_t'(MOD_BANK_RESET);
+    sync_exp = '0;
+    cc_exp = '0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Check that the first tick after reset reads an open, valid limit
+    if (mod_exp.limit_cur || !mod_exp.limit_cur_valid)
+      fail("limit after reset is not open and valid");
+
+    add_cases();
+    $fdisplay(log_fd, "T %0d", t_half);
+    foreach (cases[n]) begin
+      apply_case(cases[n]);
+      if (test_case == "reset" && n % 7 == 3) begin
+        // Reset in the middle of a tick and start in the first clock after it
+        start = 1'b1;
+        @(negedge clk);
+        start = 1'b0;
+        repeat (40 + 30 * (n % 5)) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (1 + n % 3) @(negedge clk);
+        rst_n = 1'b1;
+        if (mod_exp.limit_cur || !mod_exp.limit_cur_valid)
+          fail("limit after reset is not open and valid");
+        if (u_mod.regs != '0 || u_mod.flags != '0) fail("engine state not cleared by reset");
+      end
+      run_tick();
+      run_tick();
+      if (!mod_exp.limit_cur_valid) fail("applied limit not valid");
+      $fdisplay(log_fd, "V %s %f %f %f %f %f %f %f %f %f %f %f %f %f %f", cases[n].name,
+                cases[n].vp, cases[n].vn, cases[n].vpd, cases[n].vpq, cases[n].vnd, cases[n].vnq,
+                cases[n].damp_alpha, cases[n].damp_beta, cases[n].theta, cases[n].ia, cases[n].ib,
+                cases[n].ic, cases[n].k_np, cases[n].k_lim);
+      $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h", seen_shadow.cmp[0],
+                seen_shadow.cmp[1], seen_shadow.cmp[2], seen_shadow.upper, seen_sat,
+                mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags);
+      $fwrite(log_fd, "I %08h %08h %08h %08h %08h %05h %02h %08h %08h", 32'(frame.raw[CH_VP]),
+              32'(frame.raw[CH_VN]), 32'(frame.raw[CH_ICA]), 32'(frame.raw[CH_ICB]),
+              32'(frame.raw[CH_ICC]), frame.norm.mant, frame.norm.shift, trig_word(
+              sync_exp.sin_mod_cur), trig_word(sync_exp.cos_mod_cur));
+      $fwrite(log_fd, " %08h %08h %08h %08h %08h %08h", cc_exp.vref_pd, cc_exp.vref_pq,
+              cc_exp.vref_nd, cc_exp.vref_nq, cc_exp.damp_alpha, cc_exp.damp_beta);
+      $fwrite(log_fd, " %0d", t_half);
+      for (int w = 0; w < int'(MOD_BANK_WORDS); w++) $fwrite(log_fd, " %08h", coef_words(w));
+      $fwrite(log_fd, "\nR %02h", seen_flags);
+      for (int r = 0; r < 64; r++) $fwrite(log_fd, " %08h", seen_regs[r]);
+      $fwrite(log_fd, "\n");
+      if (n % 10 == 0) $display("mod: vector %0d of %0d (%s)", n, cases.size(), cases[n].name);
+    end
+    $fclose(log_fd);
+
+    $display("mod: %0d vectors, %0d clocks simulated", cases.size(), clocks);
+    $fflush();
+    $system("date +'mod: wall clock at end %T'");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

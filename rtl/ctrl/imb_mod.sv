@@ -1,0 +1,433 @@
+// Modulator
+module imb_mod
+  import imb_pkg::*;
+  import imb_sched_pkg::*;
+  import imb_reg_pkg::*;
+(
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_start,
+    // Only the raw words of the DC and converter-current channels are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t              i_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                i_run,
+    input  cnt_t                i_t_half,
+    input  mod_coef_t           i_coef,
+    // The modulation angle and its valid bit are the only fields read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sync_exp_t           i_sync_exp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cc_exp_t             i_cc_exp,
+    output logic                o_cordic_req,
+    output cordic_mode_e        o_cordic_mode,
+    output q_t                  o_cordic_x,
+    output q_t                  o_cordic_y,
+    output q_t                  o_cordic_z,
+    input  logic                i_cordic_valid,
+    input  cordic_owner_e       i_cordic_owner,
+    input  q_t                  i_cordic_x,
+    input  q_t                  i_cordic_y,
+    input  q_t                  i_cordic_z,
+    output mod_exp_t            o_exp,
+    output logic                o_shadow_req,
+    output shadow_t             o_shadow,
+    output logic                o_cmp_sat,
+    output q_t            [1:0] o_norm,
+    output logic                o_done
+);
+
+  localparam int unsigned CLOCK_MAX = (1 << STEP_W) - 1;
+  localparam int unsigned SHADOW_CLOCK = MOD_STEP_SHADOW + 3;
+  localparam int unsigned SHADOW_CLOCK_MAX = 330;
+  localparam coef_t SIGN_PLUS = 18'sd1;
+  localparam coef_t SIGN_MINUS = -18'sd1;
+
+  // Find the slot clocks of this unit
+  localparam int unsigned CLOCK_RECIP_P = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_P].offset);
+  localparam int unsigned CLOCK_RECIP_N = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_N].offset);
+  localparam int unsigned CLOCK_VEC = int'(CORDIC_SLOTS[MOD_SLOT_VEC].offset);
+  localparam int unsigned CLOCK_ROT = int'(CORDIC_SLOTS[MOD_SLOT_ROT].offset);
+
+  // Check that a step reads a CORDIC result while the CORDIC still holds it
+  function automatic bit holds_result(int unsigned slot, int unsigned step);
+    int unsigned first;
+    int unsigned last;
+    first = int'(CORDIC_SLOTS[slot].offset) + CORDIC_LAT;
+    last  = (slot + 1 < N_SLOTS) ? int'(CORDIC_SLOTS[slot+1].offset) + CORDIC_LAT : CLOCK_MAX;
+    return (step + 1 >= first) && (step + 1 < last);
+  endfunction
+
+  // Check that every read of a CORDIC result or a cc export sits at a named step
+  function automatic bit reads_at_named_steps();
+    int unsigned index;
+    for (int unsigned k = 0; k < MOD_N_STEPS; k++) begin
+      index = int'(MOD_TABLE[k].a_idx);
+      if (MOD_TABLE[k].mac && MOD_TABLE[k].a_src == A_EXT) begin
+        if ((index == MOD_A_CORDIC_X || index == MOD_A_CORDIC_Y || index == MOD_A_CORDIC_Z)
+            && !(k == MOD_STEP_RECIP_P || k == MOD_STEP_RECIP_N || k == MOD_STEP_MAG
+                 || k == MOD_STEP_ROT_X || k == MOD_STEP_ROT_Y)) begin
+          return 1'b0;
+        end
+        if ((index == MOD_A_VREF_PD || index == MOD_A_VREF_PQ)
+            && !(k >= MOD_STEP_PARK_P_FIRST && k <= MOD_STEP_PARK_P_LAST)) begin
+          return 1'b0;
+        end
+        if ((index == MOD_A_VREF_ND || index == MOD_A_VREF_NQ)
+            && !(k >= MOD_STEP_PARK_N_FIRST && k <= MOD_STEP_PARK_N_LAST)) begin
+          return 1'b0;
+        end
+        if ((index == MOD_A_DAMP_ALPHA || index == MOD_A_DAMP_BETA)
+            && !(k == MOD_STEP_ALPHA || k == MOD_STEP_BETA)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Check the schedule against the slots, the other units and the budget
+  localparam bit BUDGET_OK = (MOD_N_STEPS == MOD_STEP_SHADOW + 1)
+      && (SHADOW_CLOCK <= SHADOW_CLOCK_MAX);
+  localparam bit EXPORTS_OK = (MOD_STEP_PARK_P_FIRST >= CC_STEP_EXPORT_VREF_P + 3)
+      && (MOD_STEP_PARK_N_FIRST >= CC_STEP_EXPORT_VREF_N + 3)
+      && (MOD_STEP_ALPHA >= CC_STEP_EXPORT_DAMP + 3);
+  localparam bit REQUESTS_OK = (CLOCK_RECIP_P >= MOD_STEP_VP + 4)
+      && (CLOCK_RECIP_N >= MOD_STEP_VN + 4) && (CLOCK_VEC >= MOD_STEP_BETA + 4);
+  localparam bit RECIP_P_HELD = holds_result(MOD_SLOT_RECIP_P, MOD_STEP_RECIP_P);
+  localparam bit RECIP_N_HELD = holds_result(MOD_SLOT_RECIP_N, MOD_STEP_RECIP_N);
+  localparam bit MAG_HELD = holds_result(MOD_SLOT_VEC, MOD_STEP_MAG);
+  localparam bit ANGLE_HELD = holds_result(MOD_SLOT_VEC, CLOCK_ROT - 1);
+  localparam bit ROT_X_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_X);
+  localparam bit ROT_Y_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_Y);
+  localparam bit READS_NAMED = reads_at_named_steps();
+  localparam bit SCHEDULE_OK = READS_NAMED && BUDGET_OK && EXPORTS_OK && REQUESTS_OK && RECIP_P_HELD
+      && RECIP_N_HELD && MAG_HELD && ANGLE_HELD && ROT_X_HELD && ROT_Y_HELD;
+
+  if (!SCHEDULE_OK) begin : g_bad_schedule
+    $fatal(1, "imb_mod: schedule does not fit the CORDIC slots, the cc exports or the budget");
+  end
+
+  // Latch run and the half period for the tick
+  logic run_r;
+  cnt_t t_half_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      t_half_r <= '0;
+    end else if (i_start) begin
+      run_r <= i_run;
+      t_half_r <= i_t_half;
+    end
+  end
+
+  // Count clocks after the frame strobe
+  step_idx_t tick_clock_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_clock_r <= step_idx_t'(CLOCK_MAX);
+    end else if (i_start) begin
+      tick_clock_r <= step_idx_t'(1);
+    end else if (tick_clock_r != step_idx_t'(CLOCK_MAX)) begin
+      tick_clock_r <= tick_clock_r + 1'b1;
+    end
+  end
+
+  // Show the engine state to the side logic
+  q_t   [       63:0] regs;
+  logic [N_FLAGS-1:0] flags;
+
+  // Request the CORDIC in the slots of this unit
+  always_comb begin
+    o_cordic_req = 1'b0;
+    o_cordic_mode = CORDIC_LIN;
+    o_cordic_x = regs[MOD_R_VP];
+    o_cordic_y = MOD_RECIP_DIVIDEND;
+    o_cordic_z = '0;
+    unique case (int'(tick_clock_r))
+      CLOCK_RECIP_P: begin
+        o_cordic_req = 1'b1;
+      end
+      CLOCK_RECIP_N: begin
+        o_cordic_req = 1'b1;
+        o_cordic_x   = regs[MOD_R_VN];
+        o_cordic_y   = -MOD_RECIP_DIVIDEND;
+      end
+      CLOCK_VEC: begin
+        o_cordic_req = 1'b1;
+        o_cordic_mode = CORDIC_VEC;
+        o_cordic_x = regs[MOD_R_VALPHA];
+        o_cordic_y = regs[MOD_R_VBETA];
+      end
+      CLOCK_ROT: begin
+        o_cordic_req = 1'b1;
+        o_cordic_mode = CORDIC_ROT;
+        o_cordic_x = regs[MOD_R_VLIM];
+        o_cordic_y = '0;
+        o_cordic_z = i_cordic_z;
+      end
+      default: ;
+    endcase
+  end
+
+  // Pick the largest and smallest phase voltage
+  q_t phase_max;
+  q_t phase_min;
+  q_t max_ab;
+  q_t min_ab;
+
+  always_comb begin
+    max_ab = (regs[MOD_R_VALPHA] >= regs[MOD_R_VB]) ? regs[MOD_R_VALPHA] : regs[MOD_R_VB];
+    min_ab = (regs[MOD_R_VALPHA] < regs[MOD_R_VB]) ? regs[MOD_R_VALPHA] : regs[MOD_R_VB];
+    phase_max = (max_ab >= regs[MOD_R_VC]) ? max_ab : regs[MOD_R_VC];
+    phase_min = (min_ab < regs[MOD_R_VC]) ? min_ab : regs[MOD_R_VC];
+  end
+
+  // Assemble the engine inputs
+  q_t    [MOD_N_A_EXT-1:0] a_ext;
+  coef_t [MOD_N_B_EXT-1:0] b_ext;
+
+  always_comb begin
+    a_ext[MOD_A_RAW_VP] = q_t'(i_frame.raw[CH_VP]);
+    a_ext[MOD_A_RAW_VN] = q_t'(i_frame.raw[CH_VN]);
+    a_ext[MOD_A_CORDIC_X] = i_cordic_x;
+    a_ext[MOD_A_CORDIC_Y] = i_cordic_y;
+    a_ext[MOD_A_CORDIC_Z] = i_cordic_z;
+    a_ext[MOD_A_VREF_PD] = i_cc_exp.vref_pd;
+    a_ext[MOD_A_VREF_PQ] = i_cc_exp.vref_pq;
+    a_ext[MOD_A_VREF_ND] = i_cc_exp.vref_nd;
+    a_ext[MOD_A_VREF_NQ] = i_cc_exp.vref_nq;
+    a_ext[MOD_A_DAMP_ALPHA] = i_cc_exp.damp_alpha;
+    a_ext[MOD_A_DAMP_BETA] = i_cc_exp.damp_beta;
+    a_ext[MOD_A_MAX] = phase_max;
+    a_ext[MOD_A_MIN] = phase_min;
+    a_ext[MOD_A_RAW_ICA] = q_t'(i_frame.raw[CH_ICA]);
+    a_ext[MOD_A_RAW_ICB] = q_t'(i_frame.raw[CH_ICB]);
+    a_ext[MOD_A_RAW_ICC] = q_t'(i_frame.raw[CH_ICC]);
+    b_ext[MOD_B_MANT] = coef_t'(i_frame.norm.mant);
+    b_ext[MOD_B_COS] = i_sync_exp.cos_mod_cur;
+    b_ext[MOD_B_SIN] = i_sync_exp.sin_mod_cur;
+    b_ext[MOD_B_SIN_NEG] = -i_sync_exp.sin_mod_cur;
+    b_ext[MOD_B_T_HALF] = coef_t'({2'b00, t_half_r});
+    b_ext[MOD_B_SIGN_A] = regs[MOD_R_LEVEL_A][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
+    b_ext[MOD_B_SIGN_B] = regs[MOD_R_LEVEL_B][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
+    b_ext[MOD_B_SIGN_C] = regs[MOD_R_LEVEL_C][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
+  end
+
+  // Unpack the bank by word
+  logic [MOD_BANK_WORDS-1:0][31:0] coef_words;
+  q_t   [    MOD_N_COEF-1:0]       coef;
+
+  assign coef_words = i_coef;
+
+  always_comb begin
+    for (int word = 0; word < int'(MOD_N_COEF); word++) begin
+      coef[word] = coef_words[word];
+    end
+  end
+
+  // Drive the limit pairs
+  q_t [15:0] lim_lo;
+  q_t [15:0] lim_hi;
+
+  always_comb begin
+    lim_lo = '0;
+    lim_hi = '0;
+    lim_hi[MOD_LIM_POS] = {1'b0, {(Q_W - 1) {1'b1}}};
+    lim_hi[MOD_LIM_VEC] = regs[MOD_R_VLIM];
+    lim_lo[MOD_LIM_ZERO] = regs[MOD_R_Z_LO];
+    lim_hi[MOD_LIM_ZERO] = regs[MOD_R_Z_HI];
+    lim_hi[MOD_LIM_CMP] = q_t'({16'd0, t_half_r});
+  end
+
+  // Drive the unit conditions
+  logic [N_COND-1:0] cond;
+
+  always_comb begin
+    cond = '0;
+    cond[MOD_C_RUN] = run_r;
+    cond[MOD_C_NEG_A] = regs[MOD_R_PHASE_A][Q_W-1];
+    cond[MOD_C_NEG_B] = regs[MOD_R_PHASE_B][Q_W-1];
+    cond[MOD_C_NEG_C] = regs[MOD_R_PHASE_C][Q_W-1];
+  end
+
+  // Look up the step
+  localparam int unsigned PC_W = $clog2(MOD_N_STEPS);
+
+  step_idx_t pc;
+  step_t     step;
+
+  always_comb begin
+    step = STEP_NOP;
+    if (pc < step_idx_t'(MOD_N_STEPS)) begin
+      step = MOD_TABLE[pc[PC_W-1:0]];
+    end
+  end
+
+  // Run the engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The write-back port and busy are observed by the assertions only.
+  logic             wb;
+  logic [IDX_W-1:0] wb_idx;
+  q_t               wb_data;
+  logic             busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  imb_eng #(
+      .N_STEPS  (MOD_N_STEPS),
+      .N_A_EXT  (MOD_N_A_EXT),
+      .N_B_EXT  (MOD_N_B_EXT),
+      .N_COEF   (MOD_N_COEF),
+      .REG_RESET(MOD_REG_RESET)
+  ) u_eng (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (i_start),
+      .o_pc       (pc),
+      .i_step     (step),
+      .i_a_ext    (a_ext),
+      .i_b_ext    (b_ext),
+      .i_shift_ext(i_frame.norm.shift),
+      .i_coef     (coef),
+      .i_lim_lo   (lim_lo),
+      .i_lim_hi   (lim_hi),
+      .i_cond     (cond),
+      .o_reg      (regs),
+      .o_flags    (flags),
+      .o_wb       (wb),
+      .o_wb_idx   (wb_idx),
+      .o_wb_data  (wb_data),
+      .o_busy     (busy),
+      .o_done     (o_done)
+  );
+
+  imb_eng_check #(
+      .N_STEPS(MOD_N_STEPS),
+      .TABLE  (MOD_TABLE)
+  ) u_check ();
+
+  // Request the shadow load
+  logic shadow_req;
+  logic cmp_sat;
+
+  always_comb begin
+    shadow_req = (int'(tick_clock_r) == SHADOW_CLOCK);
+    cmp_sat = flags[MOD_FL_SAT_A] || flags[MOD_FL_SAT_B] || flags[MOD_FL_SAT_C];
+    o_shadow.cmp[0] = regs[MOD_R_CMP_A][CNT_W-1:0];
+    o_shadow.cmp[1] = regs[MOD_R_CMP_B][CNT_W-1:0];
+    o_shadow.cmp[2] = regs[MOD_R_CMP_C][CNT_W-1:0];
+    o_shadow.upper[0] = !regs[MOD_R_PHASE_A][Q_W-1];
+    o_shadow.upper[1] = !regs[MOD_R_PHASE_B][Q_W-1];
+    o_shadow.upper[2] = !regs[MOD_R_PHASE_C][Q_W-1];
+  end
+
+  assign o_shadow_req = shadow_req;
+  assign o_cmp_sat = shadow_req && cmp_sat;
+
+  // Export the applied limit to imb_cc
+  // The next copy resets as written, so the first tick after reset reads
+  // a valid open limit.
+  logic limit_next_r;
+  logic limit_written_r;
+  logic limit_cur_r;
+  logic limit_cur_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_next_r <= 1'b0;
+      limit_written_r <= 1'b1;
+      limit_cur_r <= 1'b0;
+      limit_cur_valid_r <= 1'b1;
+    end else if (i_start) begin
+      limit_cur_r <= limit_next_r;
+      limit_cur_valid_r <= limit_written_r;
+      limit_written_r <= 1'b0;
+    end else if (shadow_req) begin
+      limit_next_r <= flags[MOD_FL_VLIM] || cmp_sat;
+      limit_written_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_exp.limit_cur = limit_cur_r;
+    o_exp.limit_cur_valid = limit_cur_valid_r;
+    o_norm[0] = regs[MOD_R_NORM_VP];
+    o_norm[1] = regs[MOD_R_NORM_VN];
+  end
+
+`ifndef SYNTHESIS
+  // Hold the checks until the first reset, because the state before it is
+  // random in simulation and the top releases its reset through a synchronizer.
+  /* verilator lint_off PROCASSINIT */
+  // The flag lives only in simulation and must start clear before any reset.
+  bit checks_on = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) checks_on <= 1'b1;
+  end
+
+  // Check cross-unit reads in the read clock of each step
+  function automatic bit reading(int unsigned first, int unsigned last);
+    return (int'(tick_clock_r) >= first + 1) && (int'(tick_clock_r) <= last + 1);
+  endfunction
+
+  a_vref_p_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
+      MOD_STEP_PARK_P_FIRST, MOD_STEP_PARK_P_LAST
+  ) |-> i_cc_exp.vref_p_valid)
+  else $error("imb_mod: positive-sequence reference read while not valid");
+
+  a_vref_n_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
+      MOD_STEP_PARK_N_FIRST, MOD_STEP_PARK_N_LAST
+  ) |-> i_cc_exp.vref_n_valid)
+  else $error("imb_mod: negative-sequence reference read while not valid");
+
+  a_damp_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
+      MOD_STEP_ALPHA, MOD_STEP_ALPHA
+  ) || reading(
+      MOD_STEP_BETA, MOD_STEP_BETA
+  ) |-> i_cc_exp.damp_valid)
+  else $error("imb_mod: damping term read while not valid");
+
+  a_trig_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
+      MOD_STEP_PARK_P_FIRST, MOD_STEP_PARK_N_LAST
+  ) |-> i_sync_exp.trig_mod_cur_valid)
+  else $error("imb_mod: modulation angle read while not valid");
+
+  // Check that CORDIC results arrive on time and are still held when read
+  a_cordic_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (int'(tick_clock_r) == CLOCK_RECIP_P + CORDIC_LAT || int'(tick_clock_r) == CLOCK_RECIP_N + CORDIC_LAT
+     || int'(tick_clock_r) == CLOCK_VEC + CORDIC_LAT || int'(tick_clock_r) == CLOCK_ROT + CORDIC_LAT)
+    |-> i_cordic_valid && i_cordic_owner == OWN_MOD)
+  else $error("imb_mod: CORDIC result missing at clock %0d", tick_clock_r);
+
+  a_cordic_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
+      MOD_STEP_RECIP_P, MOD_STEP_RECIP_P
+  ) || reading(
+      MOD_STEP_RECIP_N, MOD_STEP_RECIP_N
+  ) || reading(
+      MOD_STEP_MAG, MOD_STEP_MAG
+  ) || reading(
+      MOD_STEP_ROT_X, MOD_STEP_ROT_Y
+  ) || int'(tick_clock_r) == CLOCK_ROT |-> i_cordic_owner == OWN_MOD)
+  else $error("imb_mod: CORDIC result of another owner read at clock %0d", tick_clock_r);
+
+  // Check that each tick writes the next limit before the next frame strobe
+  a_limit_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_start |-> limit_written_r)
+  else $error("imb_mod: frame strobe before the applied limit of the last tick was written");
+
+  a_shadow_in_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) shadow_req |-> !i_start)
+  else $error("imb_mod: shadow request and frame strobe in one clock");
+`endif
+
+endmodule
