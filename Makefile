@@ -11,7 +11,7 @@ SIM_TESTS := $(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f))
 PY_TESTS := $(patsubst dv/tests/%/test.py,%,$(wildcard dv/tests/*/test.py))
 ALL_TESTS := $(sort $(SIM_TESTS) $(PY_TESTS))
 
-.PHONY: all lint elab test formal mutants clean $(addprefix test-,$(ALL_TESTS))
+.PHONY: all lint elab test formal mutants synth-eng clean $(addprefix test-,$(ALL_TESTS))
 
 all: lint elab test formal
 
@@ -44,6 +44,11 @@ formal:
 	    echo "[formal] $$name FAIL (see build/formal/$$name.log)"; fail=1; \
 	  fi; \
 	done; exit $$fail
+
+# synthesize and time the engine and the CORDIC alone
+synth-eng:
+	syn/eng/synth.sh imb_eng $(BUILD)/syn_eng
+	syn/eng/synth.sh imb_cordic $(BUILD)/syn_eng
 
 # apply the mutant table to copies of the tree
 mutants:

@@ -1,0 +1,77 @@
+Control datapath
+================
+
+imb_ctrl holds the three engine units that run every tick (imb_sync, imb_cc
+and imb_mod) and the one shared CORDIC. It adds no arithmetic of its own. It
+starts every unit on the same frame strobe, passes each unit's exports to the
+units that read them, merges the two CORDIC clients and collects the
+normalised channels for the auto offset. The instances are ``u_sync``,
+``u_cc``, ``u_mod`` and ``u_cordic``, and each unit's engine is ``u_eng``
+inside it.
+
+Connections
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+   * - ``i_start``, ``i_frame``, ``i_run``
+     - port
+     - all three units, ``i_start`` also to the CORDIC
+   * - ``i_t_half``
+     - port
+     - imb_mod
+   * - ``i_sync_coef``, ``i_cc_coef``, ``i_mod_coef``
+     - port
+     - the unit of the same name
+   * - ``o_sync_exp``
+     - imb_sync
+     - imb_cc, imb_mod and the port
+   * - ``o_cc_exp``
+     - imb_cc
+     - imb_mod and the port
+   * - ``o_mod_exp``
+     - imb_mod
+     - imb_cc and the port
+   * - ``o_shadow_req``, ``o_shadow``, ``o_cmp_sat``
+     - imb_mod
+     - port
+   * - ``o_sync_flags``
+     - imb_sync
+     - port
+   * - ``o_sync_done``, ``o_cc_done``, ``o_mod_done``
+     - each unit
+     - port
+
+``i_outer_phase`` has no reader until imb_outer is added to the wrapper. The
+run input goes to every unit unchanged, and each unit samples it at F.
+
+CORDIC
+------
+
+imb_sync and imb_mod each drive a request, a mode and the operands x, y and
+z. Only the owner of the current slot of ``CORDIC_SLOTS`` may request, so the
+wrapper ORs the two requests, takes the mode and operands from imb_sync when
+it requests and from imb_mod otherwise, and passes the owner of the request
+(``OWN_SYNC``, ``OWN_MOD`` or ``OWN_NONE``) to the CORDIC, which checks it
+against the slot. The result goes to both units, with ``i_cordic_valid``
+asserted only for the unit named in ``o_owner``. An assertion fails when both
+units request in the same clock.
+
+Normalised channels
+-------------------
+
+``o_norm`` carries the normalised value of every channel, in the channel
+order of imb_pkg: va, vb, vc from imb_sync, the six currents from imb_cc, Vp
+and Vn from imb_mod. Channel 11 (spare) has no engine and reads zero. The
+values are engine registers, so each one changes only at its unit's
+normalisation step.
+
+``o_norm_valid`` is asserted for one clock, in the clock after the last of
+the three ``o_done`` of a tick. By then every unit has written its
+normalised channels, and none writes them again before the next F. It is
+not asserted in a tick in which a unit does not finish, for example after a
+reset in mid-tick.
