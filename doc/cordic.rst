@@ -254,11 +254,15 @@ exact value is outside the 32-bit range are compared after saturation.
    * - rotation, each of ``o_x`` and ``o_y``
      - 2 + 2e-6 V
    * - magnitude
-     - 1 + 2e-7 V
+     - 1.25 + 2e-7 V
    * - angle
      - 1 + 65536 / V
    * - quotient
      - 0.5 + 2e-6 Q
+
+The constant part of the magnitude bound is 1.25 rather than 1 because on
+a vector of a few hundred LSBs the truncated iterations add up to more than
+one rounding step.
 
 For the DC-link reciprocals (x from 0.3 to 2 pu, y = 1.0) the quotient error
 is at most 4 LSBs. The angle of a vector below about 0.05 pu carries a larger

@@ -16,7 +16,7 @@ MODES = {0: "rot", 1: "vec", 2: "lin"}
 
 # error bounds in Q12.20 LSBs, for |v| and |q| in LSBs
 ROT_BOUND = (2.0, 2e-6)
-MAG_BOUND = (1.0, 2e-7)
+MAG_BOUND = (1.25, 2e-7)
 ANGLE_BOUND = (1.0, 65536.0)
 LIN_BOUND = (0.5, 2e-6)
 

@@ -52,7 +52,7 @@ for _ in range(20000):
         continue
     magnitude, ry, angle = cordic("CORDIC_VEC", x, y, 0)
     size = math.hypot(x, y)
-    if abs(magnitude - size) > 1 + 2e-7 * size or ry != 0:
+    if abs(magnitude - size) > 1.25 + 2e-7 * size or ry != 0:
         fail(f"vec magnitude {x} {y}: {magnitude} expected {size:.1f}")
     error = abs(wrap_turns(angle / ONE - math.atan2(y, x) / (2 * math.pi))) * ONE
     if error > 1 + 65536 / size or not -(1 << 19) <= angle < (1 << 19):

@@ -1,0 +1,528 @@
+// Control datapath random harness
+module tb_ctrl_random;
+  import imb_pkg::*;
+  import imb_reg_pkg::*;
+  import imb_sched_pkg::*;
+  import imb_tb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned TICK_CLOCKS = 400;
+  localparam int unsigned TICK_JITTER = 8;
+  localparam int unsigned APEX_TO_FRAME = 12;
+  localparam int unsigned DONE_TIMEOUT = 480;
+  localparam int unsigned T_HALF_DEFAULT = 5000;
+  localparam int unsigned N_OSR = 6;
+  localparam int OSR_LIST[N_OSR] = '{32, 64, 100, 128, 200, 256};
+
+  // clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #6.25 clk = ~clk;
+
+  // imb_ctrl inputs
+  logic start;
+  frame_t frame;
+  logic run;
+  cnt_t t_half;
+  logic apex;
+  logic [SYNC_BANK_WORDS-1:0][31:0] sync_bank;
+  logic [CC_BANK_WORDS-1:0][31:0] cc_bank;
+  logic [MOD_BANK_WORDS-1:0][31:0] mod_bank;
+
+  // imb_ctrl outputs
+  logic shadow_req;
+  shadow_t shadow;
+  logic sync_done;
+  logic cc_done;
+  logic mod_done;
+  sync_flags_t sync_flags;
+  logic cmp_sat;
+
+  // imb_seq outputs
+  logic shadow_wr;
+  shadow_t shadow_pwm;
+  logic [31:0] seq_tick;
+  logic [1:0] outer_phase;
+  logic overrun_evt;
+  logic watchdog_evt;
+  logic seq_fault;
+  seq_stat_t seq_stat;
+
+  imb_ctrl u_ctrl (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_start(start),
+      .i_frame(frame),
+      .i_run(run),
+      .i_outer_phase(outer_phase),
+      .i_t_half(t_half),
+      .i_sync_coef(sync_coef_t'(sync_bank)),
+      .i_cc_coef(cc_coef_t'(cc_bank)),
+      .i_mod_coef(mod_coef_t'(mod_bank)),
+      .o_shadow_req(shadow_req),
+      .o_shadow(shadow),
+      .o_sync_done(sync_done),
+      .o_cc_done(cc_done),
+      .o_mod_done(mod_done),
+      .o_norm_valid(),
+      .o_norm(),
+      .o_sync_flags(sync_flags),
+      .o_cmp_sat(cmp_sat),
+      .o_sync_exp(),
+      .o_cc_exp(),
+      .o_mod_exp()
+  );
+
+  imb_seq u_seq (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cfg(seq_cfg_t'(SEQ_CFG_RESET)),
+      .i_apex(apex),
+      .i_frame_valid(start),
+      .i_sync_done(sync_done),
+      .i_cc_done(cc_done),
+      .i_mod_done(mod_done),
+      .i_shadow_req(shadow_req),
+      .i_shadow(shadow),
+      .o_shadow_wr(shadow_wr),
+      .o_shadow(shadow_pwm),
+      .o_tick(seq_tick),
+      .o_outer_phase(outer_phase),
+      .i_clear(1'b0),
+      .o_overrun_evt(overrun_evt),
+      .o_watchdog_evt(watchdog_evt),
+      .o_fault(seq_fault),
+      .o_stat(seq_stat)
+  );
+
+  logic [31:0] tick_count;
+
+  imb_tb_tick_log u_log (
+      .i_clk(clk),
+      .i_start(start),
+      .i_frame(frame),
+      .i_run(run),
+      .i_outer_phase(outer_phase),
+      .i_t_half(t_half),
+      .i_tick(tick_count),
+      .i_sync_bank(sync_bank),
+      .i_cc_bank(cc_bank),
+      .i_mod_bank(mod_bank),
+      .i_sync_done(sync_done),
+      .i_cc_done(cc_done),
+      .i_mod_done(mod_done),
+      .i_sync_reg(u_ctrl.u_sync.u_eng.o_reg),
+      .i_cc_reg(u_ctrl.u_cc.u_eng.o_reg),
+      .i_mod_reg(u_ctrl.u_mod.u_eng.o_reg),
+      .i_sync_flags(u_ctrl.u_sync.u_eng.o_flags),
+      .i_cc_flags(u_ctrl.u_cc.u_eng.o_flags),
+      .i_mod_flags(u_ctrl.u_mod.u_eng.o_flags),
+      .i_shadow_req(shadow_req),
+      .i_shadow(shadow),
+      .i_cmp_sat(8'(cmp_sat)),
+      .i_shadow_load(shadow_wr)
+  );
+
+  // Log the sync flags beside the register file. The shared logger has no
+  // record for them, so this harness adds a Y record to the same file.
+  always @(posedge clk) begin
+    if (sync_done) u_log.put($sformatf("Y %01x", sync_flags));
+  end
+
+  // plausible grid state
+  real theta;
+  real freq;
+  real v_pos;
+  real v_neg;
+  real neg_phase;
+  real i_mag;
+  real i_angle;
+  real i_neg;
+  real vp_dc;
+  real vn_dc;
+  real ofs_noise [N_CH];
+  int  osr;
+  bit  sagging;
+
+  function automatic real uniform(real low, real high);
+    return low + (high - low) * (real'($urandom) / 4294967296.0);
+  endfunction
+
+  function automatic bit chance(real probability);
+    return uniform(0.0, 1.0) < probability;
+  endfunction
+
+  // disturbances scale with the activity of the run
+  real activity;
+
+  function automatic bit disturb(real probability);
+    return chance(probability * activity);
+  endfunction
+
+  function automatic norm_t make_norm(int r);
+    norm_t word;
+    real cube = real'(r) * real'(r) * real'(r);
+    real mant = 0.0;
+    int shift = 0;
+
+    // pick the shift that puts the mantissa in [2^16, 2^17)
+    for (int s = 0; s < 32; s++) begin
+      mant  = (2.0 ** (20 + s)) / cube;
+      shift = s;
+      if (mant >= 65536.0) break;
+    end
+    if ($rtoi(mant + 0.5) >= 131072) begin
+      shift = shift - 1;
+      mant  = mant / 2.0;
+    end
+    word.shift = NORM_SHIFT_W'(shift);
+    word.mant  = NORM_MANT_W'($rtoi(mant + 0.5));
+    word.osr   = OSR_W'(r);
+    return word;
+  endfunction
+
+  function automatic raw_t to_raw(real pu, real full_scale, int r);
+    real cube = real'(r) * real'(r) * real'(r);
+    real value = clip(pu / full_scale + uniform(-0.002, 0.002), -1.0, 1.0) * cube;
+    return raw_t'($rtoi(value + (value < 0.0 ? -0.5 : 0.5)));
+  endfunction
+
+  function automatic raw_t random_raw();
+    return raw_t'($urandom);
+  endfunction
+
+  // Advance the grid by one tick and build the frame. The grid keeps the
+  // 62.5 us step when T_HALF changes, because the PLL bank is scaled for it.
+  function automatic frame_t next_frame();
+    frame_t f;
+    real dt = real'(T_HALF_DEFAULT) * T_CLK_NS * 1.0e-9;
+    real v[3];
+    real ig[3];
+    real ic[3];
+    real angle;
+
+    // move the operating point
+    freq = clip(freq + uniform(-0.02, 0.02), 45.0, 55.0);
+    if (disturb(0.001)) freq = clip(freq + uniform(-3.0, 3.0), 45.0, 55.0);
+    theta = theta + freq * dt;
+    if (disturb(0.001)) theta = theta + uniform(-0.25, 0.25);
+    theta = theta - $floor(theta);
+    if (!sagging && disturb(0.001)) begin
+      sagging = 1;
+      v_pos = uniform(0.1, 0.95);
+      v_neg = uniform(0.0, 0.3);
+      neg_phase = uniform(0.0, 1.0);
+    end else if (sagging && chance(0.01)) begin
+      sagging = 0;
+      v_pos   = uniform(0.95, 1.1);
+      v_neg   = uniform(0.0, 0.02);
+    end
+    i_mag = clip(i_mag + uniform(-0.05, 0.05), 0.0, 1.2);
+    if (chance(0.01)) i_mag = uniform(0.0, 1.2);
+    i_angle = i_angle + uniform(-0.01, 0.01);
+    i_neg   = clip(i_neg + uniform(-0.01, 0.01), 0.0, 0.2);
+    vp_dc   = clip(vp_dc + uniform(-0.01, 0.01), 0.6, 1.4);
+    vn_dc   = clip(vn_dc + uniform(-0.01, 0.01), 0.6, 1.4);
+    if (disturb(0.002)) begin
+      vp_dc = uniform(0.5, 1.3);
+      vn_dc = clip(vp_dc + uniform(-0.2, 0.2), 0.5, 1.4);
+    end
+    if (chance(0.01)) osr = OSR_LIST[$urandom_range(N_OSR-1)];
+
+    // three-phase voltages and currents
+    for (int p = 0; p < 3; p++) begin
+      angle = 2.0 * PI * (theta - real'(p) / 3.0);
+      v[p]  = v_pos * $cos(angle) + v_neg * $cos(-angle + 2.0 * PI * neg_phase);
+      ig[p] = i_mag * $cos(angle + 2.0 * PI * i_angle) + i_neg * $cos(-angle);
+      ic[p] = ig[p] - 0.05 * v_pos * $sin(angle) + uniform(-0.02, 0.02);
+    end
+
+    for (int p = 0; p < 3; p++) begin
+      f.raw[CH_VA+p]  = to_raw(v[p] + ofs_noise[CH_VA+p], FS_V, osr);
+      f.raw[CH_IGA+p] = to_raw(ig[p] + ofs_noise[CH_IGA+p], FS_I, osr);
+      f.raw[CH_ICA+p] = to_raw(ic[p] + ofs_noise[CH_ICA+p], FS_I, osr);
+    end
+    f.raw[CH_VP] = to_raw(vp_dc, FS_DC, osr);
+    f.raw[CH_VN] = to_raw(vn_dc, FS_DC, osr);
+    f.raw[CH_SPARE] = to_raw(uniform(-0.5, 0.5), 1.0, osr);
+    f.norm = make_norm(osr);
+
+    // fully random words now and then
+    if (disturb(0.004)) f.raw[$urandom_range(N_CH-1)] = random_raw();
+    if (disturb(0.0005)) for (int ch = 0; ch < N_CH; ch++) f.raw[ch] = random_raw();
+    return f;
+  endfunction
+
+  // Move a bank word around its reset value, inside its write mask. Most
+  // changes stay within 5 % so that the loops keep working, and a few are
+  // wide or fully random. The PLL gains, limits and tick constants only get
+  // the small changes, so the PLL can lock within a run.
+  function automatic logic [31:0] perturb(logic [31:0] reset, logic [31:0] mask, bit wide = 1);
+    real value;
+    real spread;
+    if (wide && chance(0.05)) return $urandom & mask;
+    spread = wide && chance(0.1) ? 0.5 : 0.05;
+    if (mask == 32'h0003_FFFF) value = real'(signed'(18'(reset)));
+    else value = real'(signed'(reset));
+    if (value == 0.0) value = uniform(-10000.0, 10000.0);
+    return 32'($rtoi(value * uniform(1.0 - spread, 1.0 + spread))) & mask;
+  endfunction
+
+  // Shorten the lock and loss-of-sync counts so that a run of 1,500 ticks
+  // can reach both flags.
+  task automatic shorten_sync_counts();
+    sync_coef_t sync = sync_coef_t'(sync_bank);
+    sync.lock_ticks = 32'd40;
+    sync.los_ticks = 32'd200;
+    sync_bank = sync;
+  endtask
+
+  // keep the bank inside the ranges that the unit specifications allow
+  task automatic legalize_banks();
+    cc_coef_t cc;
+    sync_coef_t sync;
+    sync_coef_t sync_reset;
+    real product;
+
+    cc = cc_coef_t'(cc_bank);
+    cc.int_max[31] = 1'b0;
+    cc.out_max[31] = 1'b0;
+    cc_bank = cc;
+
+    sync = sync_coef_t'(sync_bank);
+    sync_reset = sync_coef_t'(SYNC_BANK_RESET);
+    sync.ki[17] = 1'b0;
+    sync.theta_step[17] = 1'b0;
+    sync.w_step[17] = 1'b0;
+    if (sync.freq_lo >= 32'sh0080_0000 || sync.freq_lo <= -32'sh0080_0000)
+      sync.freq_lo = sync_reset.freq_lo;
+    if (sync.freq_hi >= 32'sh0080_0000 || sync.freq_hi <= -32'sh0080_0000)
+      sync.freq_hi = sync_reset.freq_hi;
+    product = real'(sync.w_step[17:0]) * real'(sync.freq_hi) / 1048576.0;
+    if (product >= 131072.0 || product <= -131072.0) begin
+      sync.w_step  = sync_reset.w_step;
+      sync.freq_hi = sync_reset.freq_hi;
+    end
+    sync_bank = sync;
+  endtask
+
+  task automatic change_banks();
+    int unit = $urandom_range(2);
+    bit restore = chance(0.2);
+    case (unit)
+      0: begin
+        for (int i = 0; i < SYNC_BANK_WORDS; i++)
+        if (restore) sync_bank[i] = SYNC_BANK_RESET[i];
+        else if (chance(0.3))
+          sync_bank[i] = perturb(
+              SYNC_BANK_RESET[i], SYNC_BANK_WMASK[i], i < SYNC_W_KP || i > SYNC_W_W_STEP
+          );
+        shorten_sync_counts();
+      end
+      1:
+      for (int i = 0; i < CC_BANK_WORDS; i++)
+        if (restore) cc_bank[i] = CC_BANK_RESET[i];
+        else if (chance(0.3)) cc_bank[i] = perturb(CC_BANK_RESET[i], CC_BANK_WMASK[i]);
+      default:
+      for (int i = 0; i < MOD_BANK_WORDS; i++)
+        if (restore) mod_bank[i] = MOD_BANK_RESET[i];
+        else if (chance(0.3)) mod_bank[i] = perturb(MOD_BANK_RESET[i], MOD_BANK_WMASK[i]);
+    endcase
+    legalize_banks();
+  endtask
+
+  // Check that imb_seq passes the compare set of the request to imb_pwm and
+  // counts one tick per apex.
+  shadow_t shadow_requested;
+  int unsigned apexes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apexes <= 0;
+    end else begin
+      if (apex) apexes <= apexes + 1;
+      if (shadow_req) shadow_requested <= shadow;
+      if (shadow_wr && shadow_pwm != shadow_requested)
+        error($sformatf(
+              "tick %0d: imb_seq loaded %h, requested %h", tick_count, shadow_pwm, shadow_requested
+              ));
+      if (start && (seq_tick != 32'(apexes) || outer_phase != seq_tick[1:0]))
+        error($sformatf(
+              "tick %0d: imb_seq tick %0d phase %0d after %0d apexes",
+              tick_count,
+              seq_tick,
+              outer_phase,
+              apexes
+              ));
+    end
+  end
+
+  // completion bookkeeping and watchdogs
+  longint unsigned clocks;
+  longint unsigned clock_limit;
+  int unsigned since_start;
+  int unsigned seen_sync;
+  int unsigned seen_cc;
+  int unsigned seen_mod;
+  int unsigned seen_req;
+  bit tick_open;
+
+  // print the events of each tick with +verbose
+  bit verbose;
+
+  always @(posedge clk) begin
+    if (verbose && rst_n && (start || apex || sync_done || cc_done || mod_done || shadow_req || shadow_wr
+        || overrun_evt || watchdog_evt))
+      $display(
+          "F+%0d: start %b apex %b done %b%b%b req %b wr %b overrun %b watchdog %b",
+          start ? 0 : since_start + 1,
+          start,
+          apex,
+          sync_done,
+          cc_done,
+          mod_done,
+          shadow_req,
+          shadow_wr,
+          overrun_evt,
+          watchdog_evt
+      );
+  end
+
+  always @(posedge clk) begin
+    clocks <= clocks + 1;
+    if (clock_limit != 0 && clocks > clock_limit) fail("cycle watchdog expired");
+    // count sequencer events and go on, so the tick log stays complete
+    if (rst_n && tick_open) begin
+      if (overrun_evt) error($sformatf("imb_seq overrun in tick %0d", tick_count));
+      if (watchdog_evt) error($sformatf("imb_seq watchdog in tick %0d", tick_count));
+    end
+    if (start) begin
+      if (tick_open && (seen_sync != 1 || seen_cc != 1 || seen_mod != 1 || seen_req != 1))
+        fail($sformatf(
+             "tick %0d ended with done %0d %0d %0d, shadow requests %0d",
+             tick_count,
+             seen_sync,
+             seen_cc,
+             seen_mod,
+             seen_req
+             ));
+      tick_open <= 1'b1;
+      since_start <= 0;
+      seen_sync <= 0;
+      seen_cc <= 0;
+      seen_mod <= 0;
+      seen_req <= 0;
+    end else if (tick_open) begin
+      since_start <= since_start + 1;
+      seen_sync <= seen_sync + int'(sync_done);
+      seen_cc <= seen_cc + int'(cc_done);
+      seen_mod <= seen_mod + int'(mod_done);
+      seen_req <= seen_req + int'(shadow_req);
+      if (since_start > DONE_TIMEOUT && (seen_sync == 0 || seen_cc == 0 || seen_mod == 0))
+        fail($sformatf("tick %0d: a unit did not finish within %0d clocks", tick_count, DONE_TIMEOUT
+             ));
+    end
+  end
+
+  initial begin
+    int  seed;
+    int  ticks;
+    int  percent;
+    int  length;
+    real wall_start;
+    real wall;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ticks=%d", ticks)) ticks = 1500;
+    if (!$value$plusargs("activity=%d", percent)) percent = 100;
+    activity = real'(percent) / 100.0;
+    verbose  = $test$plusargs("verbose");
+    void'($urandom(seed));
+    $display("ctrl_random: seed %0d, %0d ticks, activity %0d %%", seed, ticks, percent);
+
+    // start state
+    theta = uniform(-0.05, 0.05);
+    freq = 50.0;
+    v_pos = 1.0;
+    v_neg = 0.0;
+    neg_phase = 0.0;
+    i_mag = 0.3;
+    i_angle = 0.0;
+    i_neg = 0.0;
+    vp_dc = 1.05;
+    vn_dc = 1.05;
+    sagging = 0;
+    osr = 256;
+    for (int ch = 0; ch < N_CH; ch++) ofs_noise[ch] = uniform(-0.01, 0.01);
+    sync_bank = SYNC_BANK_RESET;
+    shorten_sync_counts();
+    cc_bank = CC_BANK_RESET;
+    mod_bank = MOD_BANK_RESET;
+    t_half = cnt_t'(T_HALF_DEFAULT);
+    run = 1'b0;
+    start = 1'b0;
+    apex = 1'b0;
+    tick_count = '0;
+    clocks = 0;
+    clock_limit = (longint'(ticks) + 64'd8) * (longint'(TICK_CLOCKS) + longint'(TICK_JITTER));
+    tick_open = 1'b0;
+    frame = next_frame();
+
+    // reset
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    u_log.open_log("tick.log");
+    wall_start = wall_seconds();
+
+    for (int k = 0; k < ticks; k++) begin
+      // apex: banks and half period change here, as at a commit
+      apex <= 1'b1;
+      if (k > 0 && disturb(0.01)) change_banks();
+      if (disturb(0.005)) t_half <= cnt_t'($urandom_range(6000, 3200));
+      @(posedge clk);
+      apex <= 1'b0;
+      repeat (APEX_TO_FRAME - 1) @(posedge clk);
+
+      // frame strobe with the run state of this tick
+      start <= 1'b1;
+      frame <= next_frame();
+      if (k == 8 || (k > 8 && disturb(0.015))) run <= ~run;
+      tick_count <= 32'(k);
+      @(posedge clk);
+      start <= 1'b0;
+      if (k % 250 == 0) $display("tick %0d of %0d", k, ticks);
+
+      length = TICK_CLOCKS + $urandom_range(TICK_JITTER) - TICK_JITTER / 2;
+      repeat (length - APEX_TO_FRAME - 1) @(posedge clk);
+    end
+
+    // let the last tick finish
+    repeat (TICK_CLOCKS) @(posedge clk);
+    if (seen_sync != 1 || seen_cc != 1 || seen_mod != 1 || seen_req != 1)
+      fail("last tick did not finish");
+    u_log.close_log();
+
+    wall = wall_seconds() - wall_start;
+    $display("ticks %0d, shadow loads %0d, latency last %0d max %0d, seq lat_max %0d", u_log.ticks,
+             u_log.loads, u_log.latency_last, u_log.latency_max, seq_stat.lat_max);
+    $display(
+        "imb_seq: overruns %0d, causes late %b sync %b cc %b mod %b, frame lost %b, apex lost %b",
+        seq_stat.overrun_count, seq_stat.cause_late, seq_stat.cause_sync, seq_stat.cause_cc,
+        seq_stat.cause_mod, seq_stat.frame_lost, seq_stat.apex_lost);
+    if (seq_fault) error("imb_seq fault set at the end of the run");
+    if (u_log.loads != u_log.ticks)
+      error($sformatf("%0d of %0d ticks had no shadow load", u_log.ticks - u_log.loads, u_log.ticks
+            ));
+    $display("simulated %0d clocks in %.2f s wall, %.0f clocks/s", clocks, wall,
+             real'(clocks) / (wall > 0.0 ? wall : 1.0e-9));
+    if (error_count != 0) fail($sformatf("%0d errors", error_count));
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
