@@ -1,0 +1,800 @@
+// Closed-loop top-level testbench
+module imb_tb_top;
+
+  import imb_pkg::*;
+  import imb_reg_pkg::*;
+  import imb_sched_pkg::*;
+  import imb_tb_pkg::*;
+
+  // drive the clock and reset pin
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #6.25 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle++;
+
+  // instantiate the chip
+  logic psel, penable, pwrite, pready, pslverr, irq;
+  logic [11:0] paddr;
+  logic [31:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic sd_clk_out, sd_clk_ret;
+  logic [N_CH-1:0] sd_data;
+  logic [N_GATE-1:0] gate;
+  logic trip, sync_out;
+  logic [5:0] desat = '0;
+  logic trip_n = 1'b1;
+  logic sync_in = 1'b0;
+
+  imb_top u_dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .i_pstrb  (pstrb),
+      .i_pprot  (pprot),
+      .o_pready (pready),
+      .o_prdata (prdata),
+      .o_pslverr(pslverr),
+      .o_irq    (irq),
+      .o_sd_clk (sd_clk_out),
+      .i_sd_clk (sd_clk_ret),
+      .i_sd_data(sd_data),
+      .o_gate   (gate),
+      .i_desat  (desat),
+      .i_trip_n (trip_n),
+      .o_trip   (trip),
+      .i_sync   (sync_in),
+      .o_sync   (sync_out)
+  );
+
+  // attach the host, modulators, plant and monitor
+  imb_tb_apb_host #(
+      .TIMEOUT(4000)
+  ) u_apb (
+      .i_clk    (clk),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_pready (pready),
+      .i_prdata (prdata),
+      .i_pslverr(pslverr)
+  );
+
+  real plant_x[N_CH];
+
+  imb_tb_sdm_bank u_sdm (
+      .i_sd_clk (sd_clk_out),
+      .i_x      (plant_x),
+      .o_sd_clk (sd_clk_ret),
+      .o_sd_data(sd_data)
+  );
+
+  imb_tb_plant u_plant (
+      .i_clk (clk),
+      .i_gate(gate),
+      .o_x   (plant_x)
+  );
+
+  // decimate the pins for reference
+  logic sample_clk;
+  assign sample_clk = !sd_clk_ret;
+
+  imb_tb_sinc3 u_sinc3 (
+      .i_sample(sample_clk),
+      .i_bits  (sd_data)
+  );
+
+  imb_tb_gate_mon u_mon (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_gate (gate)
+  );
+
+  // log the observation points
+  imb_tb_tick_log u_log (
+      .i_clk        (clk),
+      .i_start      (u_dut.u_ctrl.i_start),
+      .i_frame      (u_dut.u_ctrl.i_frame),
+      .i_run        (u_dut.u_ctrl.i_run),
+      .i_outer_phase(u_dut.u_ctrl.i_outer_phase),
+      .i_t_half     (u_dut.u_ctrl.i_t_half),
+      .i_tick       (u_dut.u_seq.o_tick),
+      .i_sync_bank  (u_dut.u_ctrl.i_sync_coef),
+      .i_cc_bank    (u_dut.u_ctrl.i_cc_coef),
+      .i_mod_bank   (u_dut.u_ctrl.i_mod_coef),
+      .i_sync_done  (u_dut.u_ctrl.o_sync_done),
+      .i_cc_done    (u_dut.u_ctrl.o_cc_done),
+      .i_mod_done   (u_dut.u_ctrl.o_mod_done),
+      .i_sync_reg   (u_dut.u_ctrl.u_sync.u_eng.o_reg),
+      .i_cc_reg     (u_dut.u_ctrl.u_cc.u_eng.o_reg),
+      .i_mod_reg    (u_dut.u_ctrl.u_mod.u_eng.o_reg),
+      .i_sync_flags (u_dut.u_ctrl.u_sync.u_eng.o_flags),
+      .i_cc_flags   (u_dut.u_ctrl.u_cc.u_eng.o_flags),
+      .i_mod_flags  (u_dut.u_ctrl.u_mod.u_eng.o_flags),
+      .i_shadow_req (u_dut.u_ctrl.o_shadow_req),
+      .i_shadow     (u_dut.u_ctrl.o_shadow),
+      .i_cmp_sat    (8'(u_dut.u_ctrl.o_cmp_sat)),
+      .i_shadow_load(u_dut.u_seq.o_shadow_wr)
+  );
+
+  // tap the chip state
+  seq_stat_t seq_stat;
+  sdm_stat_t sdm_stat;
+  sync_exp_t sync_exp;
+  sync_flags_t sync_flags;
+  cc_exp_t cc_exp;
+  logic frame_strobe;
+  logic run;
+  assign seq_stat = u_dut.u_seq.o_stat;
+  assign sdm_stat = u_dut.u_sdm.o_stat;
+  assign sync_exp = u_dut.u_ctrl.o_sync_exp;
+  assign sync_flags = u_dut.u_ctrl.o_sync_flags;
+  assign cc_exp = u_dut.u_ctrl.o_cc_exp;
+  assign frame_strobe = u_dut.u_ctrl.i_start;
+  assign run = u_dut.u_ctrl.i_run;
+
+  string test_case;
+  int unsigned seed = 1;
+  int ticks = 400;
+  real wall_start;
+  int t_half = PWM_T_HALF_RESET;
+  logic [31:0] glb_ctrl = '0;
+  int log_index = 0;
+  int lock_step = 10;
+  int settle_gain = 16;
+  int settle_ticks = 250;
+  bit expect_frames = 1;
+  longint max_cycles = 0;
+  longint last_frame = 0;
+
+  // form register addresses
+  function automatic logic [11:0] glb_addr(int word);
+    return GLB_BASE + 12'(4 * word);
+  endfunction
+
+  function automatic logic [11:0] sdm_addr(int word);
+    return SDM_BASE + 12'(4 * word);
+  endfunction
+
+  function automatic logic [11:0] cc_addr(int word);
+    return CC_BANK_BASE + 12'(4 * word);
+  endfunction
+
+  // build the norm word of an OSR
+  function automatic logic [31:0] norm_word(int osr);
+    norm_t n;
+    real scale;
+    int shift;
+    scale = 1048576.0 / (real'(osr) ** 3);
+    shift = 0;
+    while (scale * (2.0 ** shift) < 65536.0) shift++;
+    n.osr = 9'(osr);
+    n.shift = 5'(shift);
+    n.mant = 18'(longint'(scale * (2.0 ** shift) + 0.5));
+    return 32'(n);
+  endfunction
+
+  function automatic int q_of(real value);
+    return int'(value * 1048576.0);
+  endfunction
+
+  // wait for frames or clocks
+  task automatic wait_frames(int n);
+    repeat (n) @(posedge clk iff frame_strobe);
+  endtask
+
+  task automatic wait_clocks(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // hold the reset pin for n clocks
+  task automatic pulse_reset(int n);
+    @(posedge clk);
+    #1 rst_n = 1'b0;
+    repeat (n) @(posedge clk);
+    #1 rst_n = 1'b1;
+    glb_ctrl = '0;
+  endtask
+
+  task automatic glb_read_stat(output glb_stat_t st);
+    logic [31:0] data;
+    u_apb.read(glb_addr(GLB_STAT_WORD), data);
+    st = glb_stat_t'(data);
+  endtask
+
+  task automatic set_gates(bit enable);
+    glb_ctrl[0] = enable;
+    u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl);
+  endtask
+
+  // commit and wait for the apex that applies it, since the pending banks
+  // refuse writes until then
+  task automatic commit();
+    glb_commit_t state;
+    int n = 0;
+    u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h8);
+    do begin
+      u_apb.read(glb_addr(GLB_COMMIT_WORD), state);
+      if (++n > 4 * t_half) fail("commit still pending after four ticks");
+    end while (state.pending);
+  endtask
+
+  task automatic set_current_ref(real id_ref, real iq_ref);
+    u_apb.write(cc_addr(CC_K_ID_REF), q_of(id_ref));
+    u_apb.write(cc_addr(CC_K_IQ_REF), q_of(iq_ref));
+    commit();
+  endtask
+
+  task automatic set_osr(int osr);
+    u_apb.write(sdm_addr(SDM_NORM_WORD), norm_word(osr));
+  endtask
+
+  // start a new tick log, so every log begins at a reset
+  task automatic new_log();
+    u_log.close_log();
+    u_log.open_log($sformatf("tick%0d.log", log_index));
+    log_index++;
+  endtask
+
+  // reset, first access and gate enable once the PLL reports lock
+  task automatic bring_up(bit wait_lock = 1, bit do_reset = 1, int lock_frames = 2000);
+    glb_stat_t st;
+    int n;
+    // The PLL starts at angle 0 in its first tick. The grid is turned to
+    // match at the first frame, which saves the long pull-in of a 15 Hz loop.
+    if (do_reset) begin
+      pulse_reset(20);
+      u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
+      wait_frames(1);
+      u_plant.set_grid_angle(2.0 * PI * u_plant.grid_freq * (6.0 * frame_osr() + 16.0) * T_CLK_NS *
+                             1.0e-9);
+    end
+
+    if (wait_lock) begin
+      n = 0;
+      do begin
+        wait_frames(lock_step);
+        n += lock_step;
+        glb_read_stat(st);
+        if (n % 100 == 0 || lock_step == 1)
+          $display("  frame %0d: v+ d %f q %f, |v+| %f, omega %f pu, flags %4b", n,
+                   real'(sync_exp.vp_d) / 1048576.0, real'(sync_exp.vp_q) / 1048576.0,
+                   real'(sync_exp.vp_mag) / 1048576.0, real'(sync_exp.omega_cur) / 1048576.0,
+                   sync_flags);
+        if (n > lock_frames) fail($sformatf("no PLL lock after %0d frames", n));
+      end while (!st.locked);
+      $display("  PLL locked after %0d frames", n);
+    end
+
+    // clear any fault latched while the units started, then enable
+    glb_read_stat(st);
+    if (st.tripped) $display("  tripped before the gates ran (sequencer %0s)", seq_causes());
+    u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
+    set_gates(1);
+    wait_frames(2);
+    glb_read_stat(st);
+    if (!st.run || st.gates_off)
+      fail($sformatf("gates not running after enable (stat %08x, sequencer %0s)", 32'(st),
+                     seq_causes()));
+  endtask
+
+  task automatic check_running();
+    glb_stat_t st;
+    glb_read_stat(st);
+    if (!st.run || st.gates_off)
+      fail($sformatf("gates not running (stat %08x, sequencer %0s)", 32'(st), seq_causes()));
+  endtask
+
+  // The reset integral gain needs about 4,000 ticks to remove the error that
+  // the half feedforward leaves after the gates start. The integrators are
+  // brought to their steady state with a raised gain, and the reset gain is
+  // restored afterwards.
+  task automatic settle_integrators();
+    u_apb.write(cc_addr(CC_K_KI_TS), CC_BANK_RESET[CC_K_KI_TS] * settle_gain);
+    commit();
+    for (int k = 0; k < settle_ticks; k += 50) begin
+      wait_frames(50);
+      measure_dq();
+      $display("  settling with %0d times the integral gain, tick %0d: id %f iq %f pu", settle_gain,
+               k + 50, id_pcc, iq_pcc);
+    end
+    u_apb.write(cc_addr(CC_K_KI_TS), CC_BANK_RESET[CC_K_KI_TS]);
+    commit();
+  endtask
+
+  // measure the grid current in the PCC voltage frame
+  real id_pcc, iq_pcc;
+  task automatic measure_dq();
+    real va, vb, ia, ib, angle, c, s;
+    va = (2.0 * u_plant.vc[0] - u_plant.vc[1] - u_plant.vc[2]) / 3.0;
+    vb = (u_plant.vc[1] - u_plant.vc[2]) / $sqrt(3.0);
+    ia = (2.0 * u_plant.i2[0] - u_plant.i2[1] - u_plant.i2[2]) / 3.0;
+    ib = (u_plant.i2[1] - u_plant.i2[2]) / $sqrt(3.0);
+    angle = $atan2(vb, va);
+    c = $cos(angle);
+    s = $sin(angle);
+    id_pcc = (c * ia + s * ib) / I_BASE;
+    iq_pcc = (-s * ia + c * ib) / I_BASE;
+  endtask
+
+  // start up with auto offset, lock and gates
+  task automatic case_startup();
+    real offsets[6] = '{0.010, -0.012, 0.006, -0.008, 0.015, -0.004};
+    logic [31:0] word;
+    sdm_cfg_t cfg;
+    int n;
+    real got, want;
+
+    $display("register map errors");
+    pulse_reset(20);
+    u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
+    u_apb.write(12'hC00, 32'h1, 1);
+    u_apb.read(12'h600, word, 1);
+    u_apb.write(glb_addr(GLB_ID_WORD), 32'h0);
+    u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
+    $display("  unmapped and unbuilt regions answer PSLVERR, a read-only write is ignored");
+
+    $display("auto offset of the six current channels");
+    for (int i = 0; i < 6; i++) u_plant.offset[CH_IGA+i] = offsets[i];
+    u_plant.open_breaker();
+    new_log();
+    pulse_reset(20);
+    u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
+    wait_frames(4);
+    for (int i = 0; i < 6; i++) begin
+      // raise and hold the start bit
+      cfg = sdm_cfg_t'(SDM_CFG_RESET);
+      cfg.ofs_ch = SDM_CH_W'(CH_IGA + i);
+      cfg.ofs_n = 4'd4;
+      cfg.ofs_start = 1'b0;
+      u_apb.write(sdm_addr(SDM_OFS_WORD), 32'(cfg >> (2 * 32)));
+      cfg.ofs_start = 1'b1;
+      u_apb.write(sdm_addr(SDM_OFS_WORD), 32'(cfg >> (2 * 32)));
+      n = 0;
+      while (!(u_dut.u_sdm.o_ofs_wr && u_dut.u_sdm.o_ofs_ch == CH_IGA + i)) begin
+        @(posedge clk);
+        n++;
+        if (n > 40 * t_half) fail($sformatf("auto offset of channel %0d never finished", CH_IGA + i));
+      end
+      cfg.ofs_start = 1'b0;
+      u_apb.write(sdm_addr(SDM_OFS_WORD), 32'(cfg >> (2 * 32)));
+      u_apb.read(cc_addr(2 * i), word);
+      got = real'(signed'(word)) / 1048576.0;
+      want = offsets[i];
+      $display("  channel %0d: offset %f, plant %f", CH_IGA + i, got, want);
+      if (abs_real(got - want) > 1.0e-3)
+        fail($sformatf("channel %0d offset %f, expected %f", CH_IGA + i, got, want));
+    end
+
+    $display("breaker closed, PLL lock and gate enable");
+    u_plant.breaker_closed = 1;
+    bring_up(1, 0);
+    wait_frames(40);
+    measure_dq();
+    $display("  grid current 40 ticks after gate enable: id %f, iq %f pu", id_pcc, iq_pcc);
+    if (abs_real(id_pcc) > 1.0 || abs_real(iq_pcc) > 1.0) fail("grid current above 1 pu at zero reference");
+    settle_integrators();
+    wait_frames(40);
+    measure_dq();
+    $display("  grid current with settled integrators: id %f, iq %f pu", id_pcc, iq_pcc);
+    if (abs_real(id_pcc) > 0.05 || abs_real(iq_pcc) > 0.05) fail("grid current not near zero");
+    if (u_mon.edges == 0) fail("no gate edges");
+  endtask
+
+  // Profile of current steps, a shallow balanced sag and an unbalanced sag
+  // with a phase jump once the PLL has locked, on a stiff link because no
+  // loop holds the link voltage yet. Every tick from reset is compared
+  // offline.
+  task automatic case_profile();
+    int first;
+    u_plant.dc_stiff = 1;
+    new_log();
+    bring_up(1);
+    settle_integrators();
+    first = u_log.ticks;
+    $display("  profile starts at tick %0d", first);
+    while (u_log.ticks - first < ticks) begin
+      case (u_log.ticks - first)
+        20: set_current_ref(0.4, 0.0);
+        80: set_current_ref(0.4, 0.3);
+        140: begin
+          u_plant.sag_enable = 1;
+          u_plant.sag_start = u_plant.t;
+          u_plant.sag_duration = 0.004;
+          u_plant.sag_retained = '{0.8, 0.8, 0.8};
+        end
+        200: set_current_ref(0.0, -0.3);
+        240: begin
+          u_plant.sag_start = u_plant.t;
+          u_plant.sag_duration = 0.004;
+          u_plant.sag_retained = '{0.6, 1.0, 1.0};
+          u_plant.sag_jump_deg = 20.0;
+        end
+        260: set_current_ref(-0.3, 0.0);
+        320: set_current_ref(0.0, 0.0);
+        default: ;
+      endcase
+      wait_frames(1);
+      if ((u_log.ticks - first) % 50 == 0) begin
+        measure_dq();
+        $display("  tick %0d: id %f iq %f pu, Vp %0.1f V, Vn %0.1f V, latency max %0d", u_log.ticks,
+                 id_pcc, iq_pcc, u_plant.vp, u_plant.vn, u_log.latency_max);
+      end
+    end
+  endtask
+
+  // Step of the d-axis grid current at SCR 6. The current is taken from the
+  // plant eight times per tick in the frame of the capacitor voltage, and the
+  // overshoot is its peak above the reference as a fraction of the step.
+  task automatic case_overshoot();
+    real step_size = 0.5;
+    real peak, start_value, final_value, overshoot, rise_time;
+    int n_final;
+    u_plant.scr = 6.0;
+    u_plant.dc_stiff = 1;
+    new_log();
+    bring_up(1);
+    settle_integrators();
+    wait_frames(40);
+    measure_dq();
+    start_value = id_pcc;
+    set_current_ref(step_size, 0.0);
+    @(posedge clk iff u_dut.u_ctrl.i_start);
+
+    peak = start_value;
+    rise_time = -1.0;
+    final_value = 0.0;
+    n_final = 0;
+    for (int k = 0; k < 8 * ticks; k++) begin
+      wait_clocks(t_half / 8);
+      measure_dq();
+      if (id_pcc > peak) peak = id_pcc;
+      if (rise_time < 0.0 && id_pcc - start_value >= 0.9 * step_size) rise_time = k * t_half / 8 * T_CLK_NS * 1.0e-3;
+      if (k >= 6 * ticks) begin
+        final_value += id_pcc;
+        n_final++;
+      end
+    end
+    final_value /= n_final;
+    overshoot = 100.0 * (peak - start_value - step_size) / step_size;
+    $display("  step of %0.2f pu at SCR %0.1f: start %f, peak %f, final %f pu, 90 %% after %0.0f us",
+             step_size, u_plant.scr, start_value, peak, final_value, rise_time);
+    $display("  overshoot %0.2f %% of the step above the reference, %0.2f %% above the final value (limit 5 %%)",
+             overshoot, 100.0 * (peak - final_value) / (final_value - start_value));
+    if (abs_real(final_value - start_value - step_size) > 0.1 * step_size)
+      fail("current did not settle at the reference");
+    if (overshoot > 5.0) fail($sformatf("overshoot %0.2f %% above 5 %%", overshoot));
+  endtask
+
+  // wait for a leg state
+  task automatic wait_leg_state(logic [3:0] state, output bit found);
+    found = 0;
+    for (int k = 0; k < 6 * t_half && !found; k++) begin
+      @(posedge clk);
+      for (int p = 0; p < N_PH; p++) if (gate[4*p+:4] == state) found = 1;
+    end
+  endtask
+
+  // reset in every leg state and in mid-traffic
+  task automatic case_reset();
+    int lengths[4] = '{1, 3, 254, 1000};
+    logic [3:0] states[5] = '{LEG_P, LEG_O, LEG_N, LEG_S2, LEG_S3};
+    bit found;
+    bit stop;
+    logic [31:0] pending;
+    logic [31:0] data;
+
+    new_log();
+    bring_up(0);
+    set_current_ref(0.5, 0.0);
+    wait_frames(4);
+    foreach (lengths[i]) begin
+      foreach (states[j]) begin
+        wait_leg_state(states[j], found);
+        if (!found) fail($sformatf("leg state %4b never seen", states[j]));
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (lengths[i]) @(posedge clk);
+        #1 rst_n = 1'b1;
+        glb_ctrl = '0;
+
+        // access right after the reset
+        new_log();
+        u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
+        wait_clocks(2 * DT_MAX);
+        if (gate != '0) fail("gates not off after reset");
+
+        // drive the legs into P and N
+        set_current_ref(0.5, 0.0);
+        set_gates(1);
+        wait_frames(3);
+        check_running();
+        $display("  reset of %0d clocks in state %4b: gates safe, restarted", lengths[i],
+                 states[j]);
+      end
+    end
+
+    // Reset in the middle of host traffic. The transfer in flight waits with
+    // PREADY low and completes after the reset, so it is the first access.
+    u_apb.write(cc_addr(CC_K_ID_REF), q_of(0.1));
+    stop = 0;
+    fork
+      begin
+        for (int k = 1; !stop; k++) begin
+          pending = 32'h0000_4000 + k;
+          u_apb.write(cc_addr(CC_K_KP), pending);
+          if (!stop) u_apb.read_expect(cc_addr(CC_K_KP), pending);
+        end
+      end
+      begin
+        wait_clocks(57);
+        stop = 1;
+        pulse_reset(5);
+      end
+    join
+    new_log();
+    u_apb.read_expect(cc_addr(CC_K_ID_REF), CC_BANK_RESET[CC_K_ID_REF]);
+    u_apb.read(cc_addr(CC_K_KP), data);
+
+    // accept the write in flight either way
+    if (data != CC_BANK_RESET[CC_K_KP] && data != pending)
+      fail($sformatf("KP %08x after the reset, expected %08x or %08x", data,
+                     CC_BANK_RESET[CC_K_KP], pending));
+    $display("  reset in mid-traffic: bank at reset values, KP %08x after the transfer in flight",
+             data);
+    set_gates(1);
+    wait_frames(4);
+    check_running();
+  endtask
+
+  // change the OSR while running
+  task automatic case_osr();
+    int osr_list[4] = '{32, 256, 32, 128};
+    real vp_before, vp_after, mag_before, mag_after;
+    u_plant.dc_stiff = 1;
+    new_log();
+    bring_up(0);
+    set_current_ref(0.2, 0.0);
+
+    // let |V+| settle
+    wait_frames(300);
+    foreach (osr_list[i]) begin
+      wait_frames(1);
+      vp_before = frame_value(CH_VP);
+      mag_before = real'(sync_exp.vp_mag) / 1048576.0;
+      set_osr(osr_list[i]);
+      for (int k = 0; k < 4; k++) begin
+        wait_frames(1);
+        vp_after = frame_value(CH_VP);
+        @(posedge clk iff u_dut.u_ctrl.o_sync_done);
+        mag_after = real'(sync_exp.vp_mag) / 1048576.0;
+        if (abs_real(vp_after - vp_before) > 0.01 * abs_real(vp_before) ||
+            abs_real(mag_after - mag_before) > 0.01 * abs_real(mag_before))
+          fail($sformatf("OSR %0d: step in calibrated value (Vp %f to %f, |V+| %f to %f)",
+                         osr_list[i], vp_before, vp_after, mag_before, mag_after));
+      end
+      $display("  OSR %0d: Vp %f full scale, |V+| %f pu, no step", osr_list[i], vp_after, mag_after);
+      wait_frames(8);
+    end
+  endtask
+
+  function automatic string seq_causes();
+    return $sformatf("overrun %b watchdog %b late %b sync %b cc %b mod %b frame_lost %b apex_lost %b count %0d",
+                     seq_stat.overrun, seq_stat.watchdog, seq_stat.cause_late, seq_stat.cause_sync,
+                     seq_stat.cause_cc, seq_stat.cause_mod, seq_stat.frame_lost, seq_stat.apex_lost,
+                     seq_stat.overrun_count);
+  endfunction
+
+  function automatic int frame_osr();
+    frame_t f = u_dut.u_ctrl.i_frame;
+    return int'(f.norm.osr);
+  endfunction
+
+  // normalise one channel of the frame
+  function automatic real frame_value(int ch);
+    frame_t f = u_dut.u_ctrl.i_frame;
+    return real'(f.raw[ch]) * real'(f.norm.mant) / (2.0 ** f.norm.shift) / 1048576.0;
+  endfunction
+
+  // Overmodulation on a sagging, unbalanced link: the halves start at 520 V
+  // and 440 V on their capacitors, a reactive reference needs more than the
+  // linear range, and the PV source sags from 960 V to 900 V. A 2 ohm load
+  // takes the power that the limited current pushes into the link.
+  task automatic case_overmod();
+    int sat_ticks;
+    real xd, xq, x_max, np_start, np_end;
+    u_plant.dc_stiff = 0;
+    new_log();
+    bring_up(1);
+    settle_integrators();
+    u_plant.pv_voc = 960.0;
+    u_plant.pv_isc = 1000.0;
+    u_plant.r_load = 2.0;
+    u_plant.vp = 520.0;
+    u_plant.vn = 440.0;
+    np_start = u_plant.vp - u_plant.vn;
+    set_current_ref(0.0, -1.0);
+    x_max = 0.0;
+    sat_ticks = 0;
+    for (int k = 0; k < ticks; k++) begin
+      u_plant.pv_voc = 960.0 - 60.0 * k / ticks;
+      wait_frames(1);
+      @(posedge clk iff u_dut.u_ctrl.o_cc_done);
+      @(posedge clk);
+      xd = abs_real(real'(signed'(u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P])) / 1048576.0);
+      xq = abs_real(real'(signed'(u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P])) / 1048576.0);
+      if (xd > x_max) x_max = xd;
+      if (xq > x_max) x_max = xq;
+      if (u_dut.u_ctrl.o_cmp_sat != 0) sat_ticks++;
+      if (k % 50 == 0)
+        $display("  tick %0d: Vp %0.1f V, Vn %0.1f V, limit %b, integrators up to %f pu", k, u_plant.vp,
+                 u_plant.vn, u_dut.u_ctrl.o_mod_exp.limit_cur, x_max);
+    end
+    np_end = u_plant.vp - u_plant.vn;
+    $display("  compare saturation in %0d ticks, integrators up to %f pu, Vp - Vn %0.1f V to %0.1f V",
+             sat_ticks, x_max, np_start, np_end);
+    if (sat_ticks != 0) fail("compare saturation flag set");
+    if (x_max > real'(CC_BANK_RESET[CC_K_INT_MAX]) / 1048576.0 + 1.0e-6)
+      fail("integrator beyond its limit");
+    if (abs_real(np_end) >= abs_real(np_start)) fail("neutral-point difference did not fall");
+  endtask
+
+  // lower the link while running
+  task automatic case_dclink();
+    u_plant.dc_stiff = 1;
+    new_log();
+    bring_up(0);
+    set_current_ref(0.3, 0.1);
+    for (int k = 0; k < ticks; k++) begin
+      u_plant.vp_set = 600.0 - 150.0 * k / ticks;
+      u_plant.vn_set = 600.0 - 150.0 * k / ticks;
+      wait_frames(1);
+      if (k % 50 == 0) $display("  tick %0d: link %0.1f V", k, u_plant.vp + u_plant.vn);
+    end
+  endtask
+
+  // A stopped modulator clock trips the watchdog, and the gates reach the
+  // safe state within 16 clocks plus the dead time of the fault.
+  task automatic case_watchdog();
+    longint stop_at, fault_at, outer_at, all_at;
+    new_log();
+    bring_up(0);
+    set_current_ref(0.3, 0.0);
+    wait_frames(4);
+    check_running();
+    u_sdm.stop_clock = 1;
+    stop_at = cycle;
+    expect_frames = 0;
+    fault_at = -1;
+    outer_at = -1;
+    all_at = -1;
+    while (all_at < 0) begin
+      @(posedge clk);
+      if (fault_at < 0 && u_dut.u_seq.o_fault) fault_at = cycle;
+      if (fault_at >= 0 && outer_at < 0 && (gate & 12'h999) == 0) outer_at = cycle;
+      if (fault_at >= 0 && all_at < 0 && gate == 0) all_at = cycle;
+      if (cycle - stop_at > 4 * t_half) fail("no watchdog trip within four ticks");
+    end
+    $display("  watchdog %0d clocks after the stop, missing clock flag %b", fault_at - stop_at,
+             sdm_stat.clk_missing);
+    $display("  outer gates low %0d clocks and all gates low %0d clocks after the fault",
+             outer_at - fault_at, all_at - fault_at);
+    if (!seq_stat.watchdog) fail("watchdog status not set");
+    if (!sdm_stat.clk_missing) fail("missing modulator clock not flagged");
+    if (outer_at - fault_at > 16) fail("outer gates later than 16 clocks");
+    if (all_at - fault_at > 16 + PWM_DEAD_TIME_RESET) fail("inner gates later than 16 clocks plus the dead time");
+
+    // restore the clock and restart
+    u_sdm.stop_clock = 0;
+    wait_frames(2);
+    u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
+    wait_frames(3);
+    check_running();
+    $display("  restarted after the clock returned and a clear");
+    expect_frames = 1;
+  endtask
+
+  // Check every raw frame against the reference decimator. The window ends a
+  // few bits before F, and the pin-to-capture delay is not fixed to the
+  // clock, so the newest bits skipped are searched and must fit all twelve
+  // channels at once.
+  bit check_frames = 1;
+  int unsigned frames_checked = 0;
+  int frame_skip = -1;
+  always @(posedge clk) begin
+    if (frame_strobe && check_frames) check_frame();
+  end
+
+  function automatic void check_frame();
+    frame_t f = u_dut.u_ctrl.i_frame;
+    int r = int'(f.norm.osr);
+    bit match;
+    if (u_sinc3.count < longint'(3 * r + 16)) return;
+    for (int skip = 0; skip <= 8; skip++) begin
+      match = 1;
+      for (int ch = 0; ch < N_CH && match; ch++)
+        if (u_sinc3.word(ch, r, skip) != longint'(f.raw[ch])) match = 0;
+      if (match) begin
+        frame_skip = skip;
+        frames_checked++;
+        return;
+      end
+    end
+    fail($sformatf("raw frame at tick %0d differs from the reference sinc3 (ch0 %0d, reference %0d)",
+                   u_dut.u_seq.o_tick, f.raw[0], u_sinc3.word(0, r, frame_skip < 0 ? 4 : frame_skip)));
+  endfunction
+
+  // check PREADY in reset
+  logic [1:0] rst_pipe = 2'b11;
+  always @(posedge clk) begin
+    if (rst_pipe == 2'b00 && !rst_n && pready) fail("PREADY high in reset");
+    rst_pipe <= {rst_pipe[0], rst_n};
+  end
+
+  // watch frames and run length
+  always @(posedge clk) begin
+    if (frame_strobe || !rst_n) last_frame = cycle;
+    if (expect_frames && rst_n && cycle - last_frame > 4 * t_half)
+      fail($sformatf("no frame for %0d clocks", cycle - last_frame));
+    if (max_cycles > 0 && cycle > max_cycles) fail($sformatf("watchdog: %0d clocks", cycle));
+  end
+
+  // Assertions wait until the first reset has reached every unit, because
+  // the flops hold random values until the synchronized reset arrives.
+  initial begin
+    $assertoff;
+    @(posedge clk iff !rst_n);
+    repeat (4) @(posedge clk);
+    $asserton;
+  end
+
+  initial begin
+    real wall;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "profile";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ticks=%d", ticks));
+    void'($value$plusargs("lock_step=%d", lock_step));
+    if ($test$plusargs("verbose")) u_log.verbose = 1;
+    void'($value$plusargs("settle_gain=%d", settle_gain));
+    void'($value$plusargs("settle_ticks=%d", settle_ticks));
+    void'($urandom(seed));
+    max_cycles = 64'(ticks + 2500) * t_half;
+    expect_frames = 1;
+    u_mon.dead_time = PWM_DEAD_TIME_RESET;
+    u_mon.min_pulse = PWM_MIN_PULSE_RESET;
+    wall_start = wall_seconds();
+    $display("top: case %s, seed %0d, %0d ticks", test_case, seed, ticks);
+
+    case (test_case)
+      "startup": case_startup();
+      "profile": case_profile();
+      "overshoot": case_overshoot();
+      "reset": case_reset();
+      "osr": case_osr();
+      "overmod": case_overmod();
+      "dclink": case_dclink();
+      "watchdog": case_watchdog();
+      default: fail($sformatf("unknown case %s", test_case));
+    endcase
+
+    u_log.close_log();
+    if (u_log.ticks > 0 && frames_checked == 0) fail("no frame was checked against the reference sinc3");
+    wall = wall_seconds() - wall_start;
+    $display("ticks %0d, latency max %0d clocks, gate edges %0d, frames checked %0d", u_log.ticks,
+             u_log.latency_max, u_mon.edges, frames_checked);
+    $display("simulated %0d clocks in %0.1f s (%0.0f clocks/s)", cycle, wall, cycle / wall);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
