@@ -221,6 +221,53 @@ Register map
 .. include:: regs_outer.rst
 .. include:: regs_rec.rst
 
+Collisions
+----------
+
+Where two requests meet on one register or resource in the same clock, the
+outcome is fixed as below. The unit pages give the full rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in the same clock or window
+     - Outcome
+   * - Host write to a pending bank while a commit is pending, including the
+       apex clock that applies it
+     - PSLVERR, no state change. The apex copies the bank as it stood at the
+       commit request (doc/regs.rst).
+   * - Second commit request before the first is applied
+     - Merged into the pending one. One copy, one ``COMMIT_APPLIED`` event.
+   * - Commit pending while the stage is tripped
+     - Applied at the next apex as usual.
+   * - Auto-offset result and a host write to the same pending offset word
+     - The host value goes to the pending copy and the offset to the active
+       copy.
+   * - Auto-offset result in the apex clock of a pending commit
+     - The offset goes to both copies of its word. Every other word is copied
+       from the pending copy.
+   * - Shadow write in the apex clock
+     - Lands in the shadow set and is used from the next apex. A write in the
+       clock before the apex is used from this apex (doc/pwm.rst).
+   * - Two shadow writes in one tick
+     - The later one is used.
+   * - Norm word (OSR) written in the apex clock
+     - Latched in that clock and used from the window of the next apex
+       (doc/sdm.rst).
+   * - Event and a write of 1 to the same ``GLB_STATUS`` bit
+     - The bit stays set.
+   * - Host clear in the same clock as a new forbidden gate request
+     - The interlock error stays set.
+   * - Latency limit written above 480
+     - Stored as 480 (doc/seq.rst).
+   * - CORDIC requests of imb_sync and imb_mod
+     - Never meet. Each owns fixed slots in the slot table, and an assertion
+       fails on a request outside its own slot (doc/cordic.rst).
+   * - APB transfer in its access phase when the reset starts
+     - Waits with ``o_pready`` low and completes against the reset state in
+       the first clock after the reset ends.
+
 Observation points
 ------------------
 

@@ -306,6 +306,10 @@ line, numbers in hex without prefix unless noted:
    * - ``L <latency dec>``
      - clock of ``u_seq.o_shadow_wr``
      - clocks from F to the shadow load
+   * - ``Y <flags>``
+     - clock of ``u_ctrl.o_sync_done``
+     - ``u_ctrl.o_sync_flags`` (locked, phase jump, loss of sync, frequency
+       clamp), 1 digit
 
 The logger fails the run when a latency exceeds 480 clocks, whether or not a
 log is open. ``+verbose`` also prints the done clock of every unit, counted

@@ -127,6 +127,11 @@ module imb_tb_top;
       .i_shadow_load(u_dut.u_seq.o_shadow_wr)
   );
 
+  // log the sync flags beside the register files
+  always @(posedge clk) begin
+    if (u_dut.u_ctrl.o_sync_done) u_log.put($sformatf("Y %01x", u_dut.u_ctrl.o_sync_flags));
+  end
+
   // tap the chip state
   seq_stat_t seq_stat;
   sdm_stat_t sdm_stat;
