@@ -1,0 +1,155 @@
+# Imabari-PCS
+
+Imabari-PCS is the converter-control fast path of one three-level NPC
+PV-STATCOM power stage, written in SystemVerilog for IHP SG13G2 at one 80 MHz
+clock. Twelve sigma-delta bitstreams come in, one control tick is computed at
+every carrier apex, and twelve interlocked gate signals go out. The control
+arithmetic runs on time-multiplexed 32x18 multiply-accumulate engines and one
+iterative CORDIC, each on a fixed schedule.
+
+```
+ i_sd_clk, i_sd_data[11:0]         APB4 host port, o_irq
+        |                                  |
+   +----v-----+  frame F   +---------------v-----------------+
+   | imb_sdm  |----------->| imb_regs  (banks, commit at apex) |
+   | 12 sinc3 |            +---------------+-----------------+
+   +----+-----+                            | active banks
+        |  F            +------------------v-------------------------+
+        +-------------->| imb_ctrl                                    |
+        |               |  imb_sync --> imb_cc --> imb_mod            |
+   +----v-----+         |  (engine)     (engine)   (engine)           |
+   | imb_seq  |<--done--|        \_____ imb_cordic (slots) _____/      |
+   | latency, |         +------------------+-------------------------+
+   | watchdog |  shadow request           |
+   +----+-----+<--------------------------+
+        | shadow load (suppressed on overrun)
+   +----v-----------------------------------+
+   | imb_pwm  carrier, NPC sequencer,        |---> o_gate[11:0], o_sync
+   | dead time, interlock, trip order        |<--- i_sync
+   +-----------------------------------------+
+```
+
+## Features
+
+- Twelve time-multiplexed sinc3 decimators with run-time OSR of 32 to 256, a
+  window centred on the carrier apex, the 1/R^3 normalisation carried with
+  every frame, auto offset, saturation, stuck-channel and missing-clock flags,
+  and a jitter-tolerant bit queue.
+- Grid synchronisation: DSOGI sequence separation, SRF-PLL with frequency
+  clamp, anti-windup, phase-jump and loss-of-sync flags, and sin/cos
+  prediction one tick ahead.
+- Positive-sequence dq current control with omega L decoupling, grid-voltage
+  feedforward, capacitor-current active damping and anti-windup against the
+  limit that the modulator applied. The integrators are held while the gates
+  are off.
+- Modulation: inverse Park of both sequences, vector limit against the whole
+  DC link, min-max zero sequence, neutral-point balancing and a zero-sequence
+  clamp that keeps every phase inside its half-link.
+- Centre-aligned PWM at 8 kHz with double update, per-leg NPC sequencer,
+  programmable dead time, minimum-pulse elimination, carrier sync, a final
+  interlock and a reset that keeps the turn-off order.
+- Tick sequencer with a latency check on every tick (limit 480 clocks),
+  overrun suppression and a watchdog.
+- APB4 register block with double-buffered coefficient banks committed at an
+  apex, sticky status and an interrupt. The C header is `sw/imb_regs.h`.
+
+The documents in `doc/` are the specification. Start with
+`doc/interface.rst`.
+
+## Layout
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | RTL, one folder per unit, `imb_top.f` file list |
+| `dv/tb/` | Top-level testbench: APB host, modulator models, plant, gate monitor, tick logger |
+| `dv/tests/` | One folder per test (`files.f`, `runs`, optional `test.py`) |
+| `dv/model/` | Python reference model (`imb_model`): bit-exact integer model and floating-point loop model |
+| `dv/mutants/` | Mutant table, draw and run scripts |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | Elaboration check and synthesis scripts |
+| `sw/` | Register header and its generator |
+| `doc/` | Specification (reStructuredText) |
+
+## Running
+
+You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with yices,
+eqy, Python 3 with NumPy and SciPy, and an IHP SG13G2 PDK in `$PDK_ROOT` for
+synthesis. The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint elab test formal mutants
+```
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on `rtl/imb_top.f` |
+| `make elab` | Yosys elaboration of `imb_top`, fails on a latch, loop, undriven or multiply driven net |
+| `make test` | Every test under `dv/tests/` in parallel, with the known-issues list applied |
+| `make test-NAME` | One test |
+| `make formal` | SymbiYosys proofs under `formal/` |
+| `make mutants` | The mutant table against the enabled unit tests |
+| `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
+
+## Measured results
+
+Each figure names the make target that measured it. Targets are the
+requirements' figures.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness | 0 | 0 | `make test-ctrl_random` |
+| Mismatches against the integer model, 400-tick profile run of the whole chip (1,453 ticks logged, including PLL lock and an unbalanced sag with a 20 degree phase jump) | 0 | 0 | `make test-top_profile` |
+| Frame strobe to shadow load latency, every tick | at most 480 clocks | 261 clocks | `make test-ctrl_random`, `make test-top_profile` |
+| Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.59 % above the final value | `make test-top_overshoot` |
+| Current-step overshoot at SCR 6, floating-point loop model with the reset gains | at most 5 % | 2.85 % | `make test-model_tuning` |
+| Balanced-sag ride-through matrix | every case at SCR 6 or higher and 0.5 pu or more | not measured (imb_outer is not built) | none |
+| Mutants killed or proved equivalent | 30, at most two waived | 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
+| Formal proofs: gate interlock, no forbidden state at the pins, trip bound, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
+| imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells) | `make synth-eng` |
+| imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells) | `make synth-eng` |
+| `make test` wall time on an 8-core machine | under 10 minutes | 4 min 29 s | `make test` |
+| Whole-chip simulation speed, one Verilator run | | 100,000 to 147,000 clocks/s | `make test-top_profile` |
+| Control-datapath harness speed | | 224,000 clocks/s | `make test-ctrl_random` |
+
+## Known issues
+
+Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
+which `make test` reads. No test fails at present. The list below holds what
+is not built yet, what is not measured and the weaknesses found so far.
+
+- imb_prot is not built. `i_desat[5:0]` and `i_trip_n` are not connected, and
+  the over-current comparators, DC over- and undervoltage, desat and the trip
+  input do not exist. Until it is built, `o_trip` and the gate stage's trip
+  input are driven by the sequencer fault (overrun or watchdog), the
+  interlock error and a latched host trip. The imb_sdm fault outputs
+  (`o_sat`, `o_stuck`, `o_clk_missing`) reach status and interrupt only. The
+  rules it must follow, including the looped trip bus, are in
+  `doc/prot.rst`. Design review rows 5, 7, 8 and 12 wait for it.
+- imb_outer is not built. The current references come from the imb_cc bank,
+  `i_outer_phase` of imb_ctrl has no reader, and there is no DC-link voltage
+  loop, reactive power or droop, ride-through supervisor or current limit
+  with reactive priority. The balanced-sag matrix is therefore not measured.
+- The negative-sequence current controller is not built. Its steps,
+  registers and bank words are reserved in imb_cc, and imb_cc exports zero
+  negative-sequence references every tick.
+- The fault recorder is not built. The recorder region, the prot region, the
+  outer configuration region and the outer bank answer every access with
+  PSLVERR. The RAM wrapper and its macro model exist but are not
+  instantiated.
+- `make coverage`, `make synth` of the whole chip and `make pnr` do not
+  exist yet.
+- Mutant M03 is waived: the mutated line feeds only an elaboration-time
+  schedule check, so the netlist does not change, and an eqy run over the
+  13,715 partitions of imb_mod takes about two hours.
+- With the reset bank the PLL needs about 800 ticks to report lock at the top
+  level, and with `k_ff` at 0.5 the current integrators take about 64 ms to
+  settle after the gates are enabled. The top-level overshoot test settles
+  them first with a raised `ki_ts`.
+- In the floating-point model with the PLL in the loop, the current-step
+  overshoot at SCR 3 is 7.98 %. The requirement sets the figure at SCR 6 only.
+- The top-level gate monitor does not check the O gap between a P and an N
+  pulse of one leg, and its minimum-pulse bounds allow one clock of slack.
+- The control-datapath harness leaves `o_norm` and the three export structs
+  of imb_ctrl unconnected, so only assertions check them.
+- The netlist-from-X check of the gate stage was run once on a generic Yosys
+  netlist and is not a make target.
