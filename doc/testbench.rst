@@ -382,6 +382,37 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        of the fault and every gate within 16 clocks plus the dead time. The
        clock returns, a clear restarts the chip. Compared with the model.
      -
+   * - ``top_commit_trip``
+     - A new ``kp`` and ``id_ref`` are committed in every round, and the
+       stage trips near the apex that applies them: a host trip 1,500 and
+       1 clocks before, in and 1 and 1,500 clocks after a valley and a peak
+       apex, one ``GLB_CTRL`` write that carries both the commit and the host
+       trip with its access in the clock before the apex and in the apex
+       clock (which defers the commit to the next apex), and an overrun from
+       a latency limit of 100 in the tick that the apex opens. In every
+       round the active bank changes in the clock after the apex,
+       ``PENDING`` is clear and the active copy reads back the new words,
+       the outer gates are low within 16 clocks of the fault and every gate
+       within 16 clocks plus the dead time, no gate rises after that, and a
+       clear restarts the stage on the new bank. The overrun fault comes in
+       clock F+101 and drops exactly one shadow load. ``test.py`` checks that
+       the cc bank of the tick log changes only in the ticks that the run
+       lists in ``commits.txt``, and compares every tick with the model.
+     -
+   * - ``top_windup``
+     - PLL lock and settled integrators on a stiff link of 2 x 600 V. The
+       link is lowered to 2 x 540 V and a reactive reference of -0.8 pu is
+       held at the vector limit for 100 ticks. The limit is released by
+       raising the link to 2 x 600 V, taken again at 2 x 540 V for 100 ticks
+       and released by a zero reference. On every tick under
+       the applied limit an integrator whose error has the sign of its
+       previous output must not move, and no integrator may move towards
+       the limit. After each release the grid current must pass the step
+       from its value at the release to the reference by at most 5 %, come
+       within 20 % of the step in 40 ticks (a linear step at SCR 6 takes 27
+       ticks to 90 %) and leave the limit within 120 ticks. Compared with
+       the model. The recovery bounds are not met at present.
+     - 3
    * - ``tb_selftest``
      - The models alone, below.
      -
@@ -421,7 +452,8 @@ and the tick logs. Plusargs of ``imb_tb_top``:
    * - Plusarg
      - Meaning
    * - ``+case=NAME``
-     - startup, profile, overshoot, reset, osr, overmod, dclink or watchdog
+     - startup, profile, overshoot, reset, osr, overmod, dclink, watchdog,
+       commit_trip or windup
    * - ``+seed=N``
      - seed of ``$urandom``
    * - ``+ticks=N``

@@ -709,6 +709,511 @@ module imb_tb_top;
     expect_frames = 1;
   endtask
 
+  // Follow the apex, the active cc bank, the sequencer fault and the gates
+  // clock by clock. The block runs at the clock edge before the design
+  // updates, so every value belongs to clock mon_clock, the same number that
+  // cycle holds 1 ns after the edge that starts that clock.
+  longint mon_clock = 0;
+  longint apex_clock = -1;
+  longint bank_clock = -1;
+  longint fault_clock = -1;
+  longint outer_high_clock = -1;
+  longint gate_high_clock = -1;
+  longint rise_clock = -1;
+  longint sync_clock = -1;
+  logic [31:0] mon_tick = '0;
+  logic [CC_BANK_WORDS-1:0][31:0] mon_bank = '0;
+  logic [CC_BANK_WORDS-1:0][31:0] cc_bank_tap;
+  assign cc_bank_tap = u_dut.u_ctrl.i_cc_coef;
+  logic [N_GATE-1:0] mon_gate = '0;
+  logic mon_fault = 1'b0;
+
+  typedef struct {
+    longint clock;
+    int tick;
+    bit run;
+    logic [31:0] kp;
+    logic [31:0] id_ref;
+  } frame_note_t;
+  frame_note_t frame_notes[$];
+  int notes_fd = 0;
+
+  always @(posedge clk) begin
+    frame_note_t note;
+    if (u_dut.u_seq.o_tick != mon_tick) apex_clock = mon_clock - 1;
+    if (cc_bank_tap != mon_bank) bank_clock = mon_clock;
+    if (u_dut.u_seq.o_fault && !mon_fault) fault_clock = mon_clock;
+    if ((gate & 12'h999) != 0) outer_high_clock = mon_clock;
+    if (gate != 0) gate_high_clock = mon_clock;
+    if ((gate & ~mon_gate) != 0) rise_clock = mon_clock;
+    if (sync_out) sync_clock = mon_clock;
+    if (frame_strobe) begin
+      note.clock = mon_clock;
+      note.tick = int'(u_dut.u_seq.o_tick);
+      note.run = run;
+      note.kp = cc_bank_tap[CC_K_KP];
+      note.id_ref = cc_bank_tap[CC_K_ID_REF];
+      frame_notes.push_back(note);
+      if (frame_notes.size() > 64) void'(frame_notes.pop_front());
+    end
+    mon_tick = u_dut.u_seq.o_tick;
+    mon_bank = cc_bank_tap;
+    mon_gate = gate;
+    mon_fault = u_dut.u_seq.o_fault;
+    mon_clock++;
+  end
+
+  // wait until 1 ns after the edge that starts a given clock
+  task automatic wait_past(longint clock);
+    while (cycle < clock) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic wait_until(longint clock);
+    if (cycle >= clock) fail($sformatf("clock %0d already passed (now %0d)", clock, cycle));
+    wait_past(clock);
+  endtask
+
+  // wait for the next apex and return its clock
+  task automatic wait_apex(output longint clock);
+    logic [31:0] tick_before;
+    tick_before = u_dut.u_seq.o_tick;
+    while (u_dut.u_seq.o_tick == tick_before) @(posedge clk);
+    wait_clocks(2);
+    #1;
+    clock = apex_clock;
+  endtask
+
+  function automatic frame_note_t frame_after(longint clock);
+    foreach (frame_notes[i]) if (frame_notes[i].clock > clock) return frame_notes[i];
+    fail($sformatf("no frame after clock %0d", clock));
+  endfunction
+
+  function automatic frame_note_t frame_before(longint clock);
+    for (int i = frame_notes.size() - 1; i >= 0; i--)
+      if (frame_notes[i].clock < clock) return frame_notes[i];
+    fail($sformatf("no frame before clock %0d", clock));
+  endfunction
+
+  task automatic glb_status_clear(logic [31:0] bits);
+    u_apb.write(glb_addr(GLB_STATUS_WORD), bits);
+  endtask
+
+  // check the turn-off order against the fault clock
+  task automatic check_trip_bound(longint fault_at, string label);
+    longint outer_low, all_low;
+    outer_low = outer_high_clock + 1 - fault_at;
+    all_low = gate_high_clock + 1 - fault_at;
+    $display("  %s: outer gates low %0d clocks and every gate low %0d clocks after the fault", label,
+             outer_low < 0 ? 0 : outer_low, all_low < 0 ? 0 : all_low);
+    if (outer_low > 16)
+      fail($sformatf("%s: outer gates low %0d clocks after the fault", label, outer_low));
+    if (all_low > 16 + PWM_DEAD_TIME_RESET)
+      fail($sformatf("%s: gates low %0d clocks after the fault, bound %0d", label, all_low,
+                     16 + PWM_DEAD_TIME_RESET));
+    if (rise_clock >= fault_at + 16)
+      fail($sformatf("%s: a gate rose %0d clocks after the fault", label, rise_clock - fault_at));
+  endtask
+
+  // The commit must reach the active bank in the apex clock whatever the
+  // trip does, and the first frame after the apex must carry it.
+  task automatic check_commit_applied(longint apex, logic [31:0] kp, logic [31:0] id_ref,
+                                      logic [31:0] kp_old, logic [31:0] id_ref_old, string label);
+    glb_commit_t commit_state;
+    logic [31:0] status;
+    frame_note_t old_frame, new_frame;
+    if (apex_clock < apex) fail($sformatf("%s: apex not seen yet", label));
+    if (bank_clock != apex + 1)
+      fail($sformatf("%s: active bank changed in clock %0d, apex %0d", label, bank_clock, apex));
+    if (mon_bank[CC_K_KP] != kp || mon_bank[CC_K_ID_REF] != id_ref)
+      fail($sformatf("%s: active kp %08x id_ref %08x, committed %08x %08x", label,
+                     mon_bank[CC_K_KP], mon_bank[CC_K_ID_REF], kp, id_ref));
+    u_apb.read(glb_addr(GLB_COMMIT_WORD), commit_state);
+    if (commit_state.pending) fail($sformatf("%s: commit still pending after its apex", label));
+    u_apb.read_expect(cc_addr(CC_K_KP) + 12'h400, kp);
+    u_apb.read_expect(cc_addr(CC_K_ID_REF) + 12'h400, id_ref);
+    u_apb.read(glb_addr(GLB_STATUS_WORD), status);
+    if (!status[11]) fail($sformatf("%s: COMMIT_APPLIED not set", label));
+    glb_status_clear(32'h800);
+
+    // compare the banks of the frames on either side of the apex
+    old_frame = frame_before(apex);
+    new_frame = frame_after(apex);
+    if (old_frame.kp != kp_old || old_frame.id_ref != id_ref_old)
+      fail($sformatf("%s: tick %0d before the apex has kp %08x id_ref %08x, expected %08x %08x", label,
+                     old_frame.tick, old_frame.kp, old_frame.id_ref, kp_old, id_ref_old));
+    if (new_frame.kp != kp || new_frame.id_ref != id_ref)
+      fail($sformatf("%s: tick %0d after the apex has kp %08x id_ref %08x", label, new_frame.tick,
+                     new_frame.kp, new_frame.id_ref));
+    $fdisplay(notes_fd, "C %0d %08x %08x", new_frame.tick, kp, id_ref);
+    $display("  %s: bank active from clock %0d (apex %0d), first used in tick %0d, pending clear",
+             label, bank_clock, apex, new_frame.tick);
+  endtask
+
+  // clear the trip and check that the stage runs on the new bank
+  task automatic restart_after_trip(logic [31:0] kp, logic [31:0] id_ref, string label);
+    longint cleared_at;
+    int edges_before;
+    frame_note_t note;
+    u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
+    cleared_at = cycle;
+    edges_before = u_mon.edges;
+    wait_frames(4);
+    check_running();
+    note = frame_notes[frame_notes.size() - 1];
+    if (!note.run || note.kp != kp || note.id_ref != id_ref)
+      fail($sformatf("%s: tick %0d after the clear has run %b kp %08x id_ref %08x", label,
+                     note.tick, note.run, note.kp, note.id_ref));
+    if (u_mon.edges == edges_before) fail($sformatf("%s: no gate edge after the clear", label));
+    $display("  %s: cleared, running on the new bank from tick %0d, %0d gate edges", label,
+             frame_after(cleared_at).tick, u_mon.edges - edges_before);
+  endtask
+
+  // Commit and trip in the same tick. Each round commits a new kp and id_ref
+  // and trips the stage near the apex that applies the commit: by the host
+  // trip at fixed offsets from a valley and from a peak apex, by one write
+  // that carries both the commit and the host trip, and by an overrun.
+  typedef enum int {
+    TRIP_OFFSET,
+    JOINT_BEFORE,
+    JOINT_AT,
+    TRIP_OVERRUN
+  } trip_round_e;
+
+  task automatic case_commit_trip();
+    int offsets[5] = '{-1500, -1, 0, 1, 1500};
+    int rounds = 2 * $size(offsets) + 3;
+    trip_round_e mode;
+    logic [31:0] kp_old, id_ref_old, kp, id_ref;
+    longint apex_before, apex, pulse_at, fault_at, frame_at;
+    glb_commit_t commit_state;
+    glb_stat_t st;
+    seq_stat_t seq_before;
+    int missed_before, limit, tries;
+    bit want_valley, valley_before;
+    string label, kind;
+
+    notes_fd = $fopen("commits.txt", "w");
+    u_plant.dc_stiff = 1;
+    new_log();
+    bring_up(0);
+    set_current_ref(0.2, 0.0);
+    wait_frames(20);
+    kp_old = CC_BANK_RESET[CC_K_KP];
+    id_ref_old = q_of(0.2);
+
+    for (int round = 0; round < rounds; round++) begin
+      int offset = offsets[round % $size(offsets)];
+      if (round < 2 * $size(offsets)) mode = TRIP_OFFSET;
+      else mode = trip_round_e'(round - 2 * $size(offsets) + 1);
+      kp = 32'h3000 + 32'h0400 * (round % 5);
+      id_ref = q_of(0.10 + 0.05 * (round % 6));
+      want_valley = round < $size(offsets) || mode != TRIP_OFFSET;
+      kind = want_valley ? "valley" : "peak";
+      case (mode)
+        TRIP_OFFSET:
+          label = $sformatf("host trip at %0s apex %0s%0d", kind, offset < 0 ? "-" : "+",
+                            offset < 0 ? -offset : offset);
+        JOINT_BEFORE: label = "commit and host trip in one write, access at valley apex -1";
+        JOINT_AT: label = "commit and host trip in one write, access at the valley apex";
+        default: label = "overrun after the apex";
+      endcase
+      $display("%s", label);
+
+      // load the pending bank
+      check_running();
+      u_apb.write(cc_addr(CC_K_KP), kp);
+      u_apb.write(cc_addr(CC_K_ID_REF), id_ref);
+      glb_status_clear(32'h800);
+
+      // commit after an apex of the other kind, because apexes alternate
+      tries = 0;
+      do begin
+        wait_apex(apex_before);
+        wait_clocks(8);
+        #1;
+        valley_before = sync_clock >= apex_before - 4 && sync_clock <= apex_before + 8;
+        if (++tries > 4) fail("no o_sync pulse near a valley apex");
+      end while (mode != TRIP_OVERRUN && valley_before == want_valley);
+      apex = apex_before + t_half;
+
+      if (mode == JOINT_BEFORE || mode == JOINT_AT) begin
+        // A commit written in the apex clock waits for the next apex.
+        pulse_at = mode == JOINT_BEFORE ? apex : apex + 1;
+        wait_until(pulse_at - 2);
+        u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'hA);
+        fault_at = pulse_at;
+        if (mode == JOINT_AT) apex += t_half;
+      end else begin
+        u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h8);
+        u_apb.read(glb_addr(GLB_COMMIT_WORD), commit_state);
+        if (!commit_state.pending) fail($sformatf("%s: PENDING not set by the commit", label));
+      end
+
+      if (mode == TRIP_OFFSET) begin
+        // The host trip pulse comes two clocks after the write starts.
+        pulse_at = apex + offset;
+        wait_until(pulse_at - 2);
+        u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h2);
+        fault_at = pulse_at;
+        if (offset < -100) begin
+          u_apb.read(glb_addr(GLB_COMMIT_WORD), commit_state);
+          glb_read_stat(st);
+          if (!commit_state.pending || !st.tripped)
+            fail($sformatf("%s: pending %b tripped %b before the apex", label, commit_state.pending,
+                           st.tripped));
+          $display("  tripped before the apex with the commit still pending");
+        end
+      end else if (mode == TRIP_OVERRUN) begin
+        // Lower the latency limit after the load of this tick, so the tick
+        // that the commit apex opens is the first to overrun.
+        limit = 100;
+        wait_frames(1);
+        wait_clocks(400);
+        missed_before = int'(u_log.missed);
+        seq_before = seq_stat;
+        u_apb.write(SEQ_BASE, limit);
+        wait_frames(1);
+        #1;
+        frame_at = frame_notes[frame_notes.size() - 1].clock;
+        while (fault_clock < frame_at) begin
+          @(posedge clk);
+          if (cycle > frame_at + t_half) fail($sformatf("%s: no overrun fault in tick", label));
+        end
+        fault_at = fault_clock;
+        u_apb.write(SEQ_BASE, SEQ_LAT_LIMIT_MAX);
+        if (fault_at != frame_at + limit + 1)
+          fail($sformatf("%s: fault in clock F+%0d, expected F+%0d", label, fault_at - frame_at,
+                         limit + 1));
+        $display("  overrun fault in clock F+%0d of tick %0d, limit %0d", fault_at - frame_at,
+                 frame_notes[frame_notes.size() - 1].tick, limit);
+      end
+
+      // wait past the apex and the turn-off
+      wait_until((apex > fault_at + 16 + DT_MAX ? apex : fault_at + 16 + DT_MAX) + 40);
+      if (apex_clock != apex)
+        fail($sformatf("%s: apex in clock %0d, expected %0d", label, apex_clock, apex));
+      check_trip_bound(fault_at, label);
+      glb_read_stat(st);
+      if (!st.tripped || st.run || !st.gates_off)
+        fail($sformatf("%s: stat %08x after the trip", label, 32'(st)));
+      wait_past(apex + 1200);
+      check_commit_applied(apex, kp, id_ref, kp_old, id_ref_old, label);
+
+      // check that the overrun drops only the compare set of its tick
+      if (mode == TRIP_OVERRUN) begin
+        wait_frames(1);
+        #1;
+        if (int'(u_log.missed) != missed_before + 1)
+          fail($sformatf("%s: %0d shadow loads dropped", label, int'(u_log.missed) - missed_before));
+        if (!seq_stat.overrun || !seq_stat.cause_late ||
+            seq_stat.overrun_count != seq_before.overrun_count + 1)
+          fail($sformatf("%s: sequencer %0s", label, seq_causes()));
+        $fdisplay(notes_fd, "O %0d", frame_after(apex).tick);
+      end
+
+      restart_after_trip(kp, id_ref, label);
+      kp_old = kp;
+      id_ref_old = id_ref;
+    end
+    $fclose(notes_fd);
+  endtask
+
+  // Anti-windup rule of imb_cc, checked on every tick: under the applied
+  // limit an integrator moves only when its error and its previous output
+  // differ in sign, and then towards the linear range.
+  bit aw_hold = 0;
+  bit aw_have_prev = 0;
+  bit aw_run_at_frame = 0;
+  int aw_ticks = 0;
+  int aw_limited = 0;
+  int aw_frozen = 0;
+  int aw_hold_ticks = 0;
+  int aw_hold_limited = 0;
+  q_t aw_x_prev[2];
+  q_t aw_v_prev[2];
+  q_t aw_x_start[2];
+  real aw_drift[2];
+  real aw_x_max = 0.0;
+
+  always @(posedge clk) begin
+    if (frame_strobe) aw_run_at_frame = run;
+    if (u_dut.u_ctrl.o_cc_done) check_anti_windup();
+  end
+
+  function automatic void check_anti_windup();
+    q_t x[2], v[2], e[2];
+    bit limited, rising;
+    real drift, size;
+    string axis;
+    x = '{u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P], u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P]};
+    v = '{u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_VREF_PD], u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_VREF_PQ]};
+    e = '{u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_ED_P], u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_EQ_P]};
+    limited = u_dut.u_ctrl.o_mod_exp.limit_cur;
+    if (!aw_run_at_frame) begin
+      aw_have_prev = 0;
+      return;
+    end
+    if (aw_have_prev) begin
+      aw_ticks++;
+      if (limited) aw_limited++;
+      if (aw_hold) begin
+        aw_hold_ticks++;
+        if (limited) aw_hold_limited++;
+      end
+      for (int a = 0; a < 2; a++) begin
+        axis = a == 0 ? "d" : "q";
+        if (limited && e[a][31] == aw_v_prev[a][31]) begin
+          aw_frozen++;
+          if (x[a] != aw_x_prev[a])
+            fail($sformatf("tick %0d: integrator %0s moved from %08x to %08x under the limit",
+                           u_dut.u_seq.o_tick, axis, aw_x_prev[a], x[a]));
+        end
+        rising = signed'(x[a]) > signed'(aw_x_prev[a]);
+        if (limited && x[a] != aw_x_prev[a] && rising != aw_v_prev[a][31])
+          fail($sformatf("tick %0d: integrator %0s grew against the limit", u_dut.u_seq.o_tick, axis));
+        if (aw_hold) begin
+          drift = abs_real(real'(signed'(x[a]) - signed'(aw_x_start[a])) / 1048576.0);
+          if (drift > aw_drift[a]) aw_drift[a] = drift;
+        end
+        size = abs_real(real'(signed'(x[a])) / 1048576.0);
+        if (size > aw_x_max) aw_x_max = size;
+      end
+    end
+    aw_x_prev = x;
+    aw_v_prev = v;
+    aw_have_prev = 1;
+  endfunction
+
+  // hold the loop at the limit and report how far the integrators moved
+  task automatic hold_at_limit(string label);
+    aw_x_start = aw_x_prev;
+    aw_drift = '{0.0, 0.0};
+    aw_hold_ticks = 0;
+    aw_hold_limited = 0;
+    aw_hold = 1;
+    for (int k = 0; k < ticks; k++) begin
+      wait_frames(1);
+      if (k % 50 == 0) begin
+        measure_dq();
+        $display("  %s, tick %0d: id %f iq %f pu, limit %b, xd %f xq %f pu", label, k, id_pcc, iq_pcc,
+                 u_dut.u_ctrl.o_mod_exp.limit_cur, real'(signed'(aw_x_prev[0])) / 1048576.0,
+                 real'(signed'(aw_x_prev[1])) / 1048576.0);
+      end
+    end
+    aw_hold = 0;
+    $display("  %s: limit applied in %0d of %0d ticks, integrator drift d %f q %f pu", label,
+             aw_hold_limited, aw_hold_ticks, aw_drift[0], aw_drift[1]);
+    if (aw_hold_limited < aw_hold_ticks * 9 / 10)
+      fail($sformatf("%s: limit applied in only %0d of %0d ticks", label, aw_hold_limited,
+                     aw_hold_ticks));
+  endtask
+
+  // Follow the grid current vector after a release, eight samples a tick.
+  // Progress is the share of the step from the current at the release to the
+  // reference, measured along that step. It may pass 1 by at most 5 %, the
+  // overshoot target of a current step. A linear step at SCR 6 reaches 90 %
+  // in 27 ticks with the reset gains, so the error must fall to 20 % of the
+  // step within 40 ticks, and the limit must be clear after 120 ticks.
+  // Failures are counted so that both releases are measured.
+  task automatic check_recovery(real id_ref, real iq_ref, real id_start, real iq_start, string label);
+    real step_d, step_q, step_size, progress, peak, error_size, final_d, final_q, overshoot;
+    int reach_tick, n_final;
+    step_d = id_ref - id_start;
+    step_q = iq_ref - iq_start;
+    step_size = $sqrt(step_d * step_d + step_q * step_q);
+    if (step_size < 0.1)
+      fail($sformatf("%s: the limit held the current only %f pu from the reference", label, step_size));
+    peak = 0.0;
+    reach_tick = -1;
+    final_d = 0.0;
+    final_q = 0.0;
+    n_final = 0;
+    for (int k = 0; k < 8 * 120; k++) begin
+      wait_clocks(t_half / 8);
+      measure_dq();
+      progress = ((id_pcc - id_start) * step_d + (iq_pcc - iq_start) * step_q) / step_size ** 2;
+      if (progress > peak) peak = progress;
+      error_size = $sqrt((id_pcc - id_ref) ** 2 + (iq_pcc - iq_ref) ** 2);
+      if (reach_tick < 0 && error_size <= 0.2 * step_size) reach_tick = k / 8;
+      if (k % (8 * 20) == 0)
+        $display("  %s, tick %0d: id %f iq %f pu, limit %b, xd %f xq %f pu", label, k / 8, id_pcc, iq_pcc,
+                 u_dut.u_ctrl.o_mod_exp.limit_cur, real'(signed'(aw_x_prev[0])) / 1048576.0,
+                 real'(signed'(aw_x_prev[1])) / 1048576.0);
+      if (k >= 8 * 100) begin
+        final_d += id_pcc;
+        final_q += iq_pcc;
+        n_final++;
+      end
+    end
+    final_d /= n_final;
+    final_q /= n_final;
+    overshoot = 100.0 * (peak - 1.0);
+    $display("  %s: from (%f, %f) to (%f, %f) pu, step %f pu, error within 20 %% %0s", label,
+             id_start, iq_start, id_ref, iq_ref, step_size,
+             reach_tick < 0 ? "not reached in 120 ticks" : $sformatf("after %0d ticks", reach_tick));
+    $display("  %s: peak progress %0.2f %%, mean of the last 20 ticks (%f, %f) pu", label, 100.0 * peak,
+             final_d, final_q);
+    if (reach_tick < 0 || reach_tick > 40)
+      error($sformatf("%s: error not within 20 %% of the step after 40 ticks", label));
+    if (overshoot > 5.0) error($sformatf("%s: overshoot %0.2f %% above 5 %%", label, overshoot));
+    if (u_dut.u_ctrl.o_mod_exp.limit_cur) error($sformatf("%s: limit still applied at the end", label));
+  endtask
+
+  // Integrator windup at the vector limit of imb_mod. A reactive reference
+  // of -0.8 pu on a link of 2 x 540 V asks for more converter voltage than
+  // the limit of about 1.11 pu, and on 2 x 600 V it fits under the limit of
+  // about 1.23 pu. The limit is released once by raising the link and once
+  // by a reference of zero.
+  task automatic case_windup();
+    real iq_ref = -0.8;
+    real id_start, iq_start;
+    u_plant.dc_stiff = 1;
+    new_log();
+    bring_up(1);
+    settle_integrators();
+
+    $display("link lowered to 2 x 540 V");
+    u_plant.vp_set = 540.0;
+    u_plant.vn_set = 540.0;
+    wait_frames(20);
+    if (u_dut.u_ctrl.o_mod_exp.limit_cur) fail("limit applied at zero reference");
+
+    $display("reactive reference %0.2f pu held at the limit for %0d ticks", iq_ref, ticks);
+    set_current_ref(0.0, iq_ref);
+    hold_at_limit("first hold");
+    measure_dq();
+    id_start = id_pcc;
+    iq_start = iq_pcc;
+
+    $display("release by raising the link to 2 x 600 V");
+    u_plant.vp_set = 600.0;
+    u_plant.vn_set = 600.0;
+    check_recovery(0.0, iq_ref, id_start, iq_start, "link raised");
+
+    $display("link lowered to 2 x 540 V again");
+    u_plant.vp_set = 540.0;
+    u_plant.vn_set = 540.0;
+    hold_at_limit("second hold");
+    measure_dq();
+    id_start = id_pcc;
+    iq_start = iq_pcc;
+
+    $display("release by a reference of zero");
+    set_current_ref(0.0, 0.0);
+    check_recovery(0.0, 0.0, id_start, iq_start, "reference lowered");
+
+    $display("anti-windup: %0d ticks checked, %0d under the limit, %0d axis updates frozen",
+             aw_ticks, aw_limited, aw_frozen);
+    $display("integrators within %f pu", aw_x_max);
+    if (aw_frozen == 0) fail("no integrator was frozen by the limit");
+    if (aw_x_max > real'(CC_BANK_RESET[CC_K_INT_MAX]) / 1048576.0 + 1.0e-6)
+      fail("integrator beyond int_max");
+    if (error_count > 0) fail($sformatf("%0d recovery checks failed", error_count));
+  endtask
+
   // Check every raw frame against the reference decimator. The window ends a
   // few bits before F, and the pin-to-capture delay is not fixed to the
   // clock, so the newest bits skipped are searched and must fit all twelve
@@ -789,6 +1294,8 @@ module imb_tb_top;
       "overmod": case_overmod();
       "dclink": case_dclink();
       "watchdog": case_watchdog();
+      "commit_trip": case_commit_trip();
+      "windup": case_windup();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
 

@@ -114,8 +114,19 @@ requirements' figures.
 ## Known issues
 
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
-which `make test` reads. No test fails at present. The list below holds what
-is not built yet, what is not measured and the weaknesses found so far.
+which `make test` reads. The list below holds the failing test, what is not
+built yet, what is not measured and the weaknesses found so far.
+
+- `top_windup` fails. After 100 ticks at the vector limit of imb_mod the
+  d-axis grid current drifts to -0.5 pu while both current integrators are
+  frozen as doc/cc.rst specifies, because the limit keeps the angle of the
+  reference and nothing acts on the d-axis error. When the link is raised
+  the limit stays applied for 120 ticks, and a zero reference needs 85 ticks
+  to bring the error within 20 % (the test allows 40). The RTL matches the
+  integer model on every tick, so the anti-windup method of the
+  specification needs the fix (for example d-axis priority inside the
+  limit). The requirement that anti-windup recovers cleanly from the limit
+  is therefore not met yet.
 
 - imb_prot is not built. `i_desat[5:0]` and `i_trip_n` are not connected, and
   the over-current comparators, DC over- and undervoltage, desat and the trip
