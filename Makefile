@@ -11,7 +11,7 @@ SIM_TESTS := $(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f))
 PY_TESTS := $(patsubst dv/tests/%/test.py,%,$(wildcard dv/tests/*/test.py))
 ALL_TESTS := $(sort $(SIM_TESTS) $(PY_TESTS))
 
-.PHONY: all lint elab test formal mutants synth-eng clean $(addprefix test-,$(ALL_TESTS))
+.PHONY: all lint elab test formal mutants synth-eng synth pnr clean $(addprefix test-,$(ALL_TESTS))
 
 all: lint elab test formal
 
@@ -49,6 +49,14 @@ formal:
 synth-eng:
 	syn/eng/synth.sh imb_eng $(BUILD)/syn_eng
 	syn/eng/synth.sh imb_cordic $(BUILD)/syn_eng
+
+# synthesize the whole chip and time it at the slow corner
+synth:
+	syn/synth.sh $(BUILD)/syn
+
+# lay out the whole chip and check the routed netlist from X (outside CI)
+pnr:
+	syn/orfs/pnr.sh $(BUILD)/pnr
 
 # apply the mutant table to copies of the tree
 mutants:

@@ -66,7 +66,7 @@ The documents in `doc/` are the specification. Start with
 | `dv/model/` | Python reference model (`imb_model`): bit-exact integer model and floating-point loop model |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Elaboration check and synthesis scripts |
+| `syn/` | Elaboration check, synthesis scripts, SDC, layout configuration and the netlist-from-X check |
 | `sw/` | Register header and its generator |
 | `doc/` | Specification (reStructuredText) |
 
@@ -89,6 +89,8 @@ make lint elab test formal mutants
 | `make formal` | SymbiYosys proofs under `formal/` |
 | `make mutants` | The mutant table against the enabled unit tests |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
+| `make synth` | Synthesis of the whole chip, timing at the slow corner, multiplier count (needs `$PDK_ROOT`) |
+| `make pnr` | Full-size layout with the OpenROAD flow scripts (`$FLOW_HOME`), then the router, timing and netlist-from-X checks. Outside CI, it takes more than two hours on four cores |
 
 ## Measured results
 
@@ -107,6 +109,10 @@ requirements' figures.
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
 | imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells) | `make synth-eng` |
 | imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells) | `make synth-eng` |
+| Whole chip, worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.228 ns (75,189 cells, 1.13 mm2) | `make synth` |
+| 32x18 multipliers in the whole chip | four, one per engine | three, one per engine built (imb_sync, imb_cc, imb_mod), none elsewhere | `make synth` |
+| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets) | `syn/netlist_x/run.sh` after `make synth` |
+| Full-size layout, worst setup slack after global route, slow corner | 0 ns or more | -1.496 ns (APB read path), hold +0.200 ns at the fast corner | `make pnr` (stopped in detailed routing) |
 | `make test` wall time on an 8-core machine | under 10 minutes | 4 min 29 s | `make test` |
 | Whole-chip simulation speed, one Verilator run | | 100,000 to 147,000 clocks/s | `make test-top_profile` |
 | Control-datapath harness speed | | 224,000 clocks/s | `make test-ctrl_random` |
@@ -147,8 +153,28 @@ built yet, what is not measured and the weaknesses found so far.
   outer configuration region and the outer bank answer every access with
   PSLVERR. The RAM wrapper and its macro model exist but are not
   instantiated.
-- `make coverage`, `make synth` of the whole chip and `make pnr` do not
-  exist yet.
+- `make coverage` does not exist yet.
+- `make synth` fails its multiplier check: it finds three 32x18 multipliers,
+  one in each engine, against the four of the requirements, because the
+  fourth engine belongs to imb_outer. No multiplier exists outside the
+  engines.
+- `make pnr` has not completed. The one full-size run reached detailed
+  routing after more than an hour on four cores. After global route the
+  setup slack at the slow corner is -1.496 ns on the APB read path from
+  `i_paddr` through the combinational read multiplexer of imb_regs to
+  `o_prdata`, and the engine product paths are down to 0.00 to 0.10 ns. The
+  read data must be registered in the setup phase to fix it. The design is
+  about 75,000 cells, past the 40,000 at which the requirements allow a
+  reduced size or a run unit by unit, and the flow runs it at full size. The
+  die is sized from the synthesis area with the ABC buffers still in it, so
+  the real utilization is about 32 %. No router DRC count, extracted timing
+  or routed-netlist check from X exists yet.
+- Started from X, the inner gates stay unknown through the whole reset and
+  for 255 clocks after it in a gate-level simulation, because the counter
+  that times a long reset is itself unknown. The release counter ends the
+  hold, so every gate is known when the internal reset ends, but the rule
+  that inner gates clear once the reset has lasted the maximum dead time is
+  not met from X.
 - Mutant M03 is waived: the mutated line feeds only an elaboration-time
   schedule check, so the netlist does not change, and an eqy run over the
   13,715 partitions of imb_mod takes about two hours.
@@ -162,5 +188,3 @@ built yet, what is not measured and the weaknesses found so far.
   pulse of one leg, and its minimum-pulse bounds allow one clock of slack.
 - The control-datapath harness leaves `o_norm` and the three export structs
   of imb_ctrl unconnected, so only assertions check them.
-- The netlist-from-X check of the gate stage was run once on a generic Yosys
-  netlist and is not a make target.
