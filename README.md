@@ -113,7 +113,8 @@ requirements' figures.
 | 32x18 multipliers in the whole chip | four, one per engine | three, one per engine built (imb_sync, imb_cc, imb_mod), none elsewhere | `make synth` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets) | `syn/netlist_x/run.sh` after `make synth` |
 | Full-size layout, worst setup slack after global route, slow corner | 0 ns or more | -1.496 ns (APB read path), hold +0.200 ns at the fast corner | `make pnr` (stopped in detailed routing) |
-| `make test` wall time on an 8-core machine | under 10 minutes | 4 min 29 s | `make test` |
+| `make test` wall time on an 8-core machine, 28 tests | under 10 minutes | about 11 min 30 s beside a layout run on four of the cores (4 min 29 s for the first 26 tests) | `make test` |
+| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | 19 min 57 s beside a layout run on four of the cores | `.ci/run` |
 | Whole-chip simulation speed, one Verilator run | | 100,000 to 147,000 clocks/s | `make test-top_profile` |
 | Control-datapath harness speed | | 224,000 clocks/s | `make test-ctrl_random` |
 
@@ -133,7 +134,6 @@ built yet, what is not measured and the weaknesses found so far.
   specification needs the fix (for example d-axis priority inside the
   limit). The requirement that anti-windup recovers cleanly from the limit
   is therefore not met yet.
-
 - imb_prot is not built. `i_desat[5:0]` and `i_trip_n` are not connected, and
   the over-current comparators, DC over- and undervoltage, desat and the trip
   input do not exist. Until it is built, `o_trip` and the gate stage's trip
