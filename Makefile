@@ -25,7 +25,8 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 test:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(ALL_TESTS)); \
+	@export TEST_RUN_ID=$$$$-$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(ALL_TESTS)); \
 	dv/scripts/summary $(BUILD) $(ALL_TESTS)
 
 $(addprefix test-,$(ALL_TESTS)): test-%:

@@ -8,10 +8,12 @@ rtl/common/imb_rst_sync.sv
 rtl/ctrl/imb_cc.sv
 rtl/ctrl/imb_ctrl.sv
 rtl/ctrl/imb_mod.sv
+rtl/ctrl/imb_outer.sv
 rtl/ctrl/imb_sync.sv
 rtl/eng/imb_cordic.sv
 rtl/eng/imb_eng.sv
 rtl/eng/imb_eng_check.sv
+rtl/prot/imb_prot.sv
 rtl/pwm/imb_pwm.sv
 rtl/pwm/imb_pwm_carrier.sv
 rtl/pwm/imb_pwm_leg.sv

@@ -16,6 +16,11 @@ module imb_cc
     input  sync_exp_t       i_sync_exp,
     /* verilator lint_on UNUSEDSIGNAL */
     input  mod_exp_t        i_mod_exp,
+    // The references from imb_outer are taken in by the negative-sequence work.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  outer_exp_t      i_outer_exp,
+    input  logic            i_host_ref,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cc_exp_t         o_exp,
     output q_t        [5:0] o_norm,
     output logic            o_done
@@ -135,7 +140,7 @@ module imb_cc
   end
 
   // Run the engine
-  q_t   [     63:0] regs;
+  q_t   [CC_N_REGS-1:0] regs;
   logic             wb;
   logic [IDX_W-1:0] wb_idx;
   q_t               wb_data;
@@ -146,6 +151,7 @@ module imb_cc
       .N_A_EXT  (CC_N_A_EXT),
       .N_B_EXT  (CC_N_B_EXT),
       .N_COEF   (CC_N_COEF),
+      .N_REGS   (CC_N_REGS),
       .REG_RESET(CC_REG_RESET)
   ) u_eng (
       .i_clk      (i_clk),
@@ -171,6 +177,7 @@ module imb_cc
 
   imb_eng_check #(
       .N_STEPS(CC_N_STEPS),
+      .N_REGS (CC_N_REGS),
       .TABLE  (CC_TABLE)
   ) u_check ();
 
@@ -203,6 +210,11 @@ module imb_cc
     o_exp.vref_nq = regs[CC_R_VREF_NQ];
     o_exp.damp_alpha = regs[CC_R_DAMP_ALPHA];
     o_exp.damp_beta = regs[CC_R_DAMP_BETA];
+    o_exp.id_p = regs[CC_R_ID_P];
+    o_exp.iq_p = regs[CC_R_IQ_P];
+    o_exp.id_n = '0;
+    o_exp.iq_n = '0;
+    o_exp.idq_valid = vref_p_valid_r;
     o_exp.vref_p_valid = vref_p_valid_r;
     o_exp.vref_n_valid = vref_n_valid_r;
     o_exp.damp_valid = damp_valid_r;

@@ -9,26 +9,34 @@ module imb_ctrl
     input  logic                   i_start,
     input  frame_t                 i_frame,
     input  logic                   i_run,
-    // imb_outer is not built yet, so the outer-loop phase has no reader.
-    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   i_apex,
+    input  logic                   i_tripped,
     input  logic        [     1:0] i_outer_phase,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  cnt_t                   i_t_half,
     input  sync_coef_t             i_sync_coef,
     input  cc_coef_t               i_cc_coef,
     input  mod_coef_t              i_mod_coef,
+    input  outer_cfg_t             i_outer_cfg,
+    input  outer_coef_t            i_outer_coef,
     output logic                   o_shadow_req,
     output shadow_t                o_shadow,
     output logic                   o_sync_done,
     output logic                   o_cc_done,
     output logic                   o_mod_done,
+    output logic                   o_outer_done,
+    output outer_stat_t            o_outer_stat,
+    output logic                   o_sup_trip_evt,
+    output logic                   o_sup_change_evt,
+    output obs_t                   o_obs,
     output logic                   o_norm_valid,
     output q_t          [N_CH-1:0] o_norm,
     output sync_flags_t            o_sync_flags,
     output logic                   o_cmp_sat,
     output sync_exp_t              o_sync_exp,
     output cc_exp_t                o_cc_exp,
-    output mod_exp_t               o_mod_exp
+    output mod_exp_t               o_mod_exp,
+    output dc_exp_t                o_dc_exp,
+    output outer_exp_t             o_outer_exp
 );
 
   // CORDIC clients
@@ -49,6 +57,8 @@ module imb_ctrl
   q_t                  cordic_x;
   q_t                  cordic_y;
   q_t                  cordic_z;
+
+  q_t                  sync_theta;
 
   // Normalised channels per unit
   q_t            [2:0] norm_from_sync;
@@ -76,6 +86,7 @@ module imb_ctrl
       .o_exp         (o_sync_exp),
       .o_flags       (o_sync_flags),
       .o_norm        (norm_from_sync),
+      .o_theta       (sync_theta),
       .o_done        (o_sync_done)
   );
 
@@ -88,6 +99,8 @@ module imb_ctrl
       .i_coef    (i_cc_coef),
       .i_sync_exp(o_sync_exp),
       .i_mod_exp (o_mod_exp),
+      .i_outer_exp(o_outer_exp),
+      .i_host_ref(i_outer_cfg.host_ref),
       .o_exp     (o_cc_exp),
       .o_norm    (norm_from_cc),
       .o_done    (o_cc_done)
@@ -114,11 +127,33 @@ module imb_ctrl
       .i_cordic_y    (cordic_y),
       .i_cordic_z    (cordic_z),
       .o_exp         (o_mod_exp),
+      .o_dc_exp      (o_dc_exp),
       .o_shadow_req  (o_shadow_req),
       .o_shadow      (o_shadow),
       .o_cmp_sat     (o_cmp_sat),
       .o_norm        (norm_from_mod),
       .o_done        (o_mod_done)
+  );
+
+  imb_outer u_outer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (i_start),
+      .i_apex          (i_apex),
+      .i_outer_phase   (i_outer_phase),
+      .i_run           (i_run),
+      .i_tripped       (i_tripped),
+      .i_cfg           (i_outer_cfg),
+      .i_coef          (i_outer_coef),
+      .i_sync_exp      (o_sync_exp),
+      .i_cc_exp        (o_cc_exp),
+      .i_dc_exp        (o_dc_exp),
+      .i_cc_done       (o_cc_done),
+      .o_exp           (o_outer_exp),
+      .o_stat          (o_outer_stat),
+      .o_sup_trip_evt  (o_sup_trip_evt),
+      .o_sup_change_evt(o_sup_change_evt),
+      .o_done          (o_outer_done)
   );
 
   // Merge the two CORDIC clients
@@ -171,6 +206,31 @@ module imb_ctrl
     o_norm[CH_VC:CH_VA] = norm_from_sync;
     o_norm[CH_ICC:CH_IGA] = norm_from_cc;
     o_norm[CH_VN:CH_VP] = norm_from_mod;
+  end
+
+  // Gather the recorder observation points
+  // Compare values are placed so that recorder bits 27:12 hold the count.
+  always_comb begin
+    o_obs = '0;
+    for (int ch = 0; ch < int'(N_CH); ch++) begin
+      o_obs[OBS_CH_FIRST+ch] = o_norm[ch];
+    end
+    o_obs[OBS_OMEGA] = o_sync_exp.omega_cur;
+    o_obs[OBS_VP_MAG] = o_sync_exp.vp_mag;
+    o_obs[OBS_VN_MAG] = o_sync_exp.vn_mag;
+    o_obs[OBS_ID_P] = o_cc_exp.id_p;
+    o_obs[OBS_IQ_P] = o_cc_exp.iq_p;
+    o_obs[OBS_ID_N] = o_cc_exp.id_n;
+    o_obs[OBS_IQ_N] = o_cc_exp.iq_n;
+    o_obs[OBS_VREF_PD] = o_cc_exp.vref_pd;
+    o_obs[OBS_VREF_PQ] = o_cc_exp.vref_pq;
+    o_obs[OBS_VREF_ND] = o_cc_exp.vref_nd;
+    o_obs[OBS_VREF_NQ] = o_cc_exp.vref_nq;
+    o_obs[OBS_CMP_A] = {4'd0, o_shadow.cmp[0], 12'd0};
+    o_obs[OBS_CMP_B] = {4'd0, o_shadow.cmp[1], 12'd0};
+    o_obs[OBS_CMP_C] = {4'd0, o_shadow.cmp[2], 12'd0};
+    o_obs[OBS_THETA] = sync_theta;
+    o_obs[OBS_STATE] = {4'd0, 14'd0, o_outer_stat.state, 12'd0};
   end
 
   // Mark the tick once all three units are done

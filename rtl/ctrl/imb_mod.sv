@@ -14,11 +14,12 @@ module imb_mod
     input  logic                i_run,
     input  cnt_t                i_t_half,
     input  mod_coef_t           i_coef,
-    // The modulation angle and its valid bit are the only fields read here.
+    // The modulation angle of imb_sync and the voltage references of imb_cc
+    // are the only fields read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  sync_exp_t           i_sync_exp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  cc_exp_t             i_cc_exp,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                o_cordic_req,
     output cordic_mode_e        o_cordic_mode,
     output q_t                  o_cordic_x,
@@ -30,6 +31,7 @@ module imb_mod
     input  q_t                  i_cordic_y,
     input  q_t                  i_cordic_z,
     output mod_exp_t            o_exp,
+    output dc_exp_t             o_dc_exp,
     output logic                o_shadow_req,
     output shadow_t             o_shadow,
     output logic                o_cmp_sat,
@@ -136,7 +138,7 @@ module imb_mod
   end
 
   // Show the engine state to the side logic
-  q_t   [       63:0] regs;
+  q_t   [MOD_N_REGS-1:0] regs;
   logic [N_FLAGS-1:0] flags;
 
   // Request the CORDIC in the slots of this unit
@@ -280,6 +282,7 @@ module imb_mod
       .N_A_EXT  (MOD_N_A_EXT),
       .N_B_EXT  (MOD_N_B_EXT),
       .N_COEF   (MOD_N_COEF),
+      .N_REGS   (MOD_N_REGS),
       .REG_RESET(MOD_REG_RESET)
   ) u_eng (
       .i_clk      (i_clk),
@@ -305,6 +308,7 @@ module imb_mod
 
   imb_eng_check #(
       .N_STEPS(MOD_N_STEPS),
+      .N_REGS (MOD_N_REGS),
       .TABLE  (MOD_TABLE)
   ) u_check ();
 
@@ -348,6 +352,25 @@ module imb_mod
       limit_next_r <= flags[MOD_FL_VLIM] || cmp_sat;
       limit_written_r <= 1'b1;
     end
+  end
+
+  // Export the calibrated link halves once Vn is written
+  logic dc_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dc_valid_r <= 1'b0;
+    end else if (i_start) begin
+      dc_valid_r <= 1'b0;
+    end else if (wb && wb_idx == IDX_W'(MOD_R_VN)) begin
+      dc_valid_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_dc_exp.vp = regs[MOD_R_VP];
+    o_dc_exp.vn = regs[MOD_R_VN];
+    o_dc_exp.valid = dc_valid_r;
   end
 
   always_comb begin

@@ -23,6 +23,7 @@ module imb_sync
     output sync_exp_t           o_exp,
     output sync_flags_t         o_flags,
     output q_t            [2:0] o_norm,
+    output q_t                  o_theta,
     output logic                o_done
 );
 
@@ -78,7 +79,7 @@ module imb_sync
   q_t [15:0] lim_lo;
   q_t [15:0] lim_hi;
   logic [N_COND-1:0] cond;
-  q_t [63:0] eng_reg;
+  q_t [SYNC_N_REGS-1:0] eng_reg;
   logic [N_FLAGS-1:0] eng_flags;
   logic eng_wb;
   logic [IDX_W-1:0] eng_wb_idx;
@@ -103,6 +104,7 @@ module imb_sync
       .N_A_EXT(SYNC_N_AEXT),
       .N_B_EXT(SYNC_N_BEXT),
       .N_COEF(SYNC_BANK_WORDS),
+      .N_REGS   (SYNC_N_REGS),
       .REG_RESET(SYNC_REG_RESET)
   ) u_eng (
       .i_clk(i_clk),
@@ -128,6 +130,7 @@ module imb_sync
 
   imb_eng_check #(
       .N_STEPS(SYNC_N_STEPS),
+      .N_REGS (SYNC_N_REGS),
       .TABLE  (SYNC_TABLE)
   ) u_check ();
 
@@ -419,6 +422,8 @@ module imb_sync
       end
     end
   end
+
+  assign o_theta = eng_reg[SYNC_R_THETA];
 
   // Drive the outputs
   always_comb begin

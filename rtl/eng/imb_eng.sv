@@ -7,7 +7,8 @@ module imb_eng
     parameter int unsigned N_A_EXT = 1,
     parameter int unsigned N_B_EXT = 1,
     parameter int unsigned N_COEF = 1,
-    parameter logic [63:0][31:0] REG_RESET = '0
+    parameter int unsigned N_REGS = 64,
+    parameter logic [N_REGS-1:0][31:0] REG_RESET = '0
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -21,7 +22,7 @@ module imb_eng
     input  q_t        [       15:0] i_lim_lo,
     input  q_t        [       15:0] i_lim_hi,
     input  logic      [ N_COND-1:0] i_cond,
-    output q_t        [       63:0] o_reg,
+    output q_t        [ N_REGS-1:0] o_reg,
     output logic      [N_FLAGS-1:0] o_flags,
     output logic                    o_wb,
     output logic      [  IDX_W-1:0] o_wb_idx,
@@ -30,7 +31,7 @@ module imb_eng
     output logic                    o_done
 );
 
-  localparam int unsigned N_REGS = 64;
+  localparam int unsigned N_IDX = 1 << IDX_W;
   localparam int unsigned PROD_W = Q_W + COEF_W;
   localparam int unsigned SUM_W = ACC_W + 1;
   localparam int unsigned CMP_W = ACC_W + 2;
@@ -81,13 +82,19 @@ module imb_eng
 
   assign o_pc = pc_r;
 
-  // Hold the register file
+  // Hold the register file, sized to the schedule; indices above it read zero
   q_t [N_REGS-1:0] reg_r;
+  q_t [ N_IDX-1:0] reg_pad;
+
+  always_comb begin
+    reg_pad = '0;
+    reg_pad[N_REGS-1:0] = reg_r;
+  end
 
   // Pad the unit inputs so that an index past the count reads zero
-  q_t    [N_REGS-1:0] a_ext_pad;
-  coef_t [N_REGS-1:0] b_ext_pad;
-  q_t    [N_REGS-1:0] coef_pad;
+  q_t    [N_IDX-1:0] a_ext_pad;
+  coef_t [N_IDX-1:0] b_ext_pad;
+  q_t    [N_IDX-1:0] coef_pad;
 
   always_comb begin
     a_ext_pad = '0;
@@ -103,7 +110,7 @@ module imb_eng
 
   always_comb begin
     unique case (i_step.a_src)
-      A_REG:   a_operand = reg_r[i_step.a_idx];
+      A_REG:   a_operand = reg_pad[i_step.a_idx];
       A_EXT:   a_operand = a_ext_pad[i_step.a_idx];
       A_COEF:  a_operand = coef_pad[i_step.a_idx];
       default: a_operand = Q_ONE;
@@ -115,7 +122,7 @@ module imb_eng
   coef_t b_reg_operand;
 
   always_comb begin
-    b_reg_word = reg_r[i_step.b_idx];
+    b_reg_word = reg_pad[i_step.b_idx];
     if (b_reg_word[Q_W-1:B_REG_SHIFT] == COEF_MAX && b_reg_word[B_REG_SHIFT-1]) begin
       b_reg_operand = COEF_MAX;
     end else begin
@@ -311,8 +318,8 @@ module imb_eng
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reg_r <= REG_RESET;
-    end else if (write_en) begin
-      reg_r[wr_ctl_r.wb_idx] <= result;
+    end else if (write_en && 32'(wr_ctl_r.wb_idx) < N_REGS) begin
+      reg_r[wr_ctl_r.wb_idx[$clog2(N_REGS)-1:0]] <= result;
     end
   end
 
@@ -351,6 +358,8 @@ module imb_eng
   initial begin
     assert (N_STEPS >= 1 && N_STEPS <= (1 << STEP_W))
     else $error("imb_eng: N_STEPS %0d out of range", N_STEPS);
+    assert (N_REGS >= 2 && N_REGS <= N_IDX)
+    else $error("imb_eng: N_REGS %0d out of range", N_REGS);
   end
 
   a_restart_while_busy :

@@ -91,6 +91,19 @@ package imb_pkg;
     FLT_HOST = 5'd14
   } fault_e;
 
+  // one bit per fault source, bit n is the source with code n
+  localparam int unsigned N_FLT = 15;
+
+  typedef logic [N_FLT-1:0] flt_vec_t;
+
+  // ride-through supervisor
+  typedef enum logic [1:0] {
+    SUP_NORMAL = 2'd0,
+    SUP_SAG = 2'd1,
+    SUP_RECOVERY = 2'd2,
+    SUP_TRIP = 2'd3
+  } sup_state_e;
+
   // tick-crossing and same-tick results exported by imb_sync
   typedef struct packed {
     q_t vp_d;
@@ -127,10 +140,22 @@ package imb_pkg;
     q_t vref_nq;
     q_t damp_alpha;
     q_t damp_beta;
+    q_t id_p;
+    q_t iq_p;
+    q_t id_n;
+    q_t iq_n;
     logic vref_p_valid;
     logic vref_n_valid;
     logic damp_valid;
+    logic idq_valid;
   } cc_exp_t;
+
+  // calibrated half-link voltages exported by imb_mod (same tick)
+  typedef struct packed {
+    q_t vp;
+    q_t vn;
+    logic valid;
+  } dc_exp_t;
 
   // limit that imb_mod applied, fed back to imb_cc (tick-crossing)
   typedef struct packed {
@@ -146,5 +171,27 @@ package imb_pkg;
     q_t iq_n_ref;
     logic ref_cur_valid;
   } outer_exp_t;
+
+  // observation points for the fault recorder, one Q12.20 word each
+  localparam int unsigned OBS_CH_FIRST = 0;
+  localparam int unsigned OBS_OMEGA = 12;
+  localparam int unsigned OBS_VP_MAG = 13;
+  localparam int unsigned OBS_ID_P = 14;
+  localparam int unsigned OBS_IQ_P = 15;
+  localparam int unsigned OBS_ID_N = 16;
+  localparam int unsigned OBS_IQ_N = 17;
+  localparam int unsigned OBS_VREF_PD = 18;
+  localparam int unsigned OBS_VREF_PQ = 19;
+  localparam int unsigned OBS_VREF_ND = 20;
+  localparam int unsigned OBS_VREF_NQ = 21;
+  localparam int unsigned OBS_CMP_A = 22;
+  localparam int unsigned OBS_CMP_B = 23;
+  localparam int unsigned OBS_CMP_C = 24;
+  localparam int unsigned OBS_THETA = 25;
+  localparam int unsigned OBS_VN_MAG = 26;
+  localparam int unsigned OBS_STATE = 27;
+  localparam int unsigned N_OBS = 28;
+
+  typedef logic [N_OBS-1:0][Q_W-1:0] obs_t;
 
 endpackage

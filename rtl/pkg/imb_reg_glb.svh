@@ -38,7 +38,13 @@ typedef struct packed {
 
 // status events, one clock each; STATUS and IRQ_EN use the same bits
 typedef struct packed {
-  logic [16:0] spare;
+  logic [10:0] spare;
+  logic rec_done;
+  logic rec_trigger;
+  logic sup_trip;
+  logic sup_change;
+  logic clear_refused;
+  logic fault;
   logic norm_err;
   logic ofs_abort;
   logic frame_drop;

@@ -31,5 +31,8 @@ package imb_reg_pkg;
   `include "imb_reg_sync.svh"
   `include "imb_reg_cc.svh"
   `include "imb_reg_mod.svh"
+  `include "imb_reg_prot.svh"
+  `include "imb_reg_outer.svh"
+  `include "imb_reg_rec.svh"
 
 endpackage

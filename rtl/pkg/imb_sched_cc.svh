@@ -255,4 +255,6 @@ localparam step_t CC_TABLE[CC_N_STEPS] = '{
 };
 // verilog_format: on
 
-localparam logic [63:0][31:0] CC_REG_RESET = '0;
+localparam int unsigned CC_N_REGS = CC_R_NSEQ_LAST + 1;
+
+localparam logic [CC_N_REGS-1:0][31:0] CC_REG_RESET = '0;

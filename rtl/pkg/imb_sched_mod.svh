@@ -283,4 +283,6 @@ localparam step_t MOD_TABLE[MOD_N_STEPS] = '{
 };
 // verilog_format: on
 
-localparam logic [63:0][31:0] MOD_REG_RESET = '0;
+localparam int unsigned MOD_N_REGS = MOD_R_CMP_C + 1;
+
+localparam logic [MOD_N_REGS-1:0][31:0] MOD_REG_RESET = '0;

@@ -303,8 +303,8 @@ localparam q_t SYNC_INTEG_ONE = 32'sh1000_0000;
 localparam q_t SYNC_HALF_TURN_FINE = 32'sh0800_0000;
 
 // Build the register reset image
-function automatic logic [63:0][31:0] sync_reg_reset();
-  logic [63:0][31:0] r;
+function automatic logic [SYNC_N_REGS-1:0][31:0] sync_reg_reset();
+  logic [SYNC_N_REGS-1:0][31:0] r;
   r = '0;
   r[SYNC_R_OMEGA] = Q_ONE;
   r[SYNC_R_INTEG] = SYNC_INTEG_ONE;
@@ -313,4 +313,4 @@ function automatic logic [63:0][31:0] sync_reg_reset();
   return r;
 endfunction
 
-localparam logic [63:0][31:0] SYNC_REG_RESET = sync_reg_reset();
+localparam logic [SYNC_N_REGS-1:0][31:0] SYNC_REG_RESET = sync_reg_reset();

@@ -27,6 +27,11 @@ module imb_regs
     output sync_coef_t              o_sync_coef,
     output cc_coef_t                o_cc_coef,
     output mod_coef_t               o_mod_coef,
+    output prot_cfg_t               o_prot_cfg,
+    input  prot_stat_t              i_prot_stat,
+    output outer_cfg_t              o_outer_cfg,
+    input  outer_stat_t             i_outer_stat,
+    output outer_coef_t             o_outer_coef,
     input  logic                    i_ofs_wr,
     input  logic       [       3:0] i_ofs_ch,
     input  q_t                      i_ofs_val,
@@ -447,6 +452,14 @@ module imb_regs
       .o_pending (mod_pending),
       .o_active  (mod_active)
   );
+
+  // prot and outer regions hold their reset values until they are built
+  assign o_prot_cfg = PROT_CFG_RESET;
+  assign o_outer_cfg = OUTER_CFG_RESET;
+  assign o_outer_coef = OUTER_BANK_RESET;
+
+  logic unused_unbuilt;
+  assign unused_unbuilt = ^{i_prot_stat, i_outer_stat};
 
   assign o_sync_coef = sync_active;
   assign o_cc_coef   = cc_active;

@@ -14,6 +14,8 @@ module imb_sdm
     output logic                 o_sd_clk,
     input  logic                 i_apex,
     input  cnt_t                 i_to_apex,
+    output logic                 o_bit_push,
+    output logic      [N_CH-1:0] o_bits,
     output logic                 o_frame_valid,
     output frame_t               o_frame,
     input  logic                 i_gates_off,
@@ -47,6 +49,9 @@ module imb_sdm
   logic cap_norm_err;
   logic cap_norm_rej;
   logic clk_missing;
+
+  assign o_bit_push = cap_push;
+  assign o_bits = cap_bits;
 
   // decimator results
   raw_t [N_CH-1:0] dec_acc;

@@ -32,6 +32,8 @@ module imb_top
   logic sd_clk_s;
   logic [N_CH-1:0] sd_data_s;
   logic sync_s;
+  logic [2*N_PH-1:0] desat_s;
+  logic trip_n_s;
 
   glb_cfg_t glb_cfg;
   glb_stat_t glb_stat;
@@ -44,6 +46,11 @@ module imb_top
   sync_coef_t sync_coef;
   cc_coef_t cc_coef;
   mod_coef_t mod_coef;
+  prot_cfg_t prot_cfg;
+  prot_stat_t prot_stat;
+  outer_cfg_t outer_cfg;
+  outer_stat_t outer_stat;
+  outer_coef_t outer_coef;
   evt_t evt;
 
   logic apex;
@@ -54,6 +61,8 @@ module imb_top
   logic gates_off;
   logic interlock;
 
+  logic bit_push;
+  logic [N_CH-1:0] bits;
   logic frame_valid;
   frame_t frame;
   logic [N_CH-1:0] sat;
@@ -78,6 +87,12 @@ module imb_top
   sync_exp_t sync_exp;
   cc_exp_t cc_exp;
   mod_exp_t mod_exp;
+  dc_exp_t dc_exp;
+  outer_exp_t outer_exp;
+  logic outer_done;
+  logic sup_trip_evt;
+  logic sup_change_evt;
+  obs_t obs;
 
   logic [31:0] tick;
   logic [1:0] outer_phase;
@@ -86,7 +101,11 @@ module imb_top
   logic seq_fault;
 
   logic trip;
-  logic host_trip_r;
+  logic gate_block;
+  logic tripped;
+  logic fault_evt;
+  logic clear_refused_evt;
+  logic los_evt;
   logic run;
 
   logic cmp_sat_r;
@@ -103,12 +122,12 @@ module imb_top
   );
 
   imb_cdc_sync #(
-      .WIDTH(N_CH + 2)
+      .WIDTH(N_CH + 2 + 2 * N_PH + 1)
   ) u_pin_sync (
       .i_clk  (i_clk),
       .i_rst_n(rst_n),
-      .i_d    ({i_sd_data, i_sd_clk, i_sync}),
-      .o_q    ({sd_data_s, sd_clk_s, sync_s})
+      .i_d    ({i_sd_data, i_sd_clk, i_sync, i_desat, i_trip_n}),
+      .o_q    ({sd_data_s, sd_clk_s, sync_s, desat_s, trip_n_s})
   );
 
   // registers and host port
@@ -137,6 +156,11 @@ module imb_top
       .o_sync_coef(sync_coef),
       .o_cc_coef  (cc_coef),
       .o_mod_coef (mod_coef),
+      .o_prot_cfg (prot_cfg),
+      .i_prot_stat(prot_stat),
+      .o_outer_cfg(outer_cfg),
+      .i_outer_stat(outer_stat),
+      .o_outer_coef(outer_coef),
       .i_ofs_wr   (ofs_wr),
       .i_ofs_ch   (ofs_ch),
       .i_ofs_val  (ofs_val),
@@ -152,6 +176,8 @@ module imb_top
       .i_sd_clk_s   (sd_clk_s),
       .i_sd_data_s  (sd_data_s),
       .o_sd_clk     (o_sd_clk),
+      .o_bit_push   (bit_push),
+      .o_bits       (bits),
       .i_apex       (apex),
       .i_to_apex    (to_apex),
       .o_frame_valid(frame_valid),
@@ -199,23 +225,34 @@ module imb_top
       .i_start      (frame_valid),
       .i_frame      (frame),
       .i_run        (run),
+      .i_apex       (apex),
+      .i_tripped    (tripped),
       .i_outer_phase(outer_phase),
       .i_t_half     (t_half),
       .i_sync_coef  (sync_coef),
       .i_cc_coef    (cc_coef),
       .i_mod_coef   (mod_coef),
+      .i_outer_cfg  (outer_cfg),
+      .i_outer_coef (outer_coef),
       .o_shadow_req (shadow_req),
       .o_shadow     (shadow_ctrl),
       .o_sync_done  (sync_done),
       .o_cc_done    (cc_done),
       .o_mod_done   (mod_done),
+      .o_outer_done (outer_done),
+      .o_outer_stat (outer_stat),
+      .o_sup_trip_evt(sup_trip_evt),
+      .o_sup_change_evt(sup_change_evt),
+      .o_obs        (obs),
       .o_norm_valid (norm_valid),
       .o_norm       (norm),
       .o_sync_flags (sync_flags),
       .o_cmp_sat    (cmp_sat),
       .o_sync_exp   (sync_exp),
       .o_cc_exp     (cc_exp),
-      .o_mod_exp    (mod_exp)
+      .o_mod_exp    (mod_exp),
+      .o_dc_exp     (dc_exp),
+      .o_outer_exp  (outer_exp)
   );
 
   // PWM and gate stage
@@ -224,7 +261,7 @@ module imb_top
       .i_rst_n    (rst_n),
       .i_cfg      (pwm_cfg),
       .i_gate_en  (glb_cfg.gate_en),
-      .i_trip     (trip),
+      .i_trip     (gate_block),
       .i_clear    (glb_cfg.clear),
       .i_shadow_wr(shadow_wr),
       .i_shadow   (shadow),
@@ -241,21 +278,41 @@ module imb_top
       .o_stat     (pwm_stat)
   );
 
-  // latch the host trip until a clear
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      host_trip_r <= 1'b0;
-    end else if (glb_cfg.clear) begin
-      host_trip_r <= 1'b0;
-    end else if (glb_cfg.host_trip) begin
-      host_trip_r <= 1'b1;
-    end
-  end
+  // loss of sync counts as a fault only while running
+  assign los_evt = run && sync_flags.loss_of_sync && !loss_of_sync_r;
 
-  // Local faults trip the gate stage directly while imb_prot is absent
-  assign trip = seq_fault || interlock || host_trip_r;
-  assign o_trip = trip;
-  assign run = glb_cfg.gate_en && !trip;
+  // protection and fault latch
+  imb_prot u_prot (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_cfg              (prot_cfg),
+      .o_stat             (prot_stat),
+      .i_bit_push         (bit_push),
+      .i_bits             (bits),
+      .i_gate             (o_gate),
+      .i_desat_s          (desat_s),
+      .i_trip_n_s         (trip_n_s),
+      .i_gate_en          (glb_cfg.gate_en),
+      .i_run              (run),
+      .i_sd_clk_missing   (clk_missing),
+      .i_stuck            (stuck),
+      .i_sat              (sat),
+      .i_interlock        (interlock),
+      .i_overrun_evt      (overrun_evt),
+      .i_watchdog_evt     (watchdog_evt),
+      .i_los_evt          (los_evt),
+      .i_sup_trip_evt     (sup_trip_evt),
+      .i_host_trip        (glb_cfg.host_trip),
+      .i_clear            (glb_cfg.clear),
+      .o_trip             (o_trip),
+      .o_gate_block       (gate_block),
+      .o_tripped          (tripped),
+      .o_fault_evt        (fault_evt),
+      .o_clear_refused_evt(clear_refused_evt)
+  );
+
+  assign trip = tripped;
+  assign run = glb_cfg.gate_en && !gate_block;
 
   // turn level flags into status events
   always_ff @(posedge i_clk) begin
@@ -290,6 +347,10 @@ module imb_top
     evt.phase_jump = sync_flags.phase_jump && !phase_jump_r;
     evt.loss_of_sync = sync_flags.loss_of_sync && !loss_of_sync_r;
     evt.trip = trip && !trip_r;
+    evt.fault = fault_evt;
+    evt.clear_refused = clear_refused_evt;
+    evt.sup_trip = sup_trip_evt;
+    evt.sup_change = sup_change_evt;
   end
 
   // gather chip state
@@ -299,17 +360,19 @@ module imb_top
     glb_stat.run = run;
     glb_stat.gates_off = gates_off;
     glb_stat.tripped = trip;
+    glb_stat.first_fault = prot_stat.first;
+    glb_stat.sup_state = outer_stat.state;
   end
 
   // Fault pins and flags wait for imb_prot, the rest are observation only
   logic unused;
   assign unused = ^{
-    sat,
-    stuck,
-    clk_missing,
-    i_desat,
-    i_trip_n,
+    seq_fault,
     apex_peak,
+    outer_done,
+    outer_exp,
+    dc_exp,
+    obs,
     carrier,
     tick,
     sync_exp,

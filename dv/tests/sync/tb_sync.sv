@@ -619,7 +619,7 @@ module tb_sync;
       $fwrite(table_fd, "S %0d %016h\n", k, SYNC_TABLE[k]);
     for (int word = 0; word < int'(SYNC_BANK_WORDS); word++)
       $fwrite(table_fd, "K %0d %08h %08h\n", word, SYNC_BANK_RESET[word], SYNC_BANK_WMASK[word]);
-    for (int r = 0; r < 64; r++) $fwrite(table_fd, "R %0d %08h\n", r, SYNC_REG_RESET[r]);
+    for (int r = 0; r < int'(SYNC_N_REGS); r++) $fwrite(table_fd, "R %0d %08h\n", r, SYNC_REG_RESET[r]);
     $fclose(table_fd);
   endtask
 

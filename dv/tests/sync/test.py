@@ -145,7 +145,7 @@ def main():
 
     print("check: register reset values of doc/sync.rst against SYNC_REG_RESET")
     resets = {34: 0x00100000, 35: 0x10000000, 40: 0x00010000, 42: 0x00010000}
-    for index in range(64):
+    for index in range(len(compiled["R"])):
         got = compiled["R"][index][0]
         if got != resets.get(index, 0):
             fail(f"register r{index} resets to {got:08x}, document {resets.get(index, 0):08x}")
