@@ -18,6 +18,9 @@ prep -top imb_pwm
 ../../rtl/pkg/imb_reg_sync.svh
 ../../rtl/pkg/imb_reg_cc.svh
 ../../rtl/pkg/imb_reg_mod.svh
+../../rtl/pkg/imb_reg_prot.svh
+../../rtl/pkg/imb_reg_outer.svh
+../../rtl/pkg/imb_reg_rec.svh
 ../../rtl/pwm/imb_pwm_carrier.sv
 ../../rtl/pwm/imb_pwm_mod.sv
 ../../rtl/pwm/imb_pwm_leg.sv
