@@ -2,12 +2,14 @@ Registers
 =========
 
 imb_regs is the APB4 slave of the block. It holds the global control and
-status registers, the configuration words of the sequencer, measurement and
-PWM units, and the coefficient banks of imb_sync, imb_cc and imb_mod. Each
-bank exists twice. You write the pending copy, the units compute with the
-active copy, and a commit copies every pending bank to its active copy in the
-one clock of the next carrier apex, so a set of gains always changes between
-two ticks and never inside one.
+status registers, the configuration words of the sequencer, measurement, PWM,
+protection, outer-loop and recorder units, and the coefficient banks of
+imb_sync, imb_cc, imb_outer and imb_mod. It also serves the host side of the
+fault recorder (imb_rec, doc/regs_rec.rst). Each bank exists twice. You write
+the pending copy, the units compute with the active copy, and a commit copies
+every pending bank to its active copy in the one clock of the next carrier
+apex, so a set of gains always changes between two ticks and never inside one.
+
 
 Ports
 -----
@@ -49,14 +51,45 @@ Ports
      - out
      - ``<u>_cfg_t``
      - Configuration words of the unit.
-   * - ``i_seq_stat``, ``i_sdm_stat``, ``i_pwm_stat``
+   * - ``o_prot_cfg``, ``o_outer_cfg``
+     - out
+     - ``<u>_cfg_t``
+     - Configuration words of imb_prot and imb_outer.
+   * - ``i_seq_stat``, ``i_sdm_stat``, ``i_pwm_stat``, ``i_prot_stat``,
+       ``i_outer_stat``
      - in
      - ``<u>_stat_t``
      - Status words of the unit, read only.
-   * - ``o_sync_coef``, ``o_cc_coef``, ``o_mod_coef``
+   * - ``o_sync_coef``, ``o_cc_coef``, ``o_mod_coef``, ``o_outer_coef``
      - out
      - ``<u>_coef_t``
      - Active coefficient banks.
+   * - ``o_rec_cfg``
+     - out
+     - ``rec_cfg_t``
+     - Recorder configuration. Its ``trigger`` bit is the host trigger
+       pulse.
+   * - ``o_rec_start``
+     - out
+     - logic
+     - One clock after a ``REC_CTRL`` write with byte 0 strobed and
+       ``ARM`` = 1.
+   * - ``i_rec_stat``
+     - in
+     - ``rec_stat_t``
+     - Recorder state shown in ``REC_STATUS``.
+   * - ``o_rec_rd``, ``o_rec_index[8:0]``
+     - out
+     - logic
+     - Macro read request for a data read, and ``REC_INDEX``.
+   * - ``i_rec_busy``
+     - in
+     - logic
+     - The recorder writes the macro in this clock.
+   * - ``i_rec_data[63:0]``
+     - in
+     - logic
+     - Macro output, one clock after ``o_rec_rd``.
    * - ``i_ofs_wr``, ``i_ofs_ch[3:0]``, ``i_ofs_val``
      - in
      - logic, ``q_t``
@@ -73,16 +106,28 @@ Ports
 APB transfers
 -------------
 
-Every transfer completes in its access clock (``i_psel`` and ``i_penable``
-high), so ``o_pready`` is high without wait states. While ``i_rst_n`` is low,
-``o_pready`` is low, no write takes effect, and a transfer that is in its
-access phase waits. It completes in the first clock after the reset ends,
-against the reset state.
+Read data and ``o_pslverr`` are decided in the setup phase and held in flops
+for the access phase, so no combinational path runs from an input port to
+``o_prdata``, ``o_pslverr`` or ``o_pready``. Every transfer completes in its
+first access clock, with no wait state, except a recorder data read that
+meets a record write (doc/regs_rec.rst), which waits exactly one clock.
 
-Read data is the register content during the access clock, before any update
-that the same clock makes. A write updates the register at the end of the
+The response is sampled in every clock of a transfer that does not complete,
+which is the setup clock and any wait clock. Read data is the register
+content in the last such clock, before any update that the clock makes. An
+event or auto-offset result in the access clock therefore shows in the next
+read, not in this one. A write to a pending bank is refused when a commit is
+still pending in its access clock, so the refusal depends on the commit
+state of the access clock. A write updates the register at the end of the
 access clock, so the new value is seen by the units and by a read from the
 next clock on.
+
+While ``i_rst_n`` is low, ``o_pready`` is low, no write takes effect, and a
+transfer that is in its access phase waits. It completes in the first clock
+after the reset ends, against the reset state. In a reset clock the sampled
+read data of a register that imb_regs holds is its reset value. Status words
+of other units are sampled as they are, because those units are in reset
+too.
 
 Bits 1:0 of ``i_paddr`` are ignored. ``i_pstrb`` selects the bytes that a
 write changes. ``i_pprot`` is accepted and ignored. The block has no
@@ -94,7 +139,8 @@ secure or privileged registers.
 * a write to a pending bank while a commit is pending.
 
 A transfer answered with an error changes no state. ``o_prdata`` is 0 for a
-write and for a read that is answered with an error.
+write, for a read that is answered with an error and outside the access
+phase. ``o_pslverr`` is high only in access clocks.
 
 Access types
 ^^^^^^^^^^^^
@@ -140,22 +186,19 @@ Address map
      - configuration, then status words
    * - 0x200 to 0x27F
      - Protection
-     - not built, every access is an error
+     - configuration, then status words (``regs_prot`` table)
    * - 0x280 to 0x2FF
      - Outer loop configuration
-     - not built, every access is an error
+     - configuration, then ``OUTER_STATE`` (``regs_outer`` table)
    * - 0x300 to 0x37F
      - Fault recorder
-     - not built, every access is an error
+     - ``regs_rec`` table, words 7 to 31 unmapped
    * - 0x380 to 0x3FF
      - none
      - unmapped
-   * - 0x400, 0x500, 0x700 (+0x000 to 0x0FF)
-     - Pending bank of imb_sync, imb_cc and imb_mod
+   * - 0x400, 0x500, 0x600, 0x700 (+0x000 to 0x0FF)
+     - Pending bank of imb_sync, imb_cc, imb_outer and imb_mod
      - ``<U>_BANK_WORDS`` words, the rest unmapped
-   * - 0x600 to 0x6FF
-     - Pending bank of imb_outer
-     - not built, every access is an error
    * - 0x800 to 0xBFF
      - Active copy of each bank, at its pending address plus 0x400
      - read only, same words as the pending bank
@@ -166,11 +209,13 @@ Address map
 Configuration regions
 ^^^^^^^^^^^^^^^^^^^^^
 
-The sequencer, measurement and PWM regions share one layout. Word i of the
-region, for i below ``<U>_CFG_WORDS``, is configuration word i (RW through
-``<U>_CFG_WMASK``, reset ``<U>_CFG_RESET``). Status word j follows at word
-``<U>_CFG_WORDS`` + j (RO). Words beyond the status words are unmapped. The
-tables of each region are on the unit's own page.
+The sequencer, measurement, PWM, protection and outer-loop regions share one
+layout, and the first four words of the recorder region follow it too. Word i
+of the region, for i below ``<U>_CFG_WORDS``, is configuration word i (RW
+through ``<U>_CFG_WMASK``, reset ``<U>_CFG_RESET``). Status word j follows at
+word ``<U>_CFG_WORDS`` + j (RO). Words beyond the status words are unmapped.
+The tables of each region are on the unit's own page.
+
 
 One configuration field is treated specially. A write that would set the
 sequencer latency limit (``SEQ_LIMIT.LAT_LIMIT``) above 480 stores 480. The
@@ -186,14 +231,8 @@ of a bank is read at the pending address plus 0x400. Writes there are
 ignored, because the active copy changes only by a commit or an auto-offset
 result.
 
-Regions not built yet
-^^^^^^^^^^^^^^^^^^^^^
-
-The protection, outer-loop and recorder regions and the outer-loop bank
-answer every read and write with ``o_pslverr`` until their units are built.
-Software can therefore tell a block without these units from one that has
-them. Their planned maps are given in the ``regs_prot``, ``regs_outer`` and
-``regs_rec`` tables.
+The outer-loop bank has no calibrated channel, so the offset and gain pattern
+does not apply to it and no auto-offset result reaches it.
 
 Commit
 ------
@@ -203,9 +242,9 @@ You write the new gains and limits into the pending banks, then write 1 to
 its access clock. In the next clock in which ``i_apex`` is high and
 ``PENDING`` is set:
 
-#. Every word of the sync, cc and mod pending banks is copied to its active
-   copy at the end of that clock. The units see the new banks from the next
-   clock on.
+#. Every word of the sync, cc, outer and mod pending banks is copied to its
+   active copy at the end of that clock. The units see the new banks from
+   the next clock on.
 #. ``PENDING`` clears at the end of that clock.
 #. ``GLB_STATUS.COMMIT_APPLIED`` is set in the next clock.
 
@@ -270,6 +309,11 @@ itself, ORed with the ``i_evt`` bit of that name (tie it low in the top).
 The spare bits behave the same way, so a later event source only needs a
 connection in the top.
 
+Every event of imb_sdm, imb_prot, the supervisor, imb_seq and the recorder
+has its own ``GLB_STATUS`` bit (``regs_glb`` table). When an event and a
+write of 1 to its bit fall in the same clock, the event wins and the bit
+stays set, so an event is never lost to a clear of an older one.
+
 ``o_irq`` is a flop. It is high in the clock after a clock in which
 ``GLB_STATUS`` and ``GLB_IRQ_EN`` share a set bit, so it follows a status or
 enable change by one clock and an event by two clocks.
@@ -308,13 +352,20 @@ Collisions
    * - Transfer in its access phase when the reset starts
      - The transfer waits with ``o_pready`` low. It completes against the
        reset state in the first clock after the reset ends.
+   * - Event or status input change in the access clock of a read
+     - The read returns the value of the setup clock. The change shows in
+       the next read.
+   * - Recorder data read whose setup clock is a record write clock
+     - The write goes first. The read waits one clock with ``o_pready``
+       low and returns the record after the write (doc/regs_rec.rst).
 
 Reset
 -----
 
 Reset returns every configuration word to ``<U>_CFG_RESET``, both copies of
-every bank to ``<U>_BANK_RESET``, ``GLB_CTRL.GATE_EN``, ``GLB_STATUS`` and
-``GLB_IRQ_EN`` to 0, and clears ``PENDING``, the pulses and ``o_irq``. A
+every bank to ``<U>_BANK_RESET``, ``GLB_CTRL.GATE_EN``, ``GLB_STATUS``,
+``GLB_IRQ_EN`` and ``REC_INDEX`` to 0, and clears ``PENDING``, the pulses, the
+wait state and ``o_irq``. A
 commit that is pending when reset starts is dropped. An access can complete
 in the first clock after the reset ends.
 
@@ -322,8 +373,10 @@ Verification
 ------------
 
 ``make test-regs`` runs a testbench with its own APB host and a
-clock-by-clock model of this page, which checks every response and every
-output port in every clock. Its cases are:
+clock-by-clock model of this page, which checks every response, the wait
+state and every output port in every clock. The recorder macro is replaced
+by a pattern of the read index, so the model also checks ``o_rec_rd`` and
+``o_rec_index``. Its cases are:
 
 .. list-table::
    :header-rows: 1
@@ -332,23 +385,32 @@ output port in every clock. Its cases are:
    * - Case
      - Content
    * - ``map``
-     - All 1,024 word addresses after reset, then writes of all ones, all
-       zeros and random data with random byte strobes in random order, each
-       followed by a read. Unaligned addresses, control pulses and the
-       latency-limit clamp.
+     - All 1,024 word addresses after reset, which gives the reset value,
+       access type and error response of every register of every region,
+       then writes of all ones, all zeros and random data with random byte
+       strobes in random order, each followed by a read. Unaligned
+       addresses, control pulses and the latency-limit clamp.
    * - ``status``
      - Every status bit, its interrupt enable and its clear, and an event in
        the clock of its clear.
    * - ``commit``
-     - Commit atomicity over all banks, the refused write between request
-       and apex (the Kp and Ki case above), every collision in the table,
-       and auto offset on every channel against host writes.
+     - Commit atomicity over all four banks, the refused write between
+       request and apex (the Kp and Ki case above), every collision in the
+       table, and auto offset on every channel against host writes.
    * - ``reset``
-     - Resets of one to six clocks during setup and access phases, an access
-       in the first clock after reset, and random resets in traffic.
+     - Resets of one to six clocks during setup and access phases, a
+       one-clock reset in the setup clock of a read of five registers, an
+       access in the first clock after reset, and random resets in traffic.
    * - ``random``
-     - 6,000 random transfers against random apexes, auto-offset results,
-       events and status inputs (two seeds).
+     - 6,000 random transfers against random apexes, record writes,
+       auto-offset results, events and status inputs (two seeds).
+
+``make test-rec`` connects imb_regs to imb_rec and the macro model and
+checks the recorder against its own model of doc/regs_rec.rst: the
+pre-trigger window on a wrapped ring, trigger records at index 0 and 511, a
+trigger before the window has filled, data reads that meet a record write,
+a fault during a read, resets while armed, triggered and during a read, and
+the two status events.
 
 ``make test-reg_header`` checks ``sw/imb_regs.h`` against the register
 package.
@@ -356,5 +418,5 @@ package.
 The bank module also carries three properties for SymbiYosys under
 ``FORMAL``: no host write reaches a locked bank, the active copy changes only
 by a commit or an auto-offset result, and a commit copies the whole pending
-bank. With imb_regs as the top they were proved by k-induction at depth 4
-(smtbmc with yices). The project has no make target for this proof yet.
+bank. ``formal/regs/regs_commit.sby`` proves them with imb_regs as the top by
+k-induction at depth 4 (smtbmc with yices), and ``make formal`` runs it.

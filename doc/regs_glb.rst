@@ -51,7 +51,12 @@ enable. Words 7 to 31 are unmapped.
        [8] ``PHASE_JUMP``, [9] ``LOSS_OF_SYNC``, [10] ``TRIP``,
        [11] ``COMMIT_APPLIED``, [12] ``FRAME_DROP`` frame dropped by the
        measurement, [13] ``OFFSET_ABORT`` auto offset aborted, [14] ``NORM_ERR``
-       OSR outside 32 to 256, [31:15] spare event inputs.
+       OSR outside 32 to 256, [15] ``FAULT`` fault latched by imb_prot,
+       [16] ``CLEAR_REFUSED``, [17] ``SUP_CHANGE`` supervisor state change,
+       [18] ``SUP_TRIP`` supervisor entered TRIP, [19] ``REC_TRIGGER``
+       recorder trigger record written, [20] ``REC_DONE`` recording
+       finished, [31:21] spare event inputs. An event beats a clear of its
+       bit in the same clock.
    * - 0x014
      - ``GLB_IRQ_EN``
      - RW

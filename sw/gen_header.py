@@ -44,9 +44,6 @@ emit("IMB_ACTIVE_MIRROR_OFS", exp["IMB_ACTIVE_MIRROR_OFS"])
 emit("IMB_REGION_WORDS", exp["IMB_REGION_WORDS"])
 emit("IMB_BANK_WORDS", exp["IMB_BANK_WORDS"])
 out.append("")
-out.append("/* The prot, outer and recorder regions and the outer bank answer every")
-out.append("   access with an error until their units are built. */")
-out.append("")
 out.append("/* active copy of a bank word, read only */")
 out.append("#define IMB_ACTIVE(addr) ((addr) + IMB_ACTIVE_MIRROR_OFS)")
 group("global registers")
@@ -62,10 +59,16 @@ group("GLB_STATUS and GLB_IRQ_EN fields")
 fields("GLB_STATUS")
 group("GLB_STAT fields")
 fields("GLB_STAT")
-for unit, title in [("SEQ", "sequencer"), ("SDM", "measurement"), ("PWM", "PWM and gate stage")]:
+for unit, title in [("SEQ", "sequencer"), ("SDM", "measurement"), ("PWM", "PWM and gate stage"),
+                    ("PROT", "protection"), ("OUTER", "outer-loop configuration"),
+                    ("REC", "fault recorder")]:
     group(f"{title} region")
     if unit == "SEQ":
         emit("IMB_SEQ_LAT_LIMIT_MAX", exp["IMB_SEQ_LAT_LIMIT_MAX"])
+    if unit == "REC":
+        for n in ["IMB_REC_DEPTH", "IMB_REC_CTRL_PULSE", "IMB_REC_INDEX", "IMB_REC_DATA_LO",
+                  "IMB_REC_DATA_HI"]:
+            emit(n, exp[n])
     emit(f"IMB_{unit}_CFG_WORDS", exp[f"IMB_{unit}_CFG_WORDS"])
     emit(f"IMB_{unit}_STAT_WORDS", exp[f"IMB_{unit}_STAT_WORDS"])
     w = 0
@@ -81,7 +84,7 @@ for unit, title in [("SEQ", "sequencer"), ("SDM", "measurement"), ("PWM", "PWM a
     fields(f"{unit}_CFG")
     group(f"{title} status fields")
     fields(f"{unit}_STAT")
-for unit in ["SYNC", "CC", "MOD"]:
+for unit in ["SYNC", "CC", "MOD", "OUTER"]:
     group(f"{unit.lower()} coefficient bank")
     emit(f"IMB_{unit}_BANK_WORDS", exp[f"IMB_{unit}_BANK_WORDS"])
     w = 0

@@ -10,7 +10,9 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 puts "elab: reading [llength $files] files"
-read_slang -D SYNTHESIS +incdir+rtl/pkg {*}$files --top imb_top
+# The SRAM macro is a black box whose ports come from its simulation model
+read_slang -D SYNTHESIS +incdir+rtl/pkg {*}$files rtl/common/sim/RM_IHPSG13_1P_512x64_c2_bm_bist.sv \
+  --blackboxed-module RM_IHPSG13_1P_512x64_c2_bm_bist --top imb_top
 hierarchy -check -top imb_top
 yosys proc
 flatten

@@ -19,6 +19,9 @@ prep -top imb_regs
 ../../rtl/pkg/imb_reg_sync.svh
 ../../rtl/pkg/imb_reg_cc.svh
 ../../rtl/pkg/imb_reg_mod.svh
+../../rtl/pkg/imb_reg_prot.svh
+../../rtl/pkg/imb_reg_outer.svh
+../../rtl/pkg/imb_reg_rec.svh
 ../../rtl/regs/imb_regs_cfg.sv
 ../../rtl/regs/imb_regs_bank.sv
 ../../rtl/regs/imb_regs.sv

@@ -23,10 +23,21 @@ typedef struct packed {
   logic arm;
 } rec_cfg_t;
 
-localparam logic [REC_CFG_WORDS-1:0][31:0] REC_CFG_RESET = {32'd128, 32'h0C0B_0A09, 32'd0};
+localparam logic [REC_CFG_WORDS-1:0][31:0] REC_CFG_RESET = {32'd128, 32'h1B0D_0F0E, 32'd0};
 localparam logic [REC_CFG_WORDS-1:0][31:0] REC_CFG_WMASK = {
   32'h0000_01FF, 32'hFFFF_FFFF, 32'h0000_0701
 };
+
+// REC_CTRL bits that read as zero and pulse for one clock when written with 1
+localparam logic [31:0] REC_CTRL_PULSE = 32'h0000_0002;
+
+// word indices after the configuration words
+localparam int unsigned REC_CTRL_WORD = 0;
+localparam int unsigned REC_STATUS_WORD = 3;
+localparam int unsigned REC_INDEX_WORD = 4;
+localparam int unsigned REC_DATA_LO_WORD = 5;
+localparam int unsigned REC_DATA_HI_WORD = 6;
+localparam int unsigned REC_WORDS = 7;
 
 typedef enum logic [1:0] {
   REC_IDLE = 2'd0,
@@ -38,8 +49,20 @@ typedef enum logic [1:0] {
 localparam int unsigned REC_STAT_WORDS = 1;
 
 typedef struct packed {
-  logic [6:0] reserved_pos;
-  logic [REC_IDX_W-1:0] trig_pos;
-  logic [13:0] reserved_state;
+  logic [6:0] reserved_index;
+  logic [REC_IDX_W-1:0] trig_index;
+  logic [2:0] reserved_next;
+  logic [REC_IDX_W-1:0] next;
+  logic reserved_wrapped;
+  logic wrapped;
   rec_state_e state;
 } rec_stat_t;
+
+typedef struct packed {
+  logic [31-REC_IDX_W:0] reserved_index;
+  logic [REC_IDX_W-1:0]  index;
+} rec_index_t;
+
+localparam int unsigned REC_SLOT_W = 16;
+localparam int unsigned REC_SLOT_LSB = 12;
+localparam int unsigned REC_DATA_W = REC_SLOTS * REC_SLOT_W;

@@ -9,8 +9,14 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 PKG_DIR = os.path.join(ROOT, "rtl", "pkg")
 HEADER = os.path.join(ROOT, "sw", "imb_regs.h")
 
-CFG_UNITS = ["seq", "sdm", "pwm"]
-BANK_UNITS = ["sync", "cc", "mod"]
+CFG_UNITS = ["seq", "sdm", "pwm", "prot", "outer", "rec"]
+BANK_UNITS = ["sync", "cc", "mod", "outer"]
+REC_WORDS = ["REC_INDEX", "REC_DATA_LO", "REC_DATA_HI"]
+
+
+def cfg_base(unit):
+    """Name of the base constant of a configuration region."""
+    return "OUTER_CFG_BASE" if unit == "outer" else f"{unit.upper()}_BASE"
 GLB_REGS = ["ID", "VERSION", "CTRL", "COMMIT", "STATUS", "IRQ_EN", "STAT"]
 
 # struct, macro prefix, word-index constant of its first word (or an expression)
@@ -82,10 +88,13 @@ def write_printer(path, structs, word_names):
         show(f"{base}_BASE", f"{base}_BASE")
     for name in ["ACTIVE_MIRROR_OFS", "REGION_WORDS", "BANK_WORDS", "GLB_WORDS", "GLB_ID_VALUE",
                  "GLB_VERSION_VALUE", "GLB_CTRL_PULSE", "GLB_STATUS_RESET", "GLB_IRQ_EN_RESET",
-                 "GLB_IRQ_EN_WMASK", "SEQ_LAT_LIMIT_MAX", "GLB_CFG_WORDS", "GLB_STAT_WORDS"]:
+                 "GLB_IRQ_EN_WMASK", "SEQ_LAT_LIMIT_MAX", "GLB_CFG_WORDS", "GLB_STAT_WORDS",
+                 "REC_CTRL_PULSE", "REC_DEPTH"]:
         show(name, name)
     for reg in GLB_REGS:
         show(f"GLB_{reg}_WORD", f"GLB_{reg}_WORD")
+    for reg in REC_WORDS:
+        show(f"{reg}_WORD", f"{reg}_WORD")
     show("GLB_CTRL_RESET", "GLB_CFG_RESET[0]")
     show("GLB_CTRL_WMASK", "GLB_CFG_WMASK[0]")
     for unit in CFG_UNITS:
@@ -180,8 +189,11 @@ def expected_macros(build):
     for base in ["GLB", "SEQ", "SDM", "PWM", "PROT", "OUTER_CFG", "REC", "SYNC_BANK", "CC_BANK",
                  "OUTER_BANK", "MOD_BANK"]:
         expected[f"{base}_BASE"] = const[f"{base}_BASE"]
-    for name in ["ACTIVE_MIRROR_OFS", "REGION_WORDS", "BANK_WORDS", "SEQ_LAT_LIMIT_MAX"]:
+    for name in ["ACTIVE_MIRROR_OFS", "REGION_WORDS", "BANK_WORDS", "SEQ_LAT_LIMIT_MAX",
+                 "REC_CTRL_PULSE", "REC_DEPTH"]:
         expected[name] = const[name]
+    for reg in REC_WORDS:
+        expected[reg] = const["REC_BASE"] + 4 * const[f"{reg}_WORD"]
 
     glb = const["GLB_BASE"]
     for reg in GLB_REGS:
@@ -200,7 +212,7 @@ def expected_macros(build):
 
     for unit in CFG_UNITS:
         up = unit.upper()
-        base = const[f"{up}_BASE"]
+        base = const[cfg_base(unit)]
         cfg_words = const[f"{up}_CFG_WORDS"]
         stat_words = const[f"{up}_STAT_WORDS"]
         expected[f"{up}_CFG_WORDS"] = cfg_words

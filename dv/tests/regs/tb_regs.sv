@@ -5,8 +5,10 @@ module tb_regs;
 
   localparam int unsigned MAX_CLOCKS = 400_000;
   localparam int unsigned MAX_ERRORS = 20;
-  localparam int unsigned N_CFG = 3;
-  localparam int unsigned N_BANKS = 3;
+  localparam int unsigned N_CFG = 6;
+  localparam int unsigned N_BANKS = 4;
+  localparam int unsigned REC = 5;
+  localparam int unsigned OUTER = 3;
   localparam int unsigned CTRL_GATE_EN = 0;
   localparam int unsigned CTRL_COMMIT = 3;
   localparam int unsigned STATUS_COMMIT = 11;
@@ -18,7 +20,9 @@ module tb_regs;
     K_CFG,
     K_STAT,
     K_PEND,
-    K_ACT
+    K_ACT,
+    K_REC_INDEX,
+    K_REC_DATA
   } kind_e;
 
   // clock, reset and stimulus
@@ -35,6 +39,15 @@ module tb_regs;
   logic [SEQ_STAT_WORDS-1:0][31:0] seq_stat_w = '0;
   logic [SDM_STAT_WORDS-1:0][31:0] sdm_stat_w = '0;
   logic [PWM_STAT_WORDS-1:0][31:0] pwm_stat_w = '0;
+  logic [PROT_STAT_WORDS-1:0][31:0] prot_stat_w = '0;
+  logic [OUTER_STAT_WORDS-1:0][31:0] outer_stat_w = '0;
+  logic [31:0] rec_stat_w = '0;
+  logic rec_busy;
+  logic rec_busy_drv = 1'b0;
+  logic rec_rd;
+  logic [REC_IDX_W-1:0] rec_index;
+  logic [63:0] rec_data = '0;
+  int unsigned rec_epoch = 0;
   logic apex;
   logic ofs_wr;
 
@@ -56,6 +69,11 @@ module tb_regs;
   sync_coef_t sync_coef;
   cc_coef_t cc_coef;
   mod_coef_t mod_coef;
+  prot_cfg_t prot_cfg;
+  outer_cfg_t outer_cfg;
+  outer_coef_t outer_coef;
+  rec_cfg_t rec_cfg;
+  logic rec_start;
   logic irq;
 
   logic [31:0] glb_cfg_w;
@@ -65,6 +83,10 @@ module tb_regs;
   logic [SYNC_BANK_WORDS-1:0][31:0] sync_coef_w;
   logic [CC_BANK_WORDS-1:0][31:0] cc_coef_w;
   logic [MOD_BANK_WORDS-1:0][31:0] mod_coef_w;
+  logic [PROT_CFG_WORDS-1:0][31:0] prot_cfg_w;
+  logic [OUTER_CFG_WORDS-1:0][31:0] outer_cfg_w;
+  logic [OUTER_BANK_WORDS-1:0][31:0] outer_coef_w;
+  logic [REC_CFG_WORDS-1:0][31:0] rec_cfg_w;
 
   always #5 clk = ~clk;
 
@@ -86,44 +108,73 @@ module tb_regs;
   );
 
   imb_regs u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_psel     (psel),
-      .i_penable  (penable),
-      .i_pwrite   (pwrite),
-      .i_paddr    (paddr),
-      .i_pwdata   (pwdata),
-      .i_pstrb    (pstrb),
-      .i_pprot    (pprot),
-      .o_pready   (pready),
-      .o_prdata   (prdata),
-      .o_pslverr  (pslverr),
-      .i_apex     (apex),
-      .o_glb_cfg  (glb_cfg),
-      .i_glb_stat (glb_stat_t'(glb_stat_w)),
-      .o_seq_cfg  (seq_cfg),
-      .i_seq_stat (seq_stat_t'(seq_stat_w)),
-      .o_sdm_cfg  (sdm_cfg),
-      .i_sdm_stat (sdm_stat_t'(sdm_stat_w)),
-      .o_pwm_cfg  (pwm_cfg),
-      .i_pwm_stat (pwm_stat_t'(pwm_stat_w)),
-      .o_sync_coef(sync_coef),
-      .o_cc_coef  (cc_coef),
-      .o_mod_coef (mod_coef),
-      .i_ofs_wr   (ofs_wr),
-      .i_ofs_ch   (ofs_ch),
-      .i_ofs_val  (ofs_val),
-      .i_evt      (evt_t'(evt_w)),
-      .o_irq      (irq)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_pstrb     (pstrb),
+      .i_pprot     (pprot),
+      .o_pready    (pready),
+      .o_prdata    (prdata),
+      .o_pslverr   (pslverr),
+      .i_apex      (apex),
+      .o_glb_cfg   (glb_cfg),
+      .i_glb_stat  (glb_stat_t'(glb_stat_w)),
+      .o_seq_cfg   (seq_cfg),
+      .i_seq_stat  (seq_stat_t'(seq_stat_w)),
+      .o_sdm_cfg   (sdm_cfg),
+      .i_sdm_stat  (sdm_stat_t'(sdm_stat_w)),
+      .o_pwm_cfg   (pwm_cfg),
+      .i_pwm_stat  (pwm_stat_t'(pwm_stat_w)),
+      .o_sync_coef (sync_coef),
+      .o_cc_coef   (cc_coef),
+      .o_mod_coef  (mod_coef),
+      .o_prot_cfg  (prot_cfg),
+      .i_prot_stat (prot_stat_t'(prot_stat_w)),
+      .o_outer_cfg (outer_cfg),
+      .i_outer_stat(outer_stat_t'(outer_stat_w)),
+      .o_outer_coef(outer_coef),
+      .o_rec_cfg   (rec_cfg),
+      .o_rec_start (rec_start),
+      .i_rec_stat  (rec_stat_t'(rec_stat_w)),
+      .o_rec_rd    (rec_rd),
+      .o_rec_index (rec_index),
+      .i_rec_busy  (rec_busy),
+      .i_rec_data  (rec_data),
+      .i_ofs_wr    (ofs_wr),
+      .i_ofs_ch    (ofs_ch),
+      .i_ofs_val   (ofs_val),
+      .i_evt       (evt_t'(evt_w)),
+      .o_irq       (irq)
   );
 
-  assign glb_cfg_w   = glb_cfg;
-  assign seq_cfg_w   = seq_cfg;
-  assign sdm_cfg_w   = sdm_cfg;
-  assign pwm_cfg_w   = pwm_cfg;
+  assign glb_cfg_w = glb_cfg;
+  assign seq_cfg_w = seq_cfg;
+  assign sdm_cfg_w = sdm_cfg;
+  assign pwm_cfg_w = pwm_cfg;
   assign sync_coef_w = sync_coef;
-  assign cc_coef_w   = cc_coef;
-  assign mod_coef_w  = mod_coef;
+  assign cc_coef_w = cc_coef;
+  assign mod_coef_w = mod_coef;
+  assign prot_cfg_w = prot_cfg;
+  assign outer_cfg_w = outer_cfg;
+  assign outer_coef_w = outer_coef;
+  assign rec_cfg_w = rec_cfg;
+
+  // The recorder macro is stood in for by a pattern of the index and of the
+  // number of record writes so far. The recorder forces position 0 in reset.
+  assign rec_busy = rst_n && rec_busy_drv;
+
+  function automatic logic [63:0] rec_pattern(input int index, input int unsigned epoch);
+    return {32'hC0DE_0000 | 32'(index), 32'h5EED_0000 | 32'(index)} ^ {2{32'(epoch) << 20}};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rec_busy) rec_epoch <= rec_epoch + 1;
+    if (rec_rd) rec_data <= rec_pattern(rst_n ? int'(rec_index) : 0, rec_epoch);
+  end
 
   // register map from the package
   int cfg_base[N_CFG];
@@ -136,12 +187,33 @@ module tb_regs;
   int bank_first_ch[N_BANKS];
   logic [31:0] bank_reset[N_BANKS][64];
   logic [31:0] bank_wmask[N_BANKS][64];
-  string bank_name[N_BANKS] = '{"sync", "cc", "mod"};
+  string bank_name[N_BANKS] = '{"sync", "cc", "mod", "outer"};
 
   initial begin
-    cfg_base   = '{int'(SEQ_BASE), int'(SDM_BASE), int'(PWM_BASE)};
-    cfg_words  = '{SEQ_CFG_WORDS, SDM_CFG_WORDS, PWM_CFG_WORDS};
-    stat_words = '{SEQ_STAT_WORDS, SDM_STAT_WORDS, PWM_STAT_WORDS};
+    cfg_base = '{
+        int'(SEQ_BASE),
+        int'(SDM_BASE),
+        int'(PWM_BASE),
+        int'(PROT_BASE),
+        int'(OUTER_CFG_BASE),
+        int'(REC_BASE)
+    };
+    cfg_words = '{
+        SEQ_CFG_WORDS,
+        SDM_CFG_WORDS,
+        PWM_CFG_WORDS,
+        PROT_CFG_WORDS,
+        OUTER_CFG_WORDS,
+        REC_CFG_WORDS
+    };
+    stat_words = '{
+        SEQ_STAT_WORDS,
+        SDM_STAT_WORDS,
+        PWM_STAT_WORDS,
+        PROT_STAT_WORDS,
+        OUTER_STAT_WORDS,
+        REC_STAT_WORDS
+    };
     for (int r = 0; r < N_CFG; r++) begin
       for (int w = 0; w < 32; w++) begin
         cfg_reset[r][w] = '0;
@@ -160,10 +232,27 @@ module tb_regs;
       cfg_reset[2][w] = PWM_CFG_RESET[w];
       cfg_wmask[2][w] = PWM_CFG_WMASK[w];
     end
+    for (int w = 0; w < PROT_CFG_WORDS; w++) begin
+      cfg_reset[3][w] = PROT_CFG_RESET[w];
+      cfg_wmask[3][w] = PROT_CFG_WMASK[w];
+    end
+    for (int w = 0; w < OUTER_CFG_WORDS; w++) begin
+      cfg_reset[4][w] = OUTER_CFG_RESET[w];
+      cfg_wmask[4][w] = OUTER_CFG_WMASK[w];
+    end
+    for (int w = 0; w < REC_CFG_WORDS; w++) begin
+      cfg_reset[REC][w] = REC_CFG_RESET[w];
+      cfg_wmask[REC][w] = REC_CFG_WMASK[w];
+    end
 
-    bank_base = '{int'(SYNC_BANK_BASE), int'(CC_BANK_BASE), int'(MOD_BANK_BASE)};
-    bank_words = '{SYNC_BANK_WORDS, CC_BANK_WORDS, MOD_BANK_WORDS};
-    bank_first_ch = '{CH_VA, CH_IGA, CH_VP};
+    bank_base = '{
+        int'(SYNC_BANK_BASE),
+        int'(CC_BANK_BASE),
+        int'(MOD_BANK_BASE),
+        int'(OUTER_BANK_BASE)
+    };
+    bank_words = '{SYNC_BANK_WORDS, CC_BANK_WORDS, MOD_BANK_WORDS, OUTER_BANK_WORDS};
+    bank_first_ch = '{CH_VA, CH_IGA, CH_VP, -1};
     for (int b = 0; b < N_BANKS; b++) begin
       for (int w = 0; w < 64; w++) begin
         bank_reset[b][w] = '0;
@@ -181,6 +270,10 @@ module tb_regs;
     for (int w = 0; w < MOD_BANK_WORDS; w++) begin
       bank_reset[2][w] = MOD_BANK_RESET[w];
       bank_wmask[2][w] = MOD_BANK_WMASK[w];
+    end
+    for (int w = 0; w < OUTER_BANK_WORDS; w++) begin
+      bank_reset[OUTER][w] = OUTER_BANK_RESET[w];
+      bank_wmask[OUTER][w] = OUTER_BANK_WMASK[w];
     end
   end
 
@@ -205,6 +298,10 @@ module tb_regs;
         end else if (word < cfg_words[r] + stat_words[r]) begin
           kind = K_STAT;
           word = word - cfg_words[r];
+        end else if (r == REC && word == REC_INDEX_WORD) begin
+          kind = K_REC_INDEX;
+        end else if (r == REC && (word == REC_DATA_LO_WORD || word == REC_DATA_HI_WORD)) begin
+          kind = K_REC_DATA;
         end
       end
     end
@@ -234,16 +331,29 @@ module tb_regs;
   logic [31:0] m_cfg[N_CFG][32];
   logic [31:0] m_pend[N_BANKS][64];
   logic [31:0] m_act[N_BANKS][64];
+  int m_rec_index;
+  bit m_rec_start;
+  bit m_rec_trigger;
+  bit m_wait;
   int unsigned errors = 0;
   int unsigned checked_reads = 0;
   int unsigned clocks = 0;
   int unsigned commits_applied = 0;
+  int unsigned rec_waits = 0;
+
+  // response sampled for the transfer in flight
+  bit t_valid;
+  bit t_err;
+  logic [31:0] t_data;
 
   function automatic logic [31:0] stat_word(input int unit, input int word);
     case (unit)
       0: return seq_stat_w[word];
       1: return sdm_stat_w[word];
-      default: return pwm_stat_w[word];
+      2: return pwm_stat_w[word];
+      3: return prot_stat_w[word];
+      4: return outer_stat_w[word];
+      default: return rec_stat_w;
     endcase
   endfunction
 
@@ -267,21 +377,31 @@ module tb_regs;
           default: data = glb_stat_w;
         endcase
       end
-      K_CFG:   data = m_cfg[unit][word];
-      K_STAT:  data = stat_word(unit, word);
-      K_PEND:  data = m_pend[unit][word];
-      K_ACT:   data = m_act[unit][word];
+      K_CFG: data = m_cfg[unit][word];
+      K_STAT: data = stat_word(unit, word);
+      K_PEND: data = m_pend[unit][word];
+      K_ACT: data = m_act[unit][word];
+      K_REC_INDEX: data = 32'(m_rec_index);
+      K_REC_DATA: begin
+        logic [63:0] record;
+        record = rec_pattern(rst_n ? m_rec_index : 0, rec_epoch);
+        data   = (word == REC_DATA_HI_WORD) ? record[63:32] : record[31:0];
+      end
       default: err = 1'b1;
     endcase
   endfunction
 
   function automatic void model_reset();
-    m_gate_en = 1'b0;
-    m_pulse   = '0;
-    m_pending = 1'b0;
-    m_status  = '0;
-    m_irq_en  = '0;
-    m_irq     = 1'b0;
+    m_gate_en     = 1'b0;
+    m_pulse       = '0;
+    m_pending     = 1'b0;
+    m_status      = '0;
+    m_irq_en      = '0;
+    m_irq         = 1'b0;
+    m_rec_index   = 0;
+    m_rec_start   = 1'b0;
+    m_rec_trigger = 1'b0;
+    m_wait        = 1'b0;
     for (int r = 0; r < N_CFG; r++) begin
       for (int w = 0; w < 32; w++) m_cfg[r][w] = cfg_reset[r][w];
     end
@@ -305,6 +425,7 @@ module tb_regs;
   // compare every output with the expected state
   task automatic check_outputs();
     logic [31:0] exp_ctrl;
+    logic [REC_CFG_WORDS-1:0][31:0] exp_rec;
     exp_ctrl = (m_pulse & 32'hE) | 32'(m_gate_en);
     if (glb_cfg_w !== exp_ctrl) report($sformatf("o_glb_cfg %h, expected %h", glb_cfg_w, exp_ctrl));
     if (irq !== m_irq) report($sformatf("o_irq %b, expected %b", irq, m_irq));
@@ -320,6 +441,21 @@ module tb_regs;
       if (pwm_cfg_w[w] !== m_cfg[2][w])
         report($sformatf("o_pwm_cfg word %0d %h, expected %h", w, pwm_cfg_w[w], m_cfg[2][w]));
     end
+    for (int w = 0; w < PROT_CFG_WORDS; w++) begin
+      if (prot_cfg_w[w] !== m_cfg[3][w])
+        report($sformatf("o_prot_cfg word %0d %h, expected %h", w, prot_cfg_w[w], m_cfg[3][w]));
+    end
+    for (int w = 0; w < OUTER_CFG_WORDS; w++) begin
+      if (outer_cfg_w[w] !== m_cfg[4][w])
+        report($sformatf("o_outer_cfg word %0d %h, expected %h", w, outer_cfg_w[w], m_cfg[4][w]));
+    end
+    for (int w = 0; w < REC_CFG_WORDS; w++) exp_rec[w] = m_cfg[REC][w];
+    exp_rec[0][1] = m_rec_trigger;
+    if (rec_cfg_w !== exp_rec) report($sformatf("o_rec_cfg %h, expected %h", rec_cfg_w, exp_rec));
+    if (rec_start !== m_rec_start)
+      report($sformatf("o_rec_start %b, expected %b", rec_start, m_rec_start));
+    if (int'(rec_index) != m_rec_index)
+      report($sformatf("o_rec_index %0d, expected %0d", rec_index, m_rec_index));
     for (int w = 0; w < SYNC_BANK_WORDS; w++) begin
       if (sync_coef_w[w] !== m_act[0][w])
         report($sformatf("o_sync_coef word %0d %h, expected %h", w, sync_coef_w[w], m_act[0][w]));
@@ -332,9 +468,16 @@ module tb_regs;
       if (mod_coef_w[w] !== m_act[2][w])
         report($sformatf("o_mod_coef word %0d %h, expected %h", w, mod_coef_w[w], m_act[2][w]));
     end
+    for (int w = 0; w < OUTER_BANK_WORDS; w++) begin
+      if (outer_coef_w[w] !== m_act[OUTER][w])
+        report($sformatf(
+               "o_outer_coef word %0d %h, expected %h", w, outer_coef_w[w], m_act[OUTER][w]));
+    end
   endtask
 
-  // step the expected state on every clock, sampled mid-cycle
+  // Step the expected state on every clock, sampled mid-cycle. Read data and
+  // the error are taken in every clock of a transfer that does not complete,
+  // from the state of that clock, and compared when the transfer completes.
   always @(negedge clk) begin
     kind_e kind;
     int unit;
@@ -346,7 +489,9 @@ module tb_regs;
     logic [31:0] events;
     logic [31:0] w1c;
     bit commit_wr;
-    bit access;
+    bit complete;
+    bit sample;
+    bit exp_pready;
     bit n_pending;
     bit n_irq;
     logic [31:0] n_status;
@@ -359,28 +504,48 @@ module tb_regs;
       $fatal(1, "cycle watchdog expired");
     end
 
-    if (pready !== rst_n) report($sformatf("o_pready %b with reset %b", pready, rst_n));
+    exp_pready = rst_n && !m_wait;
+    if (model_valid && pready !== exp_pready)
+      report($sformatf("o_pready %b, expected %b (reset %b)", pready, exp_pready, rst_n));
+    complete = psel && penable && pready;
+    sample   = psel && !complete;
+    decode(paddr, kind, unit, word);
 
     if (!rst_n) begin
       model_reset();
       model_valid = 1'b1;
-    end else if (model_valid) begin
-      check_outputs();
-      access = psel && penable;
-      decode(paddr, kind, unit, word);
-      model_read(paddr, exp_data, exp_err);
-      if (access && pwrite && kind == K_PEND && m_pending) exp_err = 1'b1;
-      if (access) begin
+    end
+    if (model_valid) begin
+      if (rst_n) check_outputs();
+
+      // compare the response of a completing transfer
+      if (complete) begin
         checked_reads++;
-        if (pslverr !== exp_err)
-          report(
-              $sformatf(
-              "%s %h: PSLVERR %b, expected %b", pwrite ? "write" : "read", paddr, pslverr, exp_err
-              ));
-        if (!pwrite && !exp_err && prdata !== exp_data)
-          report($sformatf("read %h: %h, expected %h", paddr, prdata, exp_data));
+        if (!t_valid) report($sformatf("%h completed without a sampling clock", paddr));
+        if (pslverr !== t_err)
+          report($sformatf(
+                 "%s %h: PSLVERR %b, expected %b", pwrite ? "write" : "read", paddr, pslverr, t_err
+                 ));
+        if (!pwrite && prdata !== t_data)
+          report($sformatf("read %h: %h, expected %h", paddr, prdata, t_data));
+        t_valid = 1'b0;
       end
 
+      // sample the response, the lock is the commit state of the next clock
+      m_wait = 1'b0;
+      if (sample) begin
+        model_read(paddr, exp_data, exp_err);
+        if (pwrite && kind == K_PEND && rst_n && m_pending && !apex) exp_err = 1'b1;
+        t_valid = 1'b1;
+        t_err   = exp_err;
+        t_data  = (pwrite || exp_err) ? '0 : exp_data;
+        if (!pwrite && kind == K_REC_DATA && rec_busy) begin
+          m_wait = 1'b1;
+          rec_waits++;
+        end
+      end
+    end
+    if (rst_n && model_valid) begin
       n_pend = m_pend;
       n_act = m_act;
       w1c = '0;
@@ -406,9 +571,11 @@ module tb_regs;
       end
 
       // host write
-      n_irq   = |(m_status & m_irq_en);
+      n_irq = |(m_status & m_irq_en);
       m_pulse = '0;
-      if (access && pwrite && !exp_err) begin
+      m_rec_start = 1'b0;
+      m_rec_trigger = 1'b0;
+      if (complete && pwrite && !t_err) begin
         case (kind)
           K_GLB: begin
             if (word == GLB_CTRL_WORD) begin
@@ -426,14 +593,23 @@ module tb_regs;
             if (unit == 0 && word == 0 && merged[8:0] > 9'(LAT_LIMIT_MAX))
               merged[8:0] = 9'(LAT_LIMIT_MAX);
             m_cfg[unit][word] = (m_cfg[unit][word] & ~cfg_wmask[unit][word]) | (merged & cfg_wmask[unit][word]);
+            if (unit == REC && word == REC_CTRL_WORD && pstrb[0]) begin
+              m_rec_start   = pwdata[0];
+              m_rec_trigger = pwdata[1];
+            end
           end
           K_PEND: begin
             n_pend[unit][word] = (m_pend[unit][word] & ~(mask & bank_wmask[unit][word])) |
                 (pwdata & mask & bank_wmask[unit][word]);
           end
+          K_REC_INDEX: begin
+            m_rec_index = ((m_rec_index & ~int'(mask[8:0])) | int'(pwdata[8:0] & mask[8:0]));
+          end
           default: ;
         endcase
       end
+      if (complete && !pwrite && kind == K_REC_DATA && word == REC_DATA_HI_WORD)
+        m_rec_index = (m_rec_index + 1) % REC_DEPTH;
 
       // status, interrupt and commit state
       events = evt_w;
@@ -496,7 +672,8 @@ module tb_regs;
     case (b)
       0: return sync_coef_w[w];
       1: return cc_coef_w[w];
-      default: return mod_coef_w[w];
+      2: return mod_coef_w[w];
+      default: return outer_coef_w[w];
     endcase
   endfunction
 
@@ -574,6 +751,18 @@ module tb_regs;
       u_host.read(a, data, err);
     end
 
+    $display("[regs] map: read data is taken in the setup clock");
+    glb_stat_w = 32'h1111_1111;
+    step();
+    fork
+      rd_expect(glb_addr(GLB_STAT_WORD), 32'h1111_1111);
+      begin
+        step();
+        glb_stat_w = 32'h2222_2222;
+      end
+    join
+    rd_expect(glb_addr(GLB_STAT_WORD), 32'h2222_2222);
+
     $display("[regs] map: control pulses and gate enable");
     wr(glb_addr(GLB_CTRL_WORD), 32'h0000_0001);
     rd_expect(glb_addr(GLB_CTRL_WORD), 32'h1);
@@ -612,7 +801,7 @@ module tb_regs;
     expect_true(!irq, "interrupt raised with every enable clear");
 
     $display("[regs] status: enable and clear one bit at a time");
-    for (int b = 0; b < 12; b++) begin
+    for (int b = 0; b < 32; b++) begin
       wr(glb_addr(GLB_IRQ_EN_WORD), 32'(1) << b);
       u_host.idle(1);
       expect_true(irq, $sformatf("interrupt missing for status bit %0d", b));
@@ -880,6 +1069,27 @@ module tb_regs;
     rst_n = 1'b1;
     rd_expect(glb_addr(GLB_IRQ_EN_WORD), '0);
 
+    $display("[regs] reset: one-clock reset in the setup clock of a read");
+    for (int i = 0; i < 5; i++) begin
+      logic [11:0] a;
+      case (i)
+        0: a = glb_addr(GLB_IRQ_EN_WORD);
+        1: a = SDM_BASE;
+        2: a = bank_addr(1, writable_word(1, 0));
+        3: a = 12'(int'(REC_BASE) + 4 * REC_INDEX_WORD);
+        default: a = 12'(int'(PROT_BASE) + 4);
+      endcase
+      wr(a, 32'h0000_0155);
+      fork
+        u_host.read(a, data, err);
+        begin
+          rst_n = 1'b0;
+          step();
+          rst_n = 1'b1;
+        end
+      join
+    end
+
     $display("[regs] reset: setup in the first clock after reset");
     rst_n = 1'b0;
     step();
@@ -949,10 +1159,12 @@ module tb_regs;
             int r;
             r = $urandom_range(N_CFG - 1);
             a = 12'(cfg_base[r] + 4 * $urandom_range(cfg_words[r] + stat_words[r]));
-          end else if (pick < 85) begin
+          end else if (pick < 80) begin
             int bk;
             bk = $urandom_range(N_BANKS - 1);
             a  = bank_addr(bk, $urandom_range(bank_words[bk]), $urandom_range(3) == 0);
+          end else if (pick < 88) begin
+            a = 12'(int'(REC_BASE) + 4 * $urandom_range(REC_WORDS));
           end else a = 12'($urandom);
           if (a == glb_addr(GLB_CTRL_WORD)) begin
             u_host.write(a, 32'($urandom) & 32'hFFFF_FFFD, err, 4'($urandom));
@@ -977,13 +1189,18 @@ module tb_regs;
           ofs_ch   = 4'($urandom);
           ofs_val  = $urandom;
           evt_w    = ($urandom_range(7) == 0) ? (32'(1) << $urandom_range(31)) : '0;
+          rec_busy_drv = !rec_busy_drv && $urandom_range(7) == 0;
           if ($urandom_range(50) == 0) begin
             glb_stat_w = $urandom;
             for (int w = 0; w < SEQ_STAT_WORDS; w++) seq_stat_w[w] = $urandom;
             for (int w = 0; w < SDM_STAT_WORDS; w++) sdm_stat_w[w] = $urandom;
             for (int w = 0; w < PWM_STAT_WORDS; w++) pwm_stat_w[w] = $urandom;
+            for (int w = 0; w < PROT_STAT_WORDS; w++) prot_stat_w[w] = $urandom;
+            for (int w = 0; w < OUTER_STAT_WORDS; w++) outer_stat_w[w] = $urandom;
+            rec_stat_w = $urandom;
           end
         end
+        rec_busy_drv = 1'b0;
         apex_drv = 1'b0;
         ofs_drv  = 1'b0;
         evt_w    = '0;
@@ -1008,6 +1225,9 @@ module tb_regs;
     for (int w = 0; w < SEQ_STAT_WORDS; w++) seq_stat_w[w] = $urandom;
     for (int w = 0; w < SDM_STAT_WORDS; w++) sdm_stat_w[w] = $urandom;
     for (int w = 0; w < PWM_STAT_WORDS; w++) pwm_stat_w[w] = $urandom;
+    for (int w = 0; w < PROT_STAT_WORDS; w++) prot_stat_w[w] = $urandom;
+    for (int w = 0; w < OUTER_STAT_WORDS; w++) outer_stat_w[w] = $urandom;
+    rec_stat_w = $urandom;
     repeat (3) step();
     rst_n = 1'b1;
     step();
@@ -1020,8 +1240,8 @@ module tb_regs;
     u_host.idle(4);
 
     $display(
-        "[regs] %0d transfers (%0d errors answered), %0d accesses checked, %0d commits, %0d clocks",
-        u_host.transfers, u_host.errors, checked_reads, commits_applied, clocks);
+        "[regs] %0d transfers (%0d errors answered), %0d accesses checked, %0d commits, %0d recorder waits, %0d clocks",
+        u_host.transfers, u_host.errors, checked_reads, commits_applied, rec_waits, clocks);
     if (errors == 0 && checked_reads > 0) begin
       $display("TEST PASSED");
       $finish;
