@@ -1,17 +1,18 @@
 Outer-loop registers
 --------------------
 
-imb_outer is not built yet, so every access to its configuration region
-(0x280 to 0x2FF) and to its bank (0x600 to 0x6FF and the active copy at
-0xA00 to 0xAFF) is answered with ``o_pslverr``. The tables below are the
-planned maps. Voltages and currents are Q12.20 per unit, and times count
-outer ticks (every fourth control tick).
+imb_outer has a configuration region at 0x280 to 0x2FF and a coefficient
+bank at 0x600 (pending copy) and 0xA00 (active copy). Voltages and currents
+are Q12.20 per unit, and times count outer ticks (every fourth control tick,
+250 us at the default T_HALF). doc/outer.rst gives the rules that use them.
 
 Configuration region
 ^^^^^^^^^^^^^^^^^^^^
 
 These words change without a commit, because they select modes and
-supervisor limits rather than loop gains.
+supervisor limits rather than loop gains. imb_outer reads them in the
+evaluation clock of an outer tick, so a write takes effect at the next outer
+tick. Unlisted addresses of the region answer with ``o_pslverr``.
 
 .. list-table::
    :header-rows: 1
@@ -25,10 +26,11 @@ supervisor limits rather than loop gains.
    * - 0x280
      - ``OUTER_MODE``
      - RW
-     - 0
-     - [0] ``ENABLE``, run the outer loop. [1] ``DROOP``, 0 takes the
-       reactive reference from ``Q_REF`` and 1 from the voltage droop.
-       [2] ``SUP_EN``, enable the ride-through supervisor.
+     - 0x0000_0004
+     - [0] ``HOST_REF``, 1 makes imb_cc take its references from its own
+       bank (commissioning), 0 from imb_outer. [1] ``DROOP``, 0 takes the
+       normal reactive reference from ``Q_REF`` and 1 from the voltage
+       droop. [2] ``SUP_EN``, enables the ride-through supervisor.
    * - 0x284
      - ``OUTER_SAG_ENTER``
      - RW
@@ -43,18 +45,20 @@ supervisor limits rather than loop gains.
      - ``OUTER_RAMP``
      - RW
      - 200
-     - [15:0] recovery ramp length in outer ticks.
+     - [15:0] length of RECOVERY in outer ticks.
    * - 0x290 to 0x29C
      - ``OUTER_ENV_V0`` to ``OUTER_ENV_V3``
      - RW
-     - 0
-     - Voltage breakpoints of the ride-through envelope, ascending.
+     - 0x0002_6666, 0x0007_3333, 0, 0
+     - Voltage breakpoints of the envelope (0.15 pu, 0.45 pu), in any
+       order.
    * - 0x2A0 to 0x2AC
      - ``OUTER_ENV_T0`` to ``OUTER_ENV_T3``
      - RW
-     - 0
-     - [15:0] time allowed below the matching voltage breakpoint. TRIP is
-       entered when it runs out.
+     - 600, 4000, 0, 0
+     - [15:0] outer ticks allowed in a row below the matching breakpoint
+       (150 ms, 1 s). TRIP is entered when they run out. 0 disables the
+       breakpoint.
    * - 0x2B0
      - ``OUTER_STATE``
      - RO
@@ -65,70 +69,37 @@ supervisor limits rather than loop gains.
 Coefficient bank
 ^^^^^^^^^^^^^^^^
 
-The bank has no calibrated channel, so the offset and gain pattern of the
-other banks does not apply. Gains use bits 17:0, Q3.14 unless stated.
+Word N is at byte offset 4N. A Q12.20 word uses all 32 bits. Every other
+word uses bits 17:0 as a signed number, and bits 31:18 are not writable and
+read as zero. Word 2 has 20 fractional bits, so its range is [-0.125, 0.125)
+and its step is 9.5e-7. Words 16 to 63 are unmapped. ``IMAX`` must lie
+between 0 and 1.9 pu, because the limit rounds 2 ``IMAX`` to Q3.15 and the
+ramp weights to Q2.16.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 9 16 8 13 54
+.. _outer-bank:
 
-   * - Word
-     - Name
-     - Mask
-     - Reset
-     - Contents
-   * - 0
-     - ``VDC_REF``
-     - 0xFFFF_FFFF
-     - 0x0020_0000
-     - DC-link voltage reference (2.0 pu, the sum of both halves).
-   * - 1
-     - ``KP_DC``
-     - 0x0003_FFFF
-     - 0x0000_4000
-     - DC-link PI proportional gain.
-   * - 2
-     - ``KI_TS_DC``
-     - 0x0003_FFFF
-     - 0x0000_0100
-     - DC-link PI integral gain times the outer tick time.
-   * - 3
-     - ``Q_REF``
-     - 0xFFFF_FFFF
-     - 0
-     - Reactive current reference with ``DROOP`` clear.
-   * - 4
-     - ``K_DROOP``
-     - 0x0003_FFFF
-     - 0x0000_4000
-     - Voltage droop gain.
-   * - 5
-     - ``V_REF``
-     - 0xFFFF_FFFF
-     - 0x0010_0000
-     - Voltage reference of the droop (1.0 pu).
-   * - 6
-     - ``IMAX``
-     - 0xFFFF_FFFF
-     - 0x0010_0000
-     - Current limit of ``|I+| + |I-|`` (1.0 pu).
-   * - 7 to 10
-     - ``CURVE_V0`` to ``CURVE_V3``
-     - 0xFFFF_FFFF
-     - 0
-     - Breakpoints of the reactive-current curve in SAG.
-   * - 11 to 14
-     - ``CURVE_S0`` to ``CURVE_S3``
-     - 0x0003_FFFF
-     - 0
-     - Slope of the curve above each breakpoint.
-   * - 15
-     - ``K_NEG``
-     - 0x0003_FFFF
-     - 0
-     - Negative-sequence current gain times V- (0 gives balanced currents).
-   * - 16 to 63
-     - none
-     -
-     -
-     - Unmapped.
+====  ==============  ======  ===========  ==================================================
+Word  Name            Format  Reset        Description
+====  ==============  ======  ===========  ==================================================
+0     ``VDC_REF``     Q12.20  0x0020_0000  DC-link voltage reference Vp + Vn (2.0 pu)
+1     ``KP_DC``       Q3.14   0x0000_1333  DC-link proportional gain, pu current per pu (0.30)
+2     ``KI_TS_DC``    Q0.20   0x0000_0738  DC-link integral gain times 250 us (1.76e-3)
+3     ``Q_REF``       Q12.20  0x0000_0000  Normal reactive current reference with DROOP clear
+4     ``K_DROOP``     Q3.14   0x0000_8000  Droop gain, pu current per pu voltage (2.0)
+5     ``V_REF``       Q12.20  0x0010_0000  Voltage reference of the droop (1.0 pu)
+6     ``IMAX``        Q12.20  0x0010_0000  Limit of the peak phase current (1.0 pu)
+7     ``CURVE_V0``    Q12.20  0x000E_6666  Curve breakpoint 0 (0.9 pu)
+8     ``CURVE_V1``    Q12.20  0x0006_6666  Curve breakpoint 1 (0.4 pu)
+9     ``CURVE_V2``    Q12.20  0x0000_0000  Curve breakpoint 2
+10    ``CURVE_V3``    Q12.20  0x0000_0000  Curve breakpoint 3
+11    ``CURVE_S0``    Q3.14   0x0003_8000  Slope below breakpoint 0 (-2.0)
+12    ``CURVE_S1``    Q3.14   0x0000_8000  Slope below breakpoint 1 (2.0)
+13    ``CURVE_S2``    Q3.14   0x0000_0000  Slope below breakpoint 2
+14    ``CURVE_S3``    Q3.14   0x0000_0000  Slope below breakpoint 3
+15    ``K_NEG``       Q3.14   0x0000_0000  Negative-sequence current per pu of V- in SAG
+====  ==============  ======  ===========  ==================================================
+
+The curve is the sum of ``CURVE_S_i`` times the depth of ``|V+|`` below
+``CURVE_V_i``, so each slope adds to the slopes of the higher breakpoints.
+The defaults give -2.0 pu of iq+ per pu of depth below 0.9 pu and a flat
+-1.0 pu below 0.4 pu.

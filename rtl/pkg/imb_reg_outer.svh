@@ -2,10 +2,10 @@
 
 localparam int unsigned OUTER_CFG_WORDS = 12;
 
+// Envelope times and the ramp use bits 15:0 of their words
 typedef struct packed {
   // words 8 to 11
-  logic [3:0][15:0] reserved_env_t;
-  logic [3:0][15:0] env_t;
+  logic [3:0][31:0] env_t;
   // words 4 to 7
   logic [3:0][31:0] env_v;
   // word 3
@@ -23,14 +23,21 @@ typedef struct packed {
 } outer_cfg_t;
 
 localparam logic [OUTER_CFG_WORDS-1:0][31:0] OUTER_CFG_RESET = {
-  32'd0, 32'd0, 32'd0, 32'd0,
-  32'd0, 32'd0, 32'd0, 32'd0,
-  32'd200, 32'h000F_3333, 32'h000E_6666, 32'd0
+  32'd0,
+  32'd0,
+  32'd4000,
+  32'd600,
+  32'd0,
+  32'd0,
+  32'h0007_3333,
+  32'h0002_6666,
+  32'd200,
+  32'h000F_3333,
+  32'h000E_6666,
+  32'h0000_0004
 };
 localparam logic [OUTER_CFG_WORDS-1:0][31:0] OUTER_CFG_WMASK = {
-  {4{32'h0000_FFFF}},
-  {4{32'hFFFF_FFFF}},
-  32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_0007
+  {4{32'h0000_FFFF}}, {4{32'hFFFF_FFFF}}, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_0007
 };
 
 localparam int unsigned OUTER_STAT_WORDS = 1;
@@ -38,7 +45,7 @@ localparam int unsigned OUTER_STAT_WORDS = 1;
 typedef struct packed {
   logic [15:0] state_ticks;
   logic [13:0] reserved_state;
-  sup_state_e state;
+  sup_state_e  state;
 } outer_stat_t;
 
 localparam int unsigned OUTER_BANK_WORDS = 16;
@@ -58,14 +65,31 @@ typedef struct packed {
 
 localparam logic [OUTER_BANK_WORDS-1:0][31:0] OUTER_BANK_RESET = {
   32'd0,
-  {4{32'd0}},
-  {4{32'd0}},
-  32'h0010_0000, 32'h0010_0000, 32'h0000_4000, 32'd0, 32'h0000_0100, 32'h0000_4000, 32'h0020_0000
+  32'd0,
+  32'd0,
+  32'h0000_8000,
+  32'h0003_8000,
+  32'd0,
+  32'd0,
+  32'h0006_6666,
+  32'h000E_6666,
+  32'h0010_0000,
+  32'h0010_0000,
+  32'h0000_8000,
+  32'd0,
+  32'h0000_0738,
+  32'h0000_1333,
+  32'h0020_0000
 };
 localparam logic [OUTER_BANK_WORDS-1:0][31:0] OUTER_BANK_WMASK = {
   32'h0003_FFFF,
   {4{32'h0003_FFFF}},
   {4{32'hFFFF_FFFF}},
-  32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0003_FFFF, 32'hFFFF_FFFF, 32'h0003_FFFF, 32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
   32'hFFFF_FFFF
 };

@@ -1,0 +1,630 @@
+Outer loop and ride-through supervisor
+======================================
+
+imb_outer sets the four current references of imb_cc once every fourth
+control tick. A PI controller on the DC-link voltage Vp + Vn gives the active
+reference id+. The reactive reference iq+ comes from a set-point or a voltage
+droop in normal operation, and from a piecewise-linear curve of ``|V+|`` during
+a grid sag, when the negative-sequence references follow ``K_NEG`` times v-dq.
+A current limit bounds ``|I+| + |I-|`` by ``IMAX`` and gives reactive current
+priority. A supervisor with the states NORMAL, SAG, RECOVERY and TRIP selects
+the references and trips the stage when the grid voltage stays below a
+voltage-time envelope for too long.
+
+All arithmetic runs on the unit's own engine (doc/engine.rst) through a fixed
+table of 250 steps. Beside the engine sit the supervisor, a shift-subtract
+helper that divides and takes square roots in a fixed number of clocks, and
+the two copies of the references. The references are not on the latency
+path, because imb_cc uses them from the next apex on.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - Clock and synchronous active-low reset.
+   * - ``i_start``
+     - in
+     - logic
+     - Frame strobe F. Latches ``i_run`` and ``i_outer_phase``.
+   * - ``i_apex``
+     - in
+     - logic
+     - Carrier apex, one clock. Moves the next copy of the references to the
+       current copy.
+   * - ``i_outer_phase``
+     - in
+     - logic [1:0]
+     - Tick count mod 4 from imb_seq. A tick whose phase is 1 at F is an
+       outer tick.
+   * - ``i_run``
+     - in
+     - logic
+     - Gates enabled and not tripped. Sampled at F.
+   * - ``i_tripped``
+     - in
+     - logic
+     - Fault latch of imb_prot. Sampled in the evaluation clock S.
+   * - ``i_cfg``
+     - in
+     - ``outer_cfg_t``
+     - Configuration region (doc/regs_outer.rst). Read in clock S, and
+       ``ramp`` also in S+1. ``host_ref`` is for imb_cc and is not read
+       here.
+   * - ``i_coef``
+     - in
+     - ``outer_coef_t``
+     - Active bank. ``IMAX`` is also read by the helper in clock F+188.
+   * - ``i_sync_exp``
+     - in
+     - ``sync_exp_t``
+     - Reads ``vp_mag``, ``vn_mag``, ``vn_d`` and ``vn_q`` of the same tick.
+   * - ``i_cc_exp``
+     - in
+     - ``cc_exp_t``
+     - Not read. The limit acts on the references, not on measured
+       currents.
+   * - ``i_dc_exp``
+     - in
+     - ``dc_exp_t``
+     - Reads ``vp`` and ``vn`` of the same tick.
+   * - ``i_cc_done``
+     - in
+     - logic
+     - Not read. The engine starts at F like the other engines.
+   * - ``o_exp``
+     - out
+     - ``outer_exp_t``
+     - Current copy of the references, read by imb_cc.
+   * - ``o_stat``
+     - out
+     - ``outer_stat_t``
+     - Supervisor state and outer ticks spent in it (``OUTER_STATE``).
+   * - ``o_sup_trip_evt``
+     - out
+     - logic
+     - One clock when the supervisor enters TRIP. imb_prot latches it.
+   * - ``o_sup_change_evt``
+     - out
+     - logic
+     - One clock on every change of the supervisor state.
+   * - ``o_done``
+     - out
+     - logic
+     - One clock after the last write-back of an outer tick.
+
+Timing
+------
+
+At F the unit latches ``run_r`` from ``i_run``. When ``i_outer_phase`` is 1
+at F, the tick is an outer tick and the engine starts with the other engines.
+The first tick after reset has phase 1, so it is an outer tick, and so is
+every fourth tick after it. Step k reads its operands in clock F+1+k and
+writes back in clock F+3+k, so step numbers compare directly with those of
+imb_sync, imb_cc and imb_mod. Steps 0 to 149 are bubbles, because
+everything the unit needs comes from the other units later in the tick.
+``o_done`` is high in clock F+253. In the other ticks the engine does not
+run and nothing in the unit changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Event
+   * - F+159 (read clock of step 158), called S
+     - The supervisor evaluates and its state changes at the end of the
+       clock. ``o_sup_change_evt`` and ``o_sup_trip_evt`` are high in S+1.
+   * - F+160 (read clock of step 159)
+     - Helper starts the ramp weight w, valid from F+177.
+   * - F+188 (read clock of step 187)
+     - Helper starts the scale k from ``IMAX`` and r9, valid from F+205.
+   * - F+221 (read clock of step 220)
+     - Helper starts the square root of r13, valid from F+248.
+   * - F+252 (write-back of step 249)
+     - The next copy is complete and its written bit is set.
+   * - F+253
+     - ``o_done``.
+
+``vp_mag`` and ``vn_mag`` are valid from F+159 (imb_sync step 155), which is
+the read clock of step 158. Elaboration checks stop the build when a read of
+another unit comes less than three steps after its export step
+(``SYNC_STEP_EXPORT_MAG``, ``SYNC_STEP_EXPORT_VN``, ``MOD_STEP_VN``), or
+when a helper result is read outside its window. The apex that ends an
+outer tick must come at least 253 clocks after F. Every OSR at the default
+T_HALF meets this, and so does the 400-clock tick of the control datapath
+harness.
+
+References
+~~~~~~~~~~
+
+Registers r3 to r6 are the next copy of the references. In a clock with
+``i_apex`` high and the written bit set, the current copy is loaded from
+them and the written bit is cleared, so ``o_exp`` shows the new references
+from the clock after the apex. imb_cc reads only the current copy, and its
+first tick to use new references is the one after that apex.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Next copy
+     - Reset
+   * - ``id_p_ref``
+     - r3
+     - 0
+   * - ``iq_p_ref``
+     - r4
+     - 0
+   * - ``id_n_ref``
+     - r5
+     - 0
+   * - ``iq_n_ref``
+     - r6
+     - 0
+
+``ref_cur_valid`` is always 1. The current copy holds zero references from
+reset and is only ever replaced by a complete set, so it is valid in every
+clock. An assertion fails when an apex comes after the engine of an outer
+tick has started and before the written bit is set. A reset in the middle of
+an outer tick therefore leaves the current copy at zero, and a missing frame
+leaves it unchanged.
+
+Cross-unit reads
+----------------
+
+Every read of another unit's result is checked by an assertion on its valid
+bit in the clock of the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Read at
+     - Valid bit checked
+   * - ``vp``, ``vn`` of ``i_dc_exp``
+     - steps 150, 151
+     - ``i_dc_exp.valid``
+   * - ``vn_d``, ``vn_q``
+     - steps 153, 154
+     - ``vn_dq_valid``
+   * - ``vp_mag``
+     - clock S and steps 159 to 166
+     - ``mag_valid``
+   * - ``vn_mag``
+     - step 168
+     - ``mag_valid``
+
+Engine inputs
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - Index
+     - Value
+   * - ``A_EXT``
+     - 0, 1
+     - ``vp``, ``vn`` of ``i_dc_exp``
+   * - ``A_EXT``
+     - 2, 3
+     - ``vp_mag``, ``vn_mag``
+   * - ``A_EXT``
+     - 4, 5
+     - ``vn_d``, ``vn_q``
+   * - ``B_EXT``
+     - 0
+     - Helper result H, bits 17:0 (w or k, 0 to 65536)
+   * - ``B_EXT``
+     - 1
+     - 65536 - H (1 - w)
+   * - ``B_EXT``
+     - 2
+     - ``|K_NEG|``: bits 17:0 of bank word 15, negated when negative, and
+       -2^17 gives 2^17 - 1
+   * - ``B_EXT``
+     - 3
+     - ``q15(r11)``
+   * - ``B_EXT``
+     - 4
+     - ``q15(r12)``
+   * - limit pair 1
+     -
+     - (0, 0x7FFF_FFFF), which only clamps from below
+   * - limit pair 2
+     -
+     - (``~H``, ``H``) with H zero-extended to 32 bits
+   * - condition 0
+     -
+     - ``run_r`` and the state is not TRIP
+   * - condition 1
+     -
+     - ``DROOP``, latched in clock S
+   * - condition 2
+     -
+     - the state is SAG
+
+``q15(x)`` rounds a Q12.20 register to Q3.15: ``floor((x + 16) / 32)``,
+saturated to [-2^17, 2^17 - 1]. Conditions 3 to 7 and limit pairs 0 and 3 to
+15 are zero. Conditions use the state after the evaluation in clock S, which
+every predicated step from step 157 on sees.
+
+Controller
+----------
+
+In real numbers, with ``vm`` = ``|V+|``, one outer tick computes the
+following, in this order.
+
+#. Link error: ``e = Vp + Vn - VDC_REF``. A link above its reference gives a
+   positive error and more active current.
+#. Normal reactive reference: ``iq_nrm = Q_REF`` with ``DROOP`` clear, and
+   ``iq_nrm = K_DROOP (vm - V_REF)`` with ``DROOP`` set. ``Q_REF`` is a
+   current. A negative iq+ delivers reactive power and raises the grid
+   voltage, so a positive ``K_DROOP`` supports a low grid.
+#. Sag curve: ``curve = sum over i of CURVE_S_i max(0, CURVE_V_i - vm)``, a
+   sum of four hinges. In SAG it is stored as ``iq_hold`` (r2), which keeps
+   its value in the other states.
+#. Ramp: ``iq_t = (1 - w) iq_hold + w iq_nrm``, ``in_dq = (1 - w) K_NEG
+   v-dq`` and ``in_mag = (1 - w) |K_NEG| |V-|``. The weight w is 0 in SAG,
+   1 in NORMAL and TRIP, and ``ticks / OUTER_RAMP`` in RECOVERY.
+#. Limit: ``s = |iq_t| + in_mag``, ``k = min(1, IMAX / s)``. ``iq_t``,
+   ``in_dq`` and ``in_mag`` are multiplied by k, which gives the references
+   iq+, id-, iq- and ``|I-|``.
+#. Available active current: ``d = IMAX - |I-|`` and
+   ``id_max = sqrt(max(0, (d - iq+) (d + iq+)))``. The smaller factor,
+   ``d - |iq+|``, is the full-precision A operand and the other is rounded
+   to Q3.15, so the radicand is exact to half an LSB where little active
+   current is left.
+#. DC-link PI: while condition 0 is low the integrator is set to 0.
+   Otherwise ``x = clamp(x + KI_TS_DC e, id_max)``. The output is
+   ``id+ = clamp(KP_DC e + x, id_max)``.
+
+The integrator never leaves the available current, so it cannot wind up at
+the limit. When the limit releases, the output follows the error at once.
+When reactive current takes the available current away, the integrator is
+clamped to the new ``id_max`` in the same tick.
+
+Because the sum ``|iq+| + |I-|`` is at most ``IMAX`` and
+``id+^2 + iq+^2 <= d^2``, the peak phase current ``|I+| + |I-|`` stays within
+``IMAX``. Rounding can exceed it by up to 1e-4 pu while d is at least 0.1 pu.
+``|I-|`` is taken from ``vn_mag`` of the CORDIC and not from the two
+references, which differ from it by the CORDIC error.
+
+Supervisor
+----------
+
+The supervisor evaluates once per outer tick, in clock S. It compares ``vm``
+= ``i_sync_exp.vp_mag`` as a signed Q12.20 number with the thresholds of the
+configuration region. ``active`` is ``SUP_EN`` and ``run_r`` and a state
+other than TRIP.
+
+Each breakpoint i of the envelope has a 16-bit counter. It is incremented,
+saturating at 65535, when ``active`` and ``vm < OUTER_ENV_V_i``, and set to 0
+otherwise. The envelope runs out when ``active`` and, for some i,
+``OUTER_ENV_T_i`` is not 0 and the incremented counter is at least
+``OUTER_ENV_T_i``. A breakpoint with ``OUTER_ENV_T_i`` = 0 is disabled.
+
+The next state follows the first row that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Condition
+     - Next state
+   * - TRIP
+     - ``i_tripped`` high
+     - TRIP
+   * - TRIP
+     - ``i_tripped`` low
+     - NORMAL
+   * - any other
+     - ``SUP_EN`` low or ``run_r`` low
+     - NORMAL
+   * - any other
+     - the envelope runs out
+     - TRIP
+   * - NORMAL
+     - ``vm < OUTER_SAG_ENTER``
+     - SAG
+   * - SAG
+     - ``vm > OUTER_SAG_EXIT``
+     - RECOVERY
+   * - RECOVERY
+     - ``vm < OUTER_SAG_ENTER``
+     - SAG
+   * - RECOVERY
+     - ``ticks + 1 >= OUTER_RAMP``
+     - NORMAL
+   * - any
+     - otherwise
+     - unchanged
+
+``ticks`` (``OUTER_STATE`` bits 31:16) is set to 0 when the state changes and
+is otherwise incremented, saturating at 65535. The envelope counters are set
+to 0 when the next state is TRIP. In S+1 ``o_sup_change_evt`` is high when
+the state changed and ``o_sup_trip_evt`` when it changed to TRIP.
+
+RECOVERY thus lasts ``OUTER_RAMP`` outer ticks, with w = 0, 1/RAMP and so on
+up to (RAMP - 1)/RAMP, and the following NORMAL tick has w = 1.
+``OUTER_RAMP`` = 0 behaves like 1. The integrator is held at 0 in TRIP,
+and while tripped ``run_r`` is low as well, so the loop restarts from a zero
+integrator after the trip is cleared and the gates are enabled again. When
+imb_prot does not latch the event (its supervisor source disabled), the
+supervisor returns to NORMAL at the next outer tick.
+
+Helper
+------
+
+The helper is one shift-subtract unit with a 34-bit subtractor. It runs one
+operation at a time, for a fixed number of clocks, and its result H is read
+until the next operation starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Operands
+     - Result
+     - Clocks
+   * - Divide
+     - N, D, unsigned 32 bits
+     - 65536 when N >= D, else ``floor(N * 65536 / D)``
+     - 16
+   * - Root
+     - R, signed 32 bits
+     - ``floor(sqrt(R * 2^20))``, 0 when R < 0
+     - 26
+
+An operation started in clock L iterates in clocks L+1 to L+n and its
+result is readable from clock L+n+1. The helper yields one bit per clock:
+restoring division for the divide, and the digit-by-digit square root over
+26 bit pairs (R followed by 20 zero bits) for the root. The root of a Q12.20
+radicand is therefore a Q12.20 magnitude.
+
+The operands of the three operations are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - Operation
+     - Operands
+   * - F+160
+     - Divide
+     - N = ``ticks``, D = ``OUTER_RAMP`` in RECOVERY, N = 0, D = 1 in SAG,
+       N = D = 1 in NORMAL and TRIP, all after the evaluation
+   * - F+188
+     - Divide
+     - N = ``IMAX`` (bank word 6), D = r9 (s)
+   * - F+221
+     - Root
+     - R = r13
+
+Arithmetic
+----------
+
+The engine rounds each product half up at its own shift and saturates the
+sum as doc/engine.rst describes. The schedule below is the complete
+definition of the unit's arithmetic, in the notation of doc/cc.rst:
+``rN`` for register N, ``ext N`` for an ``A_EXT`` or ``B_EXT`` input,
+``bank N`` for bank word N, ``one`` for ``A_ONE`` and ``imm V`` for the
+immediate. ``cN = V`` is a predicate on unit condition N and ``fN = V`` one
+on engine flag N. Rows with ``nop`` are bubbles.
+
+.. _outer-schedule:
+
+=======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
+Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Result
+=======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
+0-149    nop    -        -           -      -     -      -          -        bubble
+150      start  ext 0    imm 65536   16     -     -      -          -        -
+151      add    ext 1    imm 65536   16     -     -      -          -        -
+152      add    bank 0   imm -65536  16     r0    -      -          -        link error e
+153      start  ext 4    bank 15     14     r5    -      -          -        K_NEG vn_d
+154      start  ext 5    bank 15     14     r6    -      -          -        K_NEG vn_q
+155-157  nop    -        -           -      -     -      -          -        bubble
+158      start  bank 7   imm 65536   16     -     -      -          -        -
+159      add    ext 2    imm -65536  16     r10   1      -          -        hinge 0
+160      start  bank 8   imm 65536   16     -     -      -          -        -
+161      add    ext 2    imm -65536  16     r11   1      -          -        hinge 1
+162      start  bank 9   imm 65536   16     -     -      -          -        -
+163      add    ext 2    imm -65536  16     r12   1      -          -        hinge 2
+164      start  bank 10  imm 65536   16     -     -      -          -        -
+165      add    ext 2    imm -65536  16     r13   1      -          -        hinge 3
+166      start  ext 2    imm 65536   16     -     -      -          -        -
+167      add    bank 5   imm -65536  16     r9    -      -          -        vm minus V_REF
+168      start  ext 3    ext 2       14     r7    -      -          -        K_NEG magnitude of V-
+169      start  r10      bank 11     14     -     -      -          -        -
+170      add    r11      bank 12     14     -     -      -          -        -
+171      add    r12      bank 13     14     -     -      -          -        -
+172      add    r13      bank 14     14     r2    -      c2 = 1     -        iq_hold
+173      start  bank 3   imm 65536   16     r8    -      c1 = 0     -        iq_nrm from Q_REF
+174      start  r9       bank 4      14     r8    -      c1 = 1     -        iq_nrm from droop
+175      nop    -        -           -      -     -      -          -        bubble
+176      start  r2       ext 1       16     -     -      -          -        -
+177      add    r8       ext 0       16     r4    -      -          sign f0  iq_t
+178      start  r7       ext 1       16     r7    -      -          -        in_mag
+179      start  r5       ext 1       16     r5    -      -          -        in_d
+180      start  r6       ext 1       16     r6    -      -          -        in_q
+181      start  r4       imm 65536   16     -     -      -          -        -
+182      add    r7       imm 65536   16     r9    -      f0 = 0     -        s for iq_t >= 0
+183      start  r4       imm -65536  16     -     -      -          -        -
+184      add    r7       imm 65536   16     r9    -      f0 = 1     -        s for iq_t < 0
+185      start  one      imm 0       0      r1    -      c0 = 0     -        hold integrator at zero
+186-203  nop    -        -           -      -     -      -          -        bubble
+204      start  r7       ext 0       16     r7    -      -          -        magnitude of I-
+205      start  r4       ext 0       16     r4    -      -          -        iq+ reference
+206      start  r5       ext 0       16     r5    -      -          -        id- reference
+207      start  r6       ext 0       16     r6    -      -          -        iq- reference
+208      start  bank 6   imm 65536   16     -     -      -          -        -
+209      add    r7       imm -65536  16     -     -      -          -        -
+210      add    r4       imm -65536  16     r11   -      -          -        d minus iq+
+211      start  bank 6   imm 65536   16     -     -      -          -        -
+212      add    r7       imm -65536  16     -     -      -          -        -
+213      add    r4       imm 65536   16     r12   -      -          -        d plus iq+
+214-215  nop    -        -           -      -     -      -          -        bubble
+216      start  r12      ext 3       15     r13   1      f0 = 1     -        radicand for iq_t < 0
+217      start  r11      ext 4       15     r13   1      f0 = 0     -        radicand for iq_t >= 0
+218-244  nop    -        -           -      -     -      -          -        bubble
+245      start  r1       imm 65536   16     -     -      -          -        -
+246      add    r0       bank 2      20     r1    2      c0 = 1     -        integrator x
+247      start  r0       bank 1      14     -     -      -          -        -
+248      nop    -        -           -      -     -      -          -        bubble
+249      add    r1       imm 65536   16     r3    2      -          -        id+ reference
+=======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
+
+The table is the constant ``OUTER_TABLE`` in rtl/pkg/imb_sched_outer.svh,
+and the outer test compares the two row by row.
+
+``B_EXT`` 0 and 1 hold w at steps 176 to 180 and k at steps 204 to 207, and
+limit pair 2 holds ``id_max`` at steps 246 and 249. ``B_EXT`` 3 and 4 are
+read only at steps 216 and 217, three steps after the writes of r11 and
+r12. Assertions check the helper reads in their read or write-back clock.
+
+Registers and flags
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Content
+   * - r0
+     - Link error e
+   * - r1
+     - DC-link integrator x (kept between ticks)
+   * - r2
+     - ``iq_hold``, the curve of the last SAG tick (kept between ticks)
+   * - r3 to r6
+     - Next copy of id+, iq+, id- and iq- (r4 holds ``iq_t`` and r5, r6 the
+       unlimited negative sequence before step 70)
+   * - r7
+     - ``in_mag``, then ``|I-|``
+   * - r8
+     - ``iq_nrm``
+   * - r9
+     - ``vm - V_REF``, then s
+   * - r10 to r13
+     - Hinges 0 to 3, then d - iq+ in r11, d + iq+ in r12 and the radicand
+       in r13
+
+The register file has 14 entries (``OUTER_N_REGS``), and every register
+resets to 0. The only engine flag is f0, the sign of ``iq_t``. Flags f1 to
+f7 stay 0.
+
+Reset and the first tick
+------------------------
+
+After reset every register, flag, counter and the helper are 0, the state is
+NORMAL, the written bit is clear and the current copy holds zero references
+with ``ref_cur_valid`` set. The first tick after reset is an outer tick. A
+reset in the middle of a tick abandons it: the engine and the helper stop,
+and no event is raised for it. An ``i_start`` in the first clock after the
+reset ends is accepted.
+
+Tuning
+------
+
+The two halves of the testbench link are 10 mF each, so the link is 5 mF.
+With the bases of doc/testbench.rst (563.4 V, 1 MVA) and the link at its
+reference of 2.0 pu (1,127 V), one pu of id+ at vd = 1 pu discharges the link
+at ``1 MW / (5 mF x 1,127 V x 563.4 V) = 315`` pu per second. The plant from
+id+ to Vp + Vn is therefore -315 / s.
+
+``KP_DC`` = 0.30 puts the crossover at about 97 rad/s (15 Hz).
+``KI_TS_DC`` = 0.30 x 23.5 / s x 250 us = 1.76e-3 places the PI zero at a
+quarter of the crossover, which costs 14 degrees. The delay from the sampled
+link to the applied current is about 0.7 ms (one tick to the apex, half an
+outer tick of hold and the current loop), 4 degrees at the crossover, so the
+phase margin is about 72 degrees. At 0.5 pu grid voltage the plant gain and
+the crossover halve. The PV source of the testbench changes its current by
+0.13 A per volt at 1,127 V, which adds a little damping.
+
+Defaults that matter after reset:
+
+* The supervisor is enabled, enters SAG below 0.9 pu and leaves it above
+  0.95 pu, and ramps back over 200 outer ticks (50 ms).
+* The curve gives ``iq+ = -2 (0.9 - |V+|)`` from 0.9 pu down to 0.4 pu and
+  -1.0 pu below, so a sag injects reactive current.
+* The envelope trips after 150 ms below 0.15 pu or 1 s below 0.45 pu. A
+  balanced sag to 0.5 pu never trips, whatever its length.
+* ``IMAX`` is 1.0 pu and ``K_NEG`` is 0, which gives balanced currents.
+
+Verification
+------------
+
+The outer test (``make test-outer``) runs imb_outer alone with its engine
+and drives the frame strobe, the tick phase, the apex and the exports of the
+other units directly. Each case checks its own expectation, written from this
+page in real numbers, and logs every outer tick. The test script then checks
+this page against the compiled table and bank and replays every logged tick
+through the engine model with the side logic above, which must match the
+register file, the flags, the supervisor state and the references bit for
+bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - ``helper``
+     - The helper against exact integer division and square root on edge
+       values and 4,000 random operands, with its fixed clock count
+   * - ``supervisor``
+     - Every transition of the table, the envelope of each breakpoint,
+       ``OUTER_RAMP`` of 0 and 1, ``SUP_EN`` and run low, and both events
+   * - ``limit``
+     - Reactive priority with and without the negative sequence, the scale
+       of both reactive parts and ``id_max``, the bound on ``|I+| + |I-|``,
+       ``IMAX`` of 1.4 pu
+   * - ``dcloop``
+     - The PI against its equations, the integrator clamp at the limit and
+       its release, Q set-point and droop
+   * - ``hold``
+     - Integrator held at zero while ``run`` is low or the state is TRIP,
+       release in the first tick
+   * - ``reset``
+     - State after reset, the first tick, a reset in mid-tick and a strobe
+       in the first clock after it, references moved only at the apex
+
+.. list-table:: Results of ``make test-outer``
+   :header-rows: 1
+
+   * - Case
+     - Outer ticks replayed bit for bit
+     - Figure
+   * - ``helper``
+     - none (helper alone)
+     - 4,110 operations exact, 16 and 26 clocks
+   * - ``supervisor``
+     - 107
+     - every transition as the table gives it
+   * - ``limit``
+     - 100
+     - ``|I+| + |I-|`` above ``IMAX`` by at most 1.5e-6 pu
+   * - ``dcloop``
+     - 149
+     - integrator within 1e-5 pu of ``id_max`` at the limit
+   * - ``hold``
+     - 40
+     - integrator exactly 0 while stopped and in TRIP
+   * - ``reset``
+     - 23
+     - four resets in mid-tick, state and references zero after each
+
+The control datapath harness (``make test-ctrl_random``) runs imb_outer in
+every fourth tick of its three random runs, 1,125 outer ticks in all, and
+the integer model of doc/model.rst matches them bit for bit. imb_seq does
+not check ``o_done``, because the unit is off the latency path. The
+assertion on the apex reports an outer tick that has not finished in time.
+The closed-loop behaviour of the DC-link loop and the balanced-sag matrix
+are measured by the top-level tests, not here.

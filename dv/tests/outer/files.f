@@ -1,0 +1,11 @@
++incdir+rtl/pkg
+rtl/pkg/imb_pkg.sv
+rtl/pkg/imb_reg_pkg.sv
+rtl/pkg/imb_sched_pkg.sv
+rtl/eng/imb_eng.sv
+rtl/eng/imb_eng_check.sv
+rtl/ctrl/imb_outer_divsqrt.sv
+rtl/ctrl/imb_outer_sup.sv
+rtl/ctrl/imb_outer.sv
+dv/tests/outer/tb_outer.sv
+--top-module tb_outer
