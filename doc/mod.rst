@@ -10,8 +10,8 @@ neutral-point offset and a clamp that keeps every phase inside its own
 half-link. Every step runs on the unit's own engine (see the engine
 specification) on every tick, and conditions act only through predicated
 write-back. The unit adds a little side logic: the CORDIC requests, a min-max
-selector, the limit pairs, the conditions, the shadow request and the applied
-limit that goes back to imb_cc.
+selector, the limit pairs, the conditions, the shadow request and the limit
+scale that goes back to imb_cc.
 
 All voltages are per unit of the nominal peak phase voltage in Q12.20. A
 phase voltage is measured from the neutral point, so phase x can reach Vp
@@ -42,9 +42,13 @@ change to the table moves the shadow request past F+330.
    * - 210 to 257
      - limited vector, inverse Clarke, zero sequence, duties and compare values
    * - 260
-     - shadow request, compare saturation and the applied limit
+     - shadow request and compare saturation
    * - 261
      - ``o_done``
+   * - 292
+     - CORDIC request for the limit scale
+   * - 318
+     - limit scale and flags written to the next copy for imb_cc
 
 Ports
 -----
@@ -99,7 +103,7 @@ Ports
    * - ``o_exp``
      - out
      - ``mod_exp_t``
-     - applied limit for imb_cc
+     - limit scale and limit flags for imb_cc, tick-crossing
    * - ``o_shadow_req``, ``o_shadow``
      - out
      - logic, ``shadow_t``
@@ -193,7 +197,7 @@ value that a step at least one earlier wrote.
      - Written by
    * - 0
      - ``VLIM``
-     - clamp of the magnitude at step 184
+     - clamp of the magnitude at step 184, which writes no register
    * - 1
      - ``SENS_NEG``
      - sign of the sensitivity at step 234
@@ -244,7 +248,7 @@ Registers
      - reference vector, replaced by the limited vector when flag 0 is set; r13 is also phase a
    * - r15
      - ``MAG``
-     - magnitude of the reference, clamped to r6
+     - magnitude of the reference, not clamped
    * - r16, r17
      - ``VB``, ``VC``
      - phases b and c of the inverse Clarke
@@ -317,7 +321,8 @@ Step  Acc    A               B                Shift  Destination     Clamp  Pred
 139   add    ext VREF_ND     ext SIN_NEG      16
 140   add    ext VREF_NQ     ext COS          16
 141   add    ext DAMP_BETA   65536            16     r14 VBETA
-184   start  ext CORDIC_X    65536            16     r15 MAG         VEC               VLIM
+184   start  ext CORDIC_X    65536            16                     VEC               VLIM
+185   start  ext CORDIC_X    65536            16     r15 MAG
 209   start  ext CORDIC_X    65536            16     r13 VALPHA             VLIM
 210   start  ext CORDIC_Y    65536            16     r14 VBETA              VLIM
 212   start  r13 VALPHA      -65536           17
@@ -408,11 +413,19 @@ the current table the requests are:
      - 0
      - ``i_cordic_z``
      - steps 209 and 210
+   * - F+292
+     - ``CORDIC_LIN``
+     - r15
+     - r6
+     - 0
+     - side logic at F+318 (limit scale)
 
-Every result is read while the CORDIC still holds it, that is after its
-valid clock and before the next slot's result. Elaboration stops when a slot
-row moves so that this no longer holds, when a request would read a register
-before its write, when the cc exports (``CC_STEP_EXPORT_VREF_P``,
+The scale slot is the last row of ``CORDIC_SLOTS``, after the two rotations
+of imb_sync, and its result is taken in its valid clock. Every other result
+is read while the CORDIC still holds it, that is after its valid clock and
+before the next slot's result. Elaboration stops when a slot row moves so
+that this no longer holds, when a request would read a register before its
+write, when the scale request comes before the shadow request, when the cc exports (``CC_STEP_EXPORT_VREF_P``,
 ``CC_STEP_EXPORT_VREF_N``, ``CC_STEP_EXPORT_DAMP``) move to less than three
 steps before their reads, or when a step outside the named ``MOD_STEP_``
 steps reads a CORDIC result or a cc export.
@@ -426,9 +439,9 @@ Vector limit
 ~~~~~~~~~~~~
 
 Step 184 clamps the CORDIC magnitude to ``VLIM`` and sets flag 0 when the
-magnitude exceeds it. The CORDIC rotates (``VLIM``, 0) to the angle of the
-reference, and steps 209 and 210 write that vector over r13 and r14 only when
-flag 0 is set. The angle is kept and the vector is otherwise unchanged. With
+magnitude exceeds it, and step 185 keeps the magnitude itself in r15. The
+CORDIC rotates (``VLIM``, 0) to the angle of the reference, and steps 209
+and 210 write that vector over r13 and r14 only when flag 0 is set. The angle is kept and the vector is otherwise unchanged. With
 the reset value of ``K_LIM`` the limit is just below (Vp + Vn) / sqrt(3), the
 linear range of min-max modulation of the whole link.
 
@@ -468,25 +481,63 @@ of the request is:
 ``o_cmp_sat`` is asserted in the clock of ``o_shadow_req`` when flag 3, 4 or
 5 is set. imb_regs keeps it as the sticky ``cmp_sat`` status bit.
 
-Applied limit
--------------
+Limit fed back to imb_cc
+------------------------
 
-The applied limit tells imb_cc that the voltage it asked for was not
-delivered. It is set for a tick when the vector limit acted (flag 0) or a
-compare value saturated (flags 3 to 5). The clamp of the zero sequence never
-counts: it moves all three phases together, so the line voltages are still
-exactly the ones requested, and reporting it would stop the integrators of
-imb_cc for nothing. For example, with Vp = 1.05, Vn = 0.95, a 1.0 pu vector
-(inside the limit of 1.155) and ``K_NP`` = 3.5, the offset of 0.35 pu is
-clamped on every tick while the applied limit stays clear.
+imb_cc runs its anti-windup against the voltage that was applied, so the unit
+tells it how the reference of the previous tick was changed. The vector limit
+scales the whole reference vector (both sequences and the damping term) by
+``VLIM / MAG`` and keeps its angle, so every dq axis of imb_cc was applied at
+that fraction of its request. The unit forms the fraction on the CORDIC in
+the slot at F+292, after the shadow request, as ``r6 / r15`` by linear
+vectoring. The request is raised on every tick, whether or not the limit
+acted, and the result is used only when flag 0 is set.
 
-The unit writes the next copy with the shadow request of tick k and moves it
-to ``o_exp.limit_cur`` at F of tick k+1, with ``limit_cur_valid`` set when
-the next copy was written in tick k. After reset the current copy is clear
-(no limit) and valid, and the next copy counts as written, so the first tick
-reads a valid open limit. If a frame strobe comes before the shadow request
-of the tick, ``limit_cur_valid`` is clear for the following tick and an
-assertion fails.
+``o_exp`` carries the current copy of the following fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Type
+     - Next copy, written at F+318 of tick k
+     - Reset
+   * - ``scale_cur``
+     - ``coef_t``, Q2.16
+     - ``floor((z + 8) / 16)`` of the CORDIC quotient z when flag 0 is set,
+       otherwise 65536 (1.0)
+     - 65536
+   * - ``limit_cur``
+     - logic
+     - flag 0 or any of flags 3 to 5
+     - 0
+   * - ``sat_cur``
+     - logic
+     - any of flags 3 to 5 (compare backstop)
+     - 0
+   * - ``limit_cur_valid``
+     - logic
+     - set when the next copy was written in tick k
+     - 1
+
+Because ``MAG`` exceeds ``VLIM`` whenever flag 0 is set and ``VLIM`` is at
+least 0, the quotient lies in [0, 1) and ``scale_cur`` in [0, 65536]. The
+next copy moves to the current copy at F of tick k+1, so imb_cc reads the
+scale of tick k during the whole of tick k+1. After reset the current copy is
+the open limit (scale 1.0, both flags clear) and valid, and the next copy
+counts as written, so the first tick reads a valid open limit. If a frame
+strobe comes before F+318 of the tick, ``limit_cur_valid`` is clear for the
+following tick and an assertion fails. T_HALF is at least 512 clocks, so this
+does not happen in operation.
+
+The compare backstop (flags 3 to 5) counts as a limit in ``limit_cur`` and is
+also reported alone in ``sat_cur``, because the voltage it removes is not a
+known scale of the vector. The clamp of the zero sequence never counts: it
+moves all three phases together, so the line voltages are still exactly the
+ones requested, and reporting it would stop the integrators of imb_cc for
+nothing. For example, with Vp = 1.05, Vn = 0.95, a 1.0 pu vector (inside the
+limit of 1.155) and ``K_NP`` = 3.5, the offset of 0.35 pu is clamped on every
+tick while the scale stays at 1.0 and both flags stay clear.
 
 Cross-unit reads
 ----------------
@@ -499,10 +550,10 @@ Cross-unit reads
      - Written by
    * - ``vref_pd``, ``vref_pq``
      - 113 to 116
-     - imb_cc, ``CC_STEP_EXPORT_VREF_P`` (110)
+     - imb_cc, ``CC_STEP_EXPORT_VREF_P`` (85)
    * - ``vref_nd``, ``vref_nq``
      - 135, 136, 139, 140
-     - imb_cc, ``CC_STEP_EXPORT_VREF_N`` (131)
+     - imb_cc, ``CC_STEP_EXPORT_VREF_N`` (111)
    * - ``damp_alpha``, ``damp_beta``
      - 137, 141
      - imb_cc, ``CC_STEP_EXPORT_DAMP`` (39)
@@ -531,9 +582,11 @@ a tick before every seventh vector and a frame strobe in the first clock
 after it. It compares the compare values, levels and flags with a
 floating-point model of the equations above. It allows 2 clocks of compare
 difference and checks that the line voltages applied by the compare values
-match the limited reference within 2.5 clocks of the larger half-link. The
-vectors cover the sector boundaries every 30 degrees on a balanced link,
-overmodulation on a sagging and unbalanced link (Vp = 0.80, Vn = 0.70) with
-the vector limit and no compare saturation, the zero-sequence clamp case
-above, both sequences with damping, and a ``K_LIM`` of 0.75 that leaves the
-carrier as the backstop.
+match the limited reference within 2.5 clocks of the larger half-link, and
+that the limit scale fed back to imb_cc is within 4 LSBs (Q2.16) of the
+float ratio of the limit to the magnitude, with the backstop flag equal to
+the compare saturation. The vectors cover the sector boundaries every 30
+degrees on a balanced link, overmodulation on a sagging and unbalanced link
+(Vp = 0.80, Vn = 0.70) with the vector limit and no compare saturation, the
+zero-sequence clamp case above, both sequences with damping, and a ``K_LIM``
+of 0.75 that leaves the carrier as the backstop.

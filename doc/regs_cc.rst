@@ -9,35 +9,49 @@ are the tuned defaults of doc/tuning.rst.
 
 .. _cc-bank:
 
-====  ============  ======  ===========  ================================================
-Word  Name          Format  Reset        Description
-====  ============  ======  ===========  ================================================
-0     ``ofs_iga``   Q12.20  0x0000_0000  Offset of iga, normalised (1.0 is full scale)
-1     ``gain_iga``  Q3.14   0x0000_C000  Gain of iga, pu per normalised unit (3.0)
-2     ``ofs_igb``   Q12.20  0x0000_0000  Offset of igb
-3     ``gain_igb``  Q3.14   0x0000_C000  Gain of igb
-4     ``ofs_igc``   Q12.20  0x0000_0000  Offset of igc
-5     ``gain_igc``  Q3.14   0x0000_C000  Gain of igc
-6     ``ofs_ica``   Q12.20  0x0000_0000  Offset of ica
-7     ``gain_ica``  Q3.14   0x0000_C000  Gain of ica
-8     ``ofs_icb``   Q12.20  0x0000_0000  Offset of icb
-9     ``gain_icb``  Q3.14   0x0000_C000  Gain of icb
-10    ``ofs_icc``   Q12.20  0x0000_0000  Offset of icc
-11    ``gain_icc``  Q3.14   0x0000_C000  Gain of icc
-12    ``kp``        Q3.14   0x0000_4000  Proportional gain, pu volt per pu current (1.0)
-13    ``ki_ts``     Q0.18   0x0000_0100  Integral gain times the tick, 18 fractional bits
-14    ``x_dec``     Q3.14   0x0000_08F6  omega_base L for decoupling, pu (0.14)
-15    ``k_ff``      Q3.14   0x0000_2000  Grid-voltage feedforward gain (0.5)
-16    ``k_d``       Q3.14   0x0000_8000  Capacitor-current damping gain, pu (2.0)
-17    ``int_max``   Q12.20  0x0018_0000  Integrator limit, pu (1.5), non-negative
-18    ``out_max``   Q12.20  0x0020_0000  Output limit, pu (2.0), non-negative
-19    ``id_ref``    Q12.20  0x0000_0000  d-axis current reference, pu
-20    ``iq_ref``    Q12.20  0x0000_0000  q-axis current reference, pu
-====  ============  ======  ===========  ================================================
+====  ==============  ======  ===========  ================================================
+Word  Name            Format  Reset        Description
+====  ==============  ======  ===========  ================================================
+0     ``ofs_iga``     Q12.20  0x0000_0000  Offset of iga, normalised (1.0 is full scale)
+1     ``gain_iga``    Q3.14   0x0000_C000  Gain of iga, pu per normalised unit (3.0)
+2     ``ofs_igb``     Q12.20  0x0000_0000  Offset of igb
+3     ``gain_igb``    Q3.14   0x0000_C000  Gain of igb
+4     ``ofs_igc``     Q12.20  0x0000_0000  Offset of igc
+5     ``gain_igc``    Q3.14   0x0000_C000  Gain of igc
+6     ``ofs_ica``     Q12.20  0x0000_0000  Offset of ica
+7     ``gain_ica``    Q3.14   0x0000_C000  Gain of ica
+8     ``ofs_icb``     Q12.20  0x0000_0000  Offset of icb
+9     ``gain_icb``    Q3.14   0x0000_C000  Gain of icb
+10    ``ofs_icc``     Q12.20  0x0000_0000  Offset of icc
+11    ``gain_icc``    Q3.14   0x0000_C000  Gain of icc
+12    ``kp``          Q3.14   0x0000_4000  Proportional gain, pu volt per pu current (1.0)
+13    ``ki_ts``       Q0.18   0x0000_0100  Integral gain times the tick, 18 fractional bits
+14    ``x_dec``       Q3.14   0x0000_08F6  omega_base L for decoupling, pu (0.14)
+15    ``k_ff``        Q3.14   0x0000_2000  Grid-voltage feedforward gain (0.5)
+16    ``k_d``         Q3.14   0x0000_8000  Capacitor-current damping gain, pu (2.0)
+17    ``int_max``     Q12.20  0x0018_0000  Integrator limit, pu (1.5), non-negative
+18    ``out_max``     Q12.20  0x0020_0000  Output limit, pu (2.0), non-negative
+19    ``id_ref``      Q12.20  0x0000_0000  d-axis reference of the positive sequence, pu
+20    ``iq_ref``      Q12.20  0x0000_0000  q-axis reference of the positive sequence, pu
+21    ``kp_n``        Q3.14   0x0000_4000  Proportional gain of the negative sequence (1.0)
+22    ``ki_ts_n``     Q0.18   0x0000_0100  Integral gain times the tick, negative sequence
+23    ``id_n_ref``    Q12.20  0x0000_0000  d-axis reference of the negative sequence, pu
+24    ``iq_n_ref``    Q12.20  0x0000_0000  q-axis reference of the negative sequence, pu
+25    ``k_lpf``       Q1.17   0x0000_070F  DDSRF filter gain per tick (0.013786)
+26    ``k_lpf_keep``  Q1.17   0x0001_F8F1  One minus ``k_lpf`` (0.986214)
+27    ``k_track``     Q3.14   0x0000_0010  Anti-windup tracking gain per tick (1/1024)
+====  ==============  ======  ===========  ================================================
 
-``ki_ts`` has 18 fractional bits, so its range is [-0.5, 0.5) and its step is
-3.8e-6. A Q3.14 word would resolve only 6.1e-5, which is 6 % of the tuned
-value. Words 21 to 26 are reserved for the negative-sequence controller
-(``kp_n``, ``ki_ts_n``, ``id_n_ref``, ``iq_n_ref`` and two words for the
-DDSRF filter) and are not implemented yet. The current references come from
-words 19 and 20 until imb_outer supplies them.
+``ki_ts`` and ``ki_ts_n`` have 18 fractional bits, so their range is
+[-0.5, 0.5) and their step is 3.8e-6. A Q3.14 word would resolve only
+6.1e-5, which is 6 % of the tuned value. The negative-sequence gains start
+from the positive-sequence ones.
+
+The four reference words are read only while ``OUTER_MODE.HOST_REF`` is 1.
+By default the references come from imb_outer.
+
+The DDSRF filter is a first-order low pass, ``f = k_lpf_keep * f + k_lpf *
+i`` per tick. The reset values place its corner at omega / sqrt 2 for a 50 Hz
+grid and the 62.5 us tick (``k_lpf = 1 - exp(-2 pi 50 Ts / sqrt 2)``), the
+usual choice for DDSRF. Both words are written by you, and their sum must be
+1.0 (131072) to keep the filter gain at one. A Q1.17 word covers [-1, 1).

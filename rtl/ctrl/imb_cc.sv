@@ -4,26 +4,23 @@ module imb_cc
   import imb_sched_pkg::*;
   import imb_reg_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_start,
-    input  frame_t          i_frame,
-    input  logic            i_run,
-    input  cc_coef_t        i_coef,
-    // The negative-sequence voltage, magnitudes and modulation angle are for
-    // other units.
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_start,
+    input  frame_t           i_frame,
+    input  logic             i_run,
+    input  cc_coef_t         i_coef,
+    // Magnitudes, the modulation angle and some flags are for other units,
+    // and the valid bits are read by the assertions only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sync_exp_t       i_sync_exp,
+    input  sync_exp_t        i_sync_exp,
+    input  mod_exp_t         i_mod_exp,
+    input  outer_exp_t       i_outer_exp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  mod_exp_t        i_mod_exp,
-    // The references from imb_outer are taken in by the negative-sequence work.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  outer_exp_t      i_outer_exp,
-    input  logic            i_host_ref,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output cc_exp_t         o_exp,
-    output q_t        [5:0] o_norm,
-    output logic            o_done
+    input  logic             i_host_ref,
+    output cc_exp_t          o_exp,
+    output q_t         [5:0] o_norm,
+    output logic             o_done
 );
 
   localparam int unsigned N_CUR = 6;
@@ -32,21 +29,32 @@ module imb_cc
   localparam int unsigned OMEGA_W = Q_W - OMEGA_SHIFT + 1;
   localparam coef_t COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
   localparam coef_t COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
+  localparam int unsigned SIN_PAD = Q_FRAC - TRIG_FRAC;
+  localparam int unsigned LATENCY_MAX = 480;
 
-  // Read v+dq at least three steps after imb_sync writes it
-  if (CC_STEP_FF_D < SYNC_STEP_EXPORT_VP + 3 || CC_STEP_FF_Q < SYNC_STEP_EXPORT_VP + 3)
+  // Read v+dq and v-dq at least three steps after imb_sync writes them
+  if (CC_STEP_FF_D < SYNC_STEP_EXPORT_VP + 3 || CC_STEP_FF_Q < SYNC_STEP_EXPORT_VP + 3
+      || CC_STEP_FF_ND < SYNC_STEP_EXPORT_VN + 3 || CC_STEP_FF_NQ < SYNC_STEP_EXPORT_VN + 3)
   begin : g_bad_schedule
-    $fatal(1, "imb_cc: feedforward read before imb_sync exports v+dq");
+    $fatal(1, "imb_cc: feedforward read before imb_sync exports v-dq");
   end
 
-  // Latch run for the whole tick
+  // Finish well inside the tick latency
+  if (CC_N_STEPS + 3 > LATENCY_MAX) begin : g_bad_length
+    $fatal(1, "imb_cc: schedule of %0d steps overruns the latency limit", CC_N_STEPS);
+  end
+
+  // Latch run and the reference source for the whole tick
   logic run_r;
+  logic host_ref_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= 1'b0;
+      host_ref_r <= 1'b0;
     end else if (i_start) begin
       run_r <= i_run;
+      host_ref_r <= i_host_ref;
     end
   end
 
@@ -66,21 +74,10 @@ module imb_cc
     end
   end
 
-  // Assemble the engine inputs
-  q_t    [CC_N_A_EXT-1:0] a_ext;
-  coef_t [CC_N_B_EXT-1:0] b_ext;
+  // Negate omega for the minus-omega products
+  coef_t omega_neg_b;
 
-  always_comb begin
-    for (int ch = 0; ch < int'(N_CUR); ch++) begin
-      a_ext[CC_A_RAW_IGA+ch] = q_t'(i_frame.raw[CH_IGA+ch]);
-    end
-    a_ext[CC_A_VP_D]  = i_sync_exp.vp_d;
-    a_ext[CC_A_VP_Q]  = i_sync_exp.vp_q;
-    b_ext[CC_B_MANT]  = coef_t'(i_frame.norm.mant);
-    b_ext[CC_B_COS]   = i_sync_exp.cos_cur;
-    b_ext[CC_B_SIN]   = i_sync_exp.sin_cur;
-    b_ext[CC_B_OMEGA] = omega_b;
-  end
+  assign omega_neg_b = (omega_b == COEF_MIN) ? COEF_MAX : -omega_b;
 
   // Unpack the bank by word
   logic [CC_BANK_WORDS-1:0][31:0] coef_words;
@@ -92,6 +89,53 @@ module imb_cc
     for (int word = 0; word < int'(CC_N_COEF); word++) begin
       coef[word] = coef_words[word];
     end
+  end
+
+  // Pick the references
+  q_t ref_pd;
+  q_t ref_pq;
+  q_t ref_nd;
+  q_t ref_nq;
+
+  always_comb begin
+    if (host_ref_r) begin
+      ref_pd = coef[CC_K_ID_REF];
+      ref_pq = coef[CC_K_IQ_REF];
+      ref_nd = coef[CC_K_ID_N_REF];
+      ref_nq = coef[CC_K_IQ_N_REF];
+    end else begin
+      ref_pd = i_outer_exp.id_p_ref;
+      ref_pq = i_outer_exp.iq_p_ref;
+      ref_nd = i_outer_exp.id_n_ref;
+      ref_nq = i_outer_exp.iq_n_ref;
+    end
+  end
+
+  // Assemble the engine inputs
+  // The scale of imb_mod lies in [0, 1.0], so scale minus one needs no
+  // saturation.
+  q_t    [CC_N_A_EXT-1:0] a_ext;
+  coef_t [CC_N_B_EXT-1:0] b_ext;
+
+  always_comb begin
+    for (int ch = 0; ch < int'(N_CUR); ch++) begin
+      a_ext[CC_A_RAW_IGA+ch] = q_t'(i_frame.raw[CH_IGA+ch]);
+    end
+    a_ext[CC_A_VP_D] = i_sync_exp.vp_d;
+    a_ext[CC_A_VP_Q] = i_sync_exp.vp_q;
+    a_ext[CC_A_VN_D] = i_sync_exp.vn_d;
+    a_ext[CC_A_VN_Q] = i_sync_exp.vn_q;
+    a_ext[CC_A_SIN] = q_t'(i_sync_exp.sin_cur) <<< SIN_PAD;
+    a_ext[CC_A_REF_PD] = ref_pd;
+    a_ext[CC_A_REF_PQ] = ref_pq;
+    a_ext[CC_A_REF_ND] = ref_nd;
+    a_ext[CC_A_REF_NQ] = ref_nq;
+    b_ext[CC_B_MANT] = coef_t'(i_frame.norm.mant);
+    b_ext[CC_B_COS] = i_sync_exp.cos_cur;
+    b_ext[CC_B_SIN] = i_sync_exp.sin_cur;
+    b_ext[CC_B_OMEGA] = omega_b;
+    b_ext[CC_B_OMEGA_NEG] = omega_neg_b;
+    b_ext[CC_B_SCALE_DIFF] = i_mod_exp.scale_cur - TRIG_ONE;
   end
 
   // Build the limit pairs
@@ -110,20 +154,26 @@ module imb_cc
   end
 
   // Form the integrator conditions
-  // An axis integrates while running, unless the modulator limited the last
-  // output and the error still pushes the same way as that output.
+  // An axis integrates while running, unless the compare backstop clipped the
+  // last output and the error still pushes the same way as that output.
   logic [N_FLAGS-1:0] flags;
   logic [ N_COND-1:0] cond;
-  logic               push_d;
-  logic               push_q;
+  logic               push_dp;
+  logic               push_qp;
+  logic               push_dn;
+  logic               push_qn;
 
   always_comb begin
-    push_d = (flags[CC_FL_ED_NEG] == flags[CC_FL_UD_NEG]);
-    push_q = (flags[CC_FL_EQ_NEG] == flags[CC_FL_UQ_NEG]);
+    push_dp = (flags[CC_FL_ED_P_NEG] == flags[CC_FL_UD_P_NEG]);
+    push_qp = (flags[CC_FL_EQ_P_NEG] == flags[CC_FL_UQ_P_NEG]);
+    push_dn = (flags[CC_FL_ED_N_NEG] == flags[CC_FL_UD_N_NEG]);
+    push_qn = (flags[CC_FL_EQ_N_NEG] == flags[CC_FL_UQ_N_NEG]);
     cond = '0;
     cond[CC_C_RUN] = run_r;
-    cond[CC_C_INT_D] = run_r && !(i_mod_exp.limit_cur && push_d);
-    cond[CC_C_INT_Q] = run_r && !(i_mod_exp.limit_cur && push_q);
+    cond[CC_C_INT_DP] = run_r && !(i_mod_exp.sat_cur && push_dp);
+    cond[CC_C_INT_QP] = run_r && !(i_mod_exp.sat_cur && push_qp);
+    cond[CC_C_INT_DN] = run_r && !(i_mod_exp.sat_cur && push_dn);
+    cond[CC_C_INT_QN] = run_r && !(i_mod_exp.sat_cur && push_qn);
   end
 
   // Look up the step
@@ -141,10 +191,10 @@ module imb_cc
 
   // Run the engine
   q_t   [CC_N_REGS-1:0] regs;
-  logic             wb;
-  logic [IDX_W-1:0] wb_idx;
-  q_t               wb_data;
-  logic             busy;
+  logic                 wb;
+  logic [    IDX_W-1:0] wb_idx;
+  q_t                   wb_data;
+  logic                 busy;
 
   imb_eng #(
       .N_STEPS  (CC_N_STEPS),
@@ -212,8 +262,8 @@ module imb_cc
     o_exp.damp_beta = regs[CC_R_DAMP_BETA];
     o_exp.id_p = regs[CC_R_ID_P];
     o_exp.iq_p = regs[CC_R_IQ_P];
-    o_exp.id_n = '0;
-    o_exp.iq_n = '0;
+    o_exp.id_n = regs[CC_R_ID_N];
+    o_exp.iq_n = regs[CC_R_IQ_N];
     o_exp.idq_valid = vref_p_valid_r;
     o_exp.vref_p_valid = vref_p_valid_r;
     o_exp.vref_n_valid = vref_n_valid_r;
@@ -227,35 +277,71 @@ module imb_cc
   end
 
 `ifndef SYNTHESIS
-  // Cross-unit reads, checked in the read stage of each step
+  // Mark the read stage of the steps that take other units' results
+  function automatic bit at_step(int unsigned first, int unsigned last);
+    return busy && int'(pc) >= first && int'(pc) <= last;
+  endfunction
+
+  logic read_trig;
+  logic read_omega;
+  logic read_vp;
+  logic read_vn;
+  logic read_scale;
+  logic read_limit;
+  logic read_outer;
+
+  always_comb begin
+    read_trig = at_step(CC_STEP_PARK_FIRST, CC_STEP_PARK_LAST) ||
+        at_step(CC_STEP_TRIG_FIRST, CC_STEP_TRIG_LAST);
+    read_omega = at_step(CC_STEP_OMEGA_DP, CC_STEP_OMEGA_QP) ||
+        at_step(CC_STEP_OMEGA_QN, CC_STEP_OMEGA_DN);
+    read_vp = at_step(CC_STEP_FF_D, CC_STEP_FF_D) || at_step(CC_STEP_FF_Q, CC_STEP_FF_Q);
+    read_vn = at_step(CC_STEP_FF_ND, CC_STEP_FF_ND) || at_step(CC_STEP_FF_NQ, CC_STEP_FF_NQ);
+    read_scale = at_step(CC_STEP_TRACK_DP, CC_STEP_TRACK_QP) ||
+        at_step(CC_STEP_TRACK_DN, CC_STEP_TRACK_QN);
+    read_limit = read_scale || at_step(CC_STEP_INT_DP, CC_STEP_INT_DP) ||
+        at_step(CC_STEP_INT_QP, CC_STEP_INT_QP) || at_step(CC_STEP_INT_DN, CC_STEP_INT_DN) ||
+        at_step(CC_STEP_INT_QN, CC_STEP_INT_QN);
+    read_outer = !host_ref_r &&
+        (at_step(CC_STEP_REF_DP, CC_STEP_REF_DP) || at_step(CC_STEP_REF_QP, CC_STEP_REF_QP) ||
+         at_step(CC_STEP_REF_N_FIRST, CC_STEP_REF_N_LAST));
+  end
+
+  // Check cross-unit reads in the read stage of each step
   a_trig_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy && pc >= step_idx_t'(CC_STEP_PARK_FIRST) && pc <= step_idx_t'(CC_STEP_PARK_LAST)
-    |-> i_sync_exp.trig_cur_valid)
-  else $error("imb_cc: Park at step %0d without valid sin and cos", pc);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_trig |-> i_sync_exp.trig_cur_valid)
+  else $error("imb_cc: sin and cos read at step %0d while not valid", pc);
 
   a_omega_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy && (pc == step_idx_t'(CC_STEP_OMEGA_D) || pc == step_idx_t'(CC_STEP_OMEGA_Q))
-    |-> i_sync_exp.omega_cur_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_omega |-> i_sync_exp.omega_cur_valid)
   else $error("imb_cc: decoupling at step %0d without valid omega", pc);
 
   a_vp_dq_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy && (pc == step_idx_t'(CC_STEP_FF_D) || pc == step_idx_t'(CC_STEP_FF_Q))
-    |-> i_sync_exp.vp_dq_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vp |-> i_sync_exp.vp_dq_valid)
   else $error("imb_cc: feedforward at step %0d without valid v+dq", pc);
 
+  a_vn_dq_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vn |-> i_sync_exp.vn_dq_valid)
+  else $error("imb_cc: feedforward at step %0d without valid v-dq", pc);
+
   a_limit_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_limit |-> i_mod_exp.limit_cur_valid)
+  else $error("imb_cc: modulator limit read at step %0d while not valid", pc);
+
+  a_scale_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy && (pc == step_idx_t'(CC_STEP_INT_D) || pc == step_idx_t'(CC_STEP_INT_Q))
-    |-> i_mod_exp.limit_cur_valid)
-  else $error("imb_cc: integrator at step %0d without a valid modulator limit", pc);
+    read_scale |-> i_mod_exp.scale_cur >= 0 && i_mod_exp.scale_cur <= TRIG_ONE)
+  else $error("imb_cc: modulator scale %0d outside [0, 1.0]", i_mod_exp.scale_cur);
+
+  a_outer_ref_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_outer |-> i_outer_exp.ref_cur_valid)
+  else $error("imb_cc: outer reference read at step %0d while not valid", pc);
 
   // Outputs stay inside the output clamp
   a_vref_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && (wb_idx == IDX_W'(CC_R_VREF_PD) || wb_idx == IDX_W'(CC_R_VREF_PQ))
+    wb && (wb_idx == IDX_W'(CC_R_VREF_PD) || wb_idx == IDX_W'(CC_R_VREF_PQ)
+           || wb_idx == IDX_W'(CC_R_VREF_ND) || wb_idx == IDX_W'(CC_R_VREF_NQ))
     |-> wb_data <= coef[CC_K_OUT_MAX] && wb_data >= ~coef[CC_K_OUT_MAX])
   else $error("imb_cc: output %0d outside its clamp", wb_idx);
 
@@ -272,8 +358,15 @@ module imb_cc
 
   a_vref_n_export_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && wb_idx == IDX_W'(CC_R_VREF_NQ) |-> pc == '0)
-  else $error("imb_cc: vref- written before the last step");
+    wb && wb_idx == IDX_W'(CC_R_VREF_NQ) |-> pc == step_idx_t'(CC_STEP_EXPORT_VREF_N + 2))
+  else $error("imb_cc: vref- written off its export step");
+
+  // Integrators stay at zero while stopped
+  a_hold_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done && !run_r |-> regs[CC_R_XD_P] == '0 && regs[CC_R_XQ_P] == '0
+                         && regs[CC_R_XD_N] == '0 && regs[CC_R_XQ_N] == '0)
+  else $error("imb_cc: integrator not held at zero with run low");
 `endif
 
 endmodule

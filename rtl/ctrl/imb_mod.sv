@@ -50,6 +50,9 @@ module imb_mod
   localparam int unsigned CLOCK_RECIP_N = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_N].offset);
   localparam int unsigned CLOCK_VEC = int'(CORDIC_SLOTS[MOD_SLOT_VEC].offset);
   localparam int unsigned CLOCK_ROT = int'(CORDIC_SLOTS[MOD_SLOT_ROT].offset);
+  localparam int unsigned CLOCK_SCALE = int'(CORDIC_SLOTS[MOD_SLOT_SCALE].offset);
+  localparam int unsigned SCALE_CLOCK = CLOCK_SCALE + CORDIC_LAT;
+  localparam int unsigned SCALE_ROUND = Q_FRAC - TRIG_FRAC;
 
   // Check that a step reads a CORDIC result while the CORDIC still holds it
   function automatic bit holds_result(int unsigned slot, int unsigned step);
@@ -68,7 +71,7 @@ module imb_mod
       if (MOD_TABLE[k].mac && MOD_TABLE[k].a_src == A_EXT) begin
         if ((index == MOD_A_CORDIC_X || index == MOD_A_CORDIC_Y || index == MOD_A_CORDIC_Z)
             && !(k == MOD_STEP_RECIP_P || k == MOD_STEP_RECIP_N || k == MOD_STEP_MAG
-                 || k == MOD_STEP_ROT_X || k == MOD_STEP_ROT_Y)) begin
+                 || k == MOD_STEP_MAG_RAW || k == MOD_STEP_ROT_X || k == MOD_STEP_ROT_Y)) begin
           return 1'b0;
         end
         if ((index == MOD_A_VREF_PD || index == MOD_A_VREF_PQ)
@@ -96,15 +99,20 @@ module imb_mod
       && (MOD_STEP_ALPHA >= CC_STEP_EXPORT_DAMP + 3);
   localparam bit REQUESTS_OK = (CLOCK_RECIP_P >= MOD_STEP_VP + 4)
       && (CLOCK_RECIP_N >= MOD_STEP_VN + 4) && (CLOCK_VEC >= MOD_STEP_BETA + 4);
+  localparam bit SCALE_SLOT_OK = (CLOCK_SCALE > SHADOW_CLOCK) && (MOD_SLOT_SCALE == N_SLOTS - 1)
+      && (CORDIC_SLOTS[MOD_SLOT_SCALE].owner == OWN_MOD)
+      && (CORDIC_SLOTS[MOD_SLOT_SCALE].mode == CORDIC_LIN);
   localparam bit RECIP_P_HELD = holds_result(MOD_SLOT_RECIP_P, MOD_STEP_RECIP_P);
   localparam bit RECIP_N_HELD = holds_result(MOD_SLOT_RECIP_N, MOD_STEP_RECIP_N);
   localparam bit MAG_HELD = holds_result(MOD_SLOT_VEC, MOD_STEP_MAG);
+  localparam bit MAG_RAW_HELD = holds_result(MOD_SLOT_VEC, MOD_STEP_MAG_RAW);
   localparam bit ANGLE_HELD = holds_result(MOD_SLOT_VEC, CLOCK_ROT - 1);
   localparam bit ROT_X_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_X);
   localparam bit ROT_Y_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_Y);
   localparam bit READS_NAMED = reads_at_named_steps();
   localparam bit SCHEDULE_OK = READS_NAMED && BUDGET_OK && EXPORTS_OK && REQUESTS_OK && RECIP_P_HELD
-      && RECIP_N_HELD && MAG_HELD && ANGLE_HELD && ROT_X_HELD && ROT_Y_HELD;
+      && RECIP_N_HELD && MAG_HELD && MAG_RAW_HELD && ANGLE_HELD && ROT_X_HELD && ROT_Y_HELD
+      && SCALE_SLOT_OK;
 
   if (!SCHEDULE_OK) begin : g_bad_schedule
     $fatal(1, "imb_mod: schedule does not fit the CORDIC slots, the cc exports or the budget");
@@ -169,6 +177,11 @@ module imb_mod
         o_cordic_x = regs[MOD_R_VLIM];
         o_cordic_y = '0;
         o_cordic_z = i_cordic_z;
+      end
+      CLOCK_SCALE: begin
+        o_cordic_req = 1'b1;
+        o_cordic_x   = regs[MOD_R_MAG];
+        o_cordic_y   = regs[MOD_R_VLIM];
       end
       default: ;
     endcase
@@ -330,26 +343,53 @@ module imb_mod
   assign o_shadow_req = shadow_req;
   assign o_cmp_sat = shadow_req && cmp_sat;
 
-  // Export the applied limit to imb_cc
+  // Round the limit scale to Q2.16
+  // The quotient VLIM / MAG lies in [0, 1.0) whenever the vector limit acted,
+  // so the rounded value always fits.
+  coef_t scale_nxt;
+
+  always_comb begin
+    scale_nxt = TRIG_ONE;
+    if (flags[MOD_FL_VLIM]) begin
+      scale_nxt = i_cordic_z[SCALE_ROUND+:COEF_W] + coef_t'(i_cordic_z[SCALE_ROUND-1]);
+    end
+  end
+
+  // Export the limit scale and flags to imb_cc
   // The next copy resets as written, so the first tick after reset reads
   // a valid open limit.
-  logic limit_next_r;
-  logic limit_written_r;
-  logic limit_cur_r;
-  logic limit_cur_valid_r;
+  logic  scale_written;
+  coef_t scale_next_r;
+  logic  limit_next_r;
+  logic  sat_next_r;
+  logic  limit_written_r;
+  coef_t scale_cur_r;
+  logic  limit_cur_r;
+  logic  sat_cur_r;
+  logic  limit_cur_valid_r;
+
+  assign scale_written = (int'(tick_clock_r) == SCALE_CLOCK);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      scale_next_r <= TRIG_ONE;
       limit_next_r <= 1'b0;
+      sat_next_r <= 1'b0;
       limit_written_r <= 1'b1;
+      scale_cur_r <= TRIG_ONE;
       limit_cur_r <= 1'b0;
+      sat_cur_r <= 1'b0;
       limit_cur_valid_r <= 1'b1;
     end else if (i_start) begin
+      scale_cur_r <= scale_next_r;
       limit_cur_r <= limit_next_r;
+      sat_cur_r <= sat_next_r;
       limit_cur_valid_r <= limit_written_r;
       limit_written_r <= 1'b0;
-    end else if (shadow_req) begin
+    end else if (scale_written) begin
+      scale_next_r <= scale_nxt;
       limit_next_r <= flags[MOD_FL_VLIM] || cmp_sat;
+      sat_next_r <= cmp_sat;
       limit_written_r <= 1'b1;
     end
   end
@@ -374,7 +414,9 @@ module imb_mod
   end
 
   always_comb begin
+    o_exp.scale_cur = scale_cur_r;
     o_exp.limit_cur = limit_cur_r;
+    o_exp.sat_cur = sat_cur_r;
     o_exp.limit_cur_valid = limit_cur_valid_r;
     o_norm[0] = regs[MOD_R_NORM_VP];
     o_norm[1] = regs[MOD_R_NORM_VN];
@@ -427,7 +469,8 @@ module imb_mod
   a_cordic_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (int'(tick_clock_r) == CLOCK_RECIP_P + CORDIC_LAT || int'(tick_clock_r) == CLOCK_RECIP_N + CORDIC_LAT
-     || int'(tick_clock_r) == CLOCK_VEC + CORDIC_LAT || int'(tick_clock_r) == CLOCK_ROT + CORDIC_LAT)
+     || int'(tick_clock_r) == CLOCK_VEC + CORDIC_LAT || int'(tick_clock_r) == CLOCK_ROT + CORDIC_LAT
+     || int'(tick_clock_r) == SCALE_CLOCK)
     |-> i_cordic_valid && i_cordic_owner == OWN_MOD)
   else $error("imb_mod: CORDIC result missing at clock %0d", tick_clock_r);
 
@@ -437,11 +480,17 @@ module imb_mod
   ) || reading(
       MOD_STEP_RECIP_N, MOD_STEP_RECIP_N
   ) || reading(
-      MOD_STEP_MAG, MOD_STEP_MAG
+      MOD_STEP_MAG, MOD_STEP_MAG_RAW
   ) || reading(
       MOD_STEP_ROT_X, MOD_STEP_ROT_Y
   ) || int'(tick_clock_r) == CLOCK_ROT |-> i_cordic_owner == OWN_MOD)
   else $error("imb_mod: CORDIC result of another owner read at clock %0d", tick_clock_r);
+
+  // Check that the limit scale is a fraction whenever the limit acted
+  a_scale_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    scale_written && flags[MOD_FL_VLIM] |-> scale_nxt >= 0 && scale_nxt <= TRIG_ONE)
+  else $error("imb_mod: limit scale %0d outside [0, 1.0]", scale_nxt);
 
   // Check that each tick writes the next limit before the next frame strobe
   a_limit_written :

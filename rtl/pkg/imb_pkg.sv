@@ -159,7 +159,9 @@ package imb_pkg;
 
   // limit that imb_mod applied, fed back to imb_cc (tick-crossing)
   typedef struct packed {
+    coef_t scale_cur;
     logic limit_cur;
+    logic sat_cur;
     logic limit_cur_valid;
   } mod_exp_t;
 

@@ -1,9 +1,15 @@
 // cc coefficient bank
 
-localparam int unsigned CC_BANK_WORDS = 21;
+localparam int unsigned CC_BANK_WORDS = 28;
 
-// Words 21 to 26 are kept for the negative-sequence controller
 typedef struct packed {
+  logic [31:0] k_track;
+  logic [31:0] k_lpf_keep;
+  logic [31:0] k_lpf;
+  logic [31:0] iq_n_ref;
+  logic [31:0] id_n_ref;
+  logic [31:0] ki_ts_n;
+  logic [31:0] kp_n;
   logic [31:0] iq_ref;
   logic [31:0] id_ref;
   logic [31:0] out_max;
@@ -29,6 +35,13 @@ typedef struct packed {
 
 // Reset values, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
+  32'h0000_0010,
+  32'h0001_F8F1,
+  32'h0000_070F,
+  32'h0000_0000,
+  32'h0000_0000,
+  32'h0000_0100,
+  32'h0000_4000,
   32'h0000_0000,
   32'h0000_0000,
   32'h0020_0000,
@@ -54,6 +67,13 @@ localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
 
 // Write masks, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_WMASK = {
+  32'h0003_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'h0003_FFFF,
+  32'h0003_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,

@@ -27,18 +27,41 @@ localparam int unsigned CC_R_DAMP_BETA = 22;
 localparam int unsigned CC_R_ED_P = 23;
 localparam int unsigned CC_R_EQ_P = 24;
 localparam int unsigned CC_R_W_ID_P = 25;
-localparam int unsigned CC_R_W_IQ_P = 26;
-localparam int unsigned CC_R_W_IQ_P_NEG = 27;
+localparam int unsigned CC_R_W_IQ_P_NEG = 26;
+localparam int unsigned CC_R_TRACK_DN = 27;
 localparam int unsigned CC_R_XD_P = 28;
 localparam int unsigned CC_R_XQ_P = 29;
 localparam int unsigned CC_R_VREF_PD = 30;
 localparam int unsigned CC_R_VREF_PQ = 31;
 localparam int unsigned CC_R_VREF_ND = 32;
 localparam int unsigned CC_R_VREF_NQ = 33;
+localparam int unsigned CC_R_IG_BETA_NEG = 34;
+localparam int unsigned CC_R_ID_N = 35;
+localparam int unsigned CC_R_IQ_N = 36;
+localparam int unsigned CC_R_FILT_ID_P = 37;
+localparam int unsigned CC_R_FILT_IQ_P = 38;
+localparam int unsigned CC_R_FILT_ID_N = 39;
+localparam int unsigned CC_R_FILT_IQ_N = 40;
+localparam int unsigned CC_R_XD_N = 41;
+localparam int unsigned CC_R_XQ_N = 42;
 
-// Registers 34 to 47 are kept free for the negative-sequence controller
-localparam int unsigned CC_R_NSEQ_FIRST = 34;
-localparam int unsigned CC_R_NSEQ_LAST = 47;
+// Second uses of registers whose first value is no longer read
+localparam int unsigned CC_R_SIN2 = CC_R_IGA;
+localparam int unsigned CC_R_COS2_NEG = CC_R_IGB;
+localparam int unsigned CC_R_SIN2_NEG = CC_R_IGC;
+localparam int unsigned CC_R_ED_N = CC_R_ICA;
+localparam int unsigned CC_R_EQ_N = CC_R_ICB;
+localparam int unsigned CC_R_EF_D_N = CC_R_IGA;
+localparam int unsigned CC_R_EF_Q_N = CC_R_IGB;
+localparam int unsigned CC_R_W_IQ_N = CC_R_ICC;
+localparam int unsigned CC_R_W_ID_N_NEG = CC_R_IG_ALPHA_NEG;
+localparam int unsigned CC_R_TRACK_DP = CC_R_DIFF_ALPHA;
+localparam int unsigned CC_R_TRACK_QP = CC_R_DIFF_BETA;
+localparam int unsigned CC_R_TRACK_QN = CC_R_IG_BETA_NEG;
+
+localparam int unsigned CC_N_REGS = CC_R_XQ_N + 1;
+
+localparam logic [CC_N_REGS-1:0][31:0] CC_REG_RESET = '0;
 
 // A_EXT inputs
 localparam int unsigned CC_A_RAW_IGA = 0;
@@ -49,14 +72,23 @@ localparam int unsigned CC_A_RAW_ICB = 4;
 localparam int unsigned CC_A_RAW_ICC = 5;
 localparam int unsigned CC_A_VP_D = 6;
 localparam int unsigned CC_A_VP_Q = 7;
-localparam int unsigned CC_N_A_EXT = 8;
+localparam int unsigned CC_A_VN_D = 8;
+localparam int unsigned CC_A_VN_Q = 9;
+localparam int unsigned CC_A_SIN = 10;
+localparam int unsigned CC_A_REF_PD = 11;
+localparam int unsigned CC_A_REF_PQ = 12;
+localparam int unsigned CC_A_REF_ND = 13;
+localparam int unsigned CC_A_REF_NQ = 14;
+localparam int unsigned CC_N_A_EXT = 15;
 
 // B_EXT inputs
 localparam int unsigned CC_B_MANT = 0;
 localparam int unsigned CC_B_COS = 1;
 localparam int unsigned CC_B_SIN = 2;
 localparam int unsigned CC_B_OMEGA = 3;
-localparam int unsigned CC_N_B_EXT = 4;
+localparam int unsigned CC_B_OMEGA_NEG = 4;
+localparam int unsigned CC_B_SCALE_DIFF = 5;
+localparam int unsigned CC_N_B_EXT = 6;
 
 // Bank words
 localparam int unsigned CC_K_OFS_IGA = 0;
@@ -80,7 +112,14 @@ localparam int unsigned CC_K_INT_MAX = 17;
 localparam int unsigned CC_K_OUT_MAX = 18;
 localparam int unsigned CC_K_ID_REF = 19;
 localparam int unsigned CC_K_IQ_REF = 20;
-localparam int unsigned CC_N_COEF = 21;
+localparam int unsigned CC_K_KP_N = 21;
+localparam int unsigned CC_K_KI_TS_N = 22;
+localparam int unsigned CC_K_ID_N_REF = 23;
+localparam int unsigned CC_K_IQ_N_REF = 24;
+localparam int unsigned CC_K_LPF = 25;
+localparam int unsigned CC_K_LPF_KEEP = 26;
+localparam int unsigned CC_K_TRACK = 27;
+localparam int unsigned CC_N_COEF = 28;
 
 // Limit pairs
 localparam int unsigned CC_LIM_INT = 1;
@@ -88,27 +127,39 @@ localparam int unsigned CC_LIM_OUT = 2;
 
 // Unit conditions
 localparam int unsigned CC_C_RUN = 0;
-localparam int unsigned CC_C_INT_D = 1;
-localparam int unsigned CC_C_INT_Q = 2;
+localparam int unsigned CC_C_INT_DP = 1;
+localparam int unsigned CC_C_INT_QP = 2;
+localparam int unsigned CC_C_INT_DN = 3;
+localparam int unsigned CC_C_INT_QN = 4;
 
 // Engine flags
-localparam int unsigned CC_FL_ED_NEG = 0;
-localparam int unsigned CC_FL_EQ_NEG = 1;
-localparam int unsigned CC_FL_UD_NEG = 2;
-localparam int unsigned CC_FL_UQ_NEG = 3;
+localparam int unsigned CC_FL_ED_P_NEG = 0;
+localparam int unsigned CC_FL_EQ_P_NEG = 1;
+localparam int unsigned CC_FL_UD_P_NEG = 2;
+localparam int unsigned CC_FL_UQ_P_NEG = 3;
+localparam int unsigned CC_FL_ED_N_NEG = 4;
+localparam int unsigned CC_FL_EQ_N_NEG = 5;
+localparam int unsigned CC_FL_UD_N_NEG = 6;
+localparam int unsigned CC_FL_UQ_N_NEG = 7;
 
 // Predicates as {pred_en, pred_pol, pred_idx}
 localparam logic [5:0] CC_P_ALWAYS = 6'b00_0000;
 localparam logic [5:0] CC_P_RUN_LOW = {2'b10, 4'(N_FLAGS + CC_C_RUN)};
-localparam logic [5:0] CC_P_INT_D = {2'b11, 4'(N_FLAGS + CC_C_INT_D)};
-localparam logic [5:0] CC_P_INT_Q = {2'b11, 4'(N_FLAGS + CC_C_INT_Q)};
+localparam logic [5:0] CC_P_INT_DP = {2'b11, 4'(N_FLAGS + CC_C_INT_DP)};
+localparam logic [5:0] CC_P_INT_QP = {2'b11, 4'(N_FLAGS + CC_C_INT_QP)};
+localparam logic [5:0] CC_P_INT_DN = {2'b11, 4'(N_FLAGS + CC_C_INT_DN)};
+localparam logic [5:0] CC_P_INT_QN = {2'b11, 4'(N_FLAGS + CC_C_INT_QN)};
 
 // Flag updates as {flag_mode, flag_idx}
 localparam logic [4:0] CC_F_NONE = 5'b0_0000;
-localparam logic [4:0] CC_F_SIGN_ED = {FL_SIGN, 3'(CC_FL_ED_NEG)};
-localparam logic [4:0] CC_F_SIGN_EQ = {FL_SIGN, 3'(CC_FL_EQ_NEG)};
-localparam logic [4:0] CC_F_SIGN_UD = {FL_SIGN, 3'(CC_FL_UD_NEG)};
-localparam logic [4:0] CC_F_SIGN_UQ = {FL_SIGN, 3'(CC_FL_UQ_NEG)};
+localparam logic [4:0] CC_F_SIGN_ED_P = {FL_SIGN, 3'(CC_FL_ED_P_NEG)};
+localparam logic [4:0] CC_F_SIGN_EQ_P = {FL_SIGN, 3'(CC_FL_EQ_P_NEG)};
+localparam logic [4:0] CC_F_SIGN_UD_P = {FL_SIGN, 3'(CC_FL_UD_P_NEG)};
+localparam logic [4:0] CC_F_SIGN_UQ_P = {FL_SIGN, 3'(CC_FL_UQ_P_NEG)};
+localparam logic [4:0] CC_F_SIGN_ED_N = {FL_SIGN, 3'(CC_FL_ED_N_NEG)};
+localparam logic [4:0] CC_F_SIGN_EQ_N = {FL_SIGN, 3'(CC_FL_EQ_N_NEG)};
+localparam logic [4:0] CC_F_SIGN_UD_N = {FL_SIGN, 3'(CC_FL_UD_N_NEG)};
+localparam logic [4:0] CC_F_SIGN_UQ_N = {FL_SIGN, 3'(CC_FL_UQ_N_NEG)};
 
 // Immediates at shift 16 (one) and shift 17 (Clarke)
 localparam int CC_ONE = 65536;
@@ -125,19 +176,31 @@ localparam int CC_NO_WB = -1;
 localparam int unsigned CC_STEP_PARK_FIRST = 24;
 localparam int unsigned CC_STEP_PARK_LAST = 27;
 localparam int unsigned CC_STEP_EXPORT_DAMP = 39;
-localparam int unsigned CC_STEP_NSEQ_FRONT_FIRST = 40;
-localparam int unsigned CC_STEP_NSEQ_FRONT_LAST = 89;
-localparam int unsigned CC_STEP_OMEGA_D = 96;
-localparam int unsigned CC_STEP_OMEGA_Q = 97;
-localparam int unsigned CC_STEP_INT_D = 99;
-localparam int unsigned CC_STEP_INT_Q = 101;
-localparam int unsigned CC_STEP_FF_D = 105;
-localparam int unsigned CC_STEP_FF_Q = 109;
-localparam int unsigned CC_STEP_EXPORT_VREF_P = 110;
-localparam int unsigned CC_STEP_NSEQ_PI_FIRST = 111;
-localparam int unsigned CC_STEP_NSEQ_PI_LAST = 131;
-localparam int unsigned CC_STEP_EXPORT_VREF_N = 131;
-localparam int unsigned CC_N_STEPS = 132;
+localparam int unsigned CC_STEP_TRIG_FIRST = 40;
+localparam int unsigned CC_STEP_TRIG_LAST = 46;
+localparam int unsigned CC_STEP_TRACK_DP = 48;
+localparam int unsigned CC_STEP_TRACK_QP = 49;
+localparam int unsigned CC_STEP_REF_DP = 66;
+localparam int unsigned CC_STEP_REF_QP = 68;
+localparam int unsigned CC_STEP_OMEGA_DP = 70;
+localparam int unsigned CC_STEP_OMEGA_QP = 71;
+localparam int unsigned CC_STEP_INT_DP = 74;
+localparam int unsigned CC_STEP_INT_QP = 77;
+localparam int unsigned CC_STEP_FF_D = 80;
+localparam int unsigned CC_STEP_FF_Q = 84;
+localparam int unsigned CC_STEP_EXPORT_VREF_P = 85;
+localparam int unsigned CC_STEP_TRACK_DN = 86;
+localparam int unsigned CC_STEP_TRACK_QN = 87;
+localparam int unsigned CC_STEP_REF_N_FIRST = 88;
+localparam int unsigned CC_STEP_REF_N_LAST = 94;
+localparam int unsigned CC_STEP_OMEGA_QN = 96;
+localparam int unsigned CC_STEP_OMEGA_DN = 97;
+localparam int unsigned CC_STEP_INT_DN = 100;
+localparam int unsigned CC_STEP_INT_QN = 103;
+localparam int unsigned CC_STEP_FF_ND = 106;
+localparam int unsigned CC_STEP_FF_NQ = 110;
+localparam int unsigned CC_STEP_EXPORT_VREF_N = 111;
+localparam int unsigned CC_N_STEPS = 120;
 
 // Build one step. A negative shift selects the frame shift, a negative
 // destination writes nothing.
@@ -173,88 +236,147 @@ endfunction
 /* verilator lint_on UNUSEDSIGNAL */
 
 // Rows: start, A source and index, B source and index or immediate, shift,
-// destination, clamp pair, predicate, flag. Missing rows are bubbles, and
-// steps 40 to 89 and 111 to 130 are reserved for the negative sequence.
+// destination, clamp pair, predicate, flag. The table has no bubbles.
 // verilog_format: off
 localparam step_t CC_TABLE[CC_N_STEPS] = '{
     // normalise and remove offsets
-      0: cc_step(1, A_EXT,  CC_A_RAW_IGA,      B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_IGA,     0,          CC_P_ALWAYS,  CC_F_NONE),
-      1: cc_step(0, A_COEF, CC_K_OFS_IGA,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_IGA,          0,          CC_P_ALWAYS,  CC_F_NONE),
-      2: cc_step(1, A_EXT,  CC_A_RAW_IGB,      B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_IGB,     0,          CC_P_ALWAYS,  CC_F_NONE),
-      3: cc_step(0, A_COEF, CC_K_OFS_IGB,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_IGB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-      4: cc_step(1, A_EXT,  CC_A_RAW_IGC,      B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_IGC,     0,          CC_P_ALWAYS,  CC_F_NONE),
-      5: cc_step(0, A_COEF, CC_K_OFS_IGC,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_IGC,          0,          CC_P_ALWAYS,  CC_F_NONE),
-      6: cc_step(1, A_EXT,  CC_A_RAW_ICA,      B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_ICA,     0,          CC_P_ALWAYS,  CC_F_NONE),
-      7: cc_step(0, A_COEF, CC_K_OFS_ICA,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_ICA,          0,          CC_P_ALWAYS,  CC_F_NONE),
-      8: cc_step(1, A_EXT,  CC_A_RAW_ICB,      B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_ICB,     0,          CC_P_ALWAYS,  CC_F_NONE),
-      9: cc_step(0, A_COEF, CC_K_OFS_ICB,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_ICB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     10: cc_step(1, A_EXT,  CC_A_RAW_ICC,      B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_ICC,     0,          CC_P_ALWAYS,  CC_F_NONE),
-     11: cc_step(0, A_COEF, CC_K_OFS_ICC,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_ICC,          0,          CC_P_ALWAYS,  CC_F_NONE),
+      0: cc_step(1, A_EXT,  CC_A_RAW_IGA,       B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_IGA,       0,          CC_P_ALWAYS,  CC_F_NONE),
+      1: cc_step(0, A_COEF, CC_K_OFS_IGA,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_IGA,            0,          CC_P_ALWAYS,  CC_F_NONE),
+      2: cc_step(1, A_EXT,  CC_A_RAW_IGB,       B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_IGB,       0,          CC_P_ALWAYS,  CC_F_NONE),
+      3: cc_step(0, A_COEF, CC_K_OFS_IGB,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_IGB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+      4: cc_step(1, A_EXT,  CC_A_RAW_IGC,       B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_IGC,       0,          CC_P_ALWAYS,  CC_F_NONE),
+      5: cc_step(0, A_COEF, CC_K_OFS_IGC,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_IGC,            0,          CC_P_ALWAYS,  CC_F_NONE),
+      6: cc_step(1, A_EXT,  CC_A_RAW_ICA,       B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_ICA,       0,          CC_P_ALWAYS,  CC_F_NONE),
+      7: cc_step(0, A_COEF, CC_K_OFS_ICA,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_ICA,            0,          CC_P_ALWAYS,  CC_F_NONE),
+      8: cc_step(1, A_EXT,  CC_A_RAW_ICB,       B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_ICB,       0,          CC_P_ALWAYS,  CC_F_NONE),
+      9: cc_step(0, A_COEF, CC_K_OFS_ICB,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_ICB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     10: cc_step(1, A_EXT,  CC_A_RAW_ICC,       B_EXT,  CC_B_MANT,          CC_SHIFT_FRAME, CC_R_NORM_ICC,       0,          CC_P_ALWAYS,  CC_F_NONE),
+     11: cc_step(0, A_COEF, CC_K_OFS_ICC,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_ICC,            0,          CC_P_ALWAYS,  CC_F_NONE),
     // apply gains
-     12: cc_step(1, A_REG,  CC_R_IGA,          B_COEF, CC_K_GAIN_IGA,      14,             CC_R_IGA,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     13: cc_step(1, A_REG,  CC_R_IGB,          B_COEF, CC_K_GAIN_IGB,      14,             CC_R_IGB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     14: cc_step(1, A_REG,  CC_R_IGC,          B_COEF, CC_K_GAIN_IGC,      14,             CC_R_IGC,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     15: cc_step(1, A_REG,  CC_R_ICA,          B_COEF, CC_K_GAIN_ICA,      14,             CC_R_ICA,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     16: cc_step(1, A_REG,  CC_R_ICB,          B_COEF, CC_K_GAIN_ICB,      14,             CC_R_ICB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     17: cc_step(1, A_REG,  CC_R_ICC,          B_COEF, CC_K_GAIN_ICC,      14,             CC_R_ICC,          0,          CC_P_ALWAYS,  CC_F_NONE),
+     12: cc_step(1, A_REG,  CC_R_IGA,           B_COEF, CC_K_GAIN_IGA,      14,             CC_R_IGA,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     13: cc_step(1, A_REG,  CC_R_IGB,           B_COEF, CC_K_GAIN_IGB,      14,             CC_R_IGB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     14: cc_step(1, A_REG,  CC_R_IGC,           B_COEF, CC_K_GAIN_IGC,      14,             CC_R_IGC,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     15: cc_step(1, A_REG,  CC_R_ICA,           B_COEF, CC_K_GAIN_ICA,      14,             CC_R_ICA,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     16: cc_step(1, A_REG,  CC_R_ICB,           B_COEF, CC_K_GAIN_ICB,      14,             CC_R_ICB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     17: cc_step(1, A_REG,  CC_R_ICC,           B_COEF, CC_K_GAIN_ICC,      14,             CC_R_ICC,            0,          CC_P_ALWAYS,  CC_F_NONE),
     // Clarke and Park of the grid current
-     18: cc_step(1, A_REG,  CC_R_IGA,          B_IMM,  CC_TWO_THIRDS,      17,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     19: cc_step(0, A_REG,  CC_R_IGB,          B_IMM,  CC_MINUS_THIRD,     17,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     20: cc_step(0, A_REG,  CC_R_IGC,          B_IMM,  CC_MINUS_THIRD,     17,             CC_R_IG_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
-     21: cc_step(1, A_REG,  CC_R_IGB,          B_IMM,  CC_INV_SQRT3,       17,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     22: cc_step(0, A_REG,  CC_R_IGC,          B_IMM,  CC_MINUS_INV_SQRT3, 17,             CC_R_IG_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
-     23: cc_step(1, A_REG,  CC_R_IG_ALPHA,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_IG_ALPHA_NEG, 0,          CC_P_ALWAYS,  CC_F_NONE),
-     24: cc_step(1, A_REG,  CC_R_IG_ALPHA,     B_EXT,  CC_B_COS,           16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     25: cc_step(0, A_REG,  CC_R_IG_BETA,      B_EXT,  CC_B_SIN,           16,             CC_R_ID_P,         0,          CC_P_ALWAYS,  CC_F_NONE),
-     26: cc_step(1, A_REG,  CC_R_IG_BETA,      B_EXT,  CC_B_COS,           16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     27: cc_step(0, A_REG,  CC_R_IG_ALPHA_NEG, B_EXT,  CC_B_SIN,           16,             CC_R_IQ_P,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     18: cc_step(1, A_REG,  CC_R_IGA,           B_IMM,  CC_TWO_THIRDS,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     19: cc_step(0, A_REG,  CC_R_IGB,           B_IMM,  CC_MINUS_THIRD,     17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     20: cc_step(0, A_REG,  CC_R_IGC,           B_IMM,  CC_MINUS_THIRD,     17,             CC_R_IG_ALPHA,       0,          CC_P_ALWAYS,  CC_F_NONE),
+     21: cc_step(1, A_REG,  CC_R_IGB,           B_IMM,  CC_INV_SQRT3,       17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     22: cc_step(0, A_REG,  CC_R_IGC,           B_IMM,  CC_MINUS_INV_SQRT3, 17,             CC_R_IG_BETA,        0,          CC_P_ALWAYS,  CC_F_NONE),
+     23: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_IG_ALPHA_NEG,   0,          CC_P_ALWAYS,  CC_F_NONE),
+     24: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     25: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_SIN,           16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     26: cc_step(1, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     27: cc_step(0, A_REG,  CC_R_IG_ALPHA_NEG,  B_EXT,  CC_B_SIN,           16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
     // Clarke of the converter current
-     28: cc_step(1, A_REG,  CC_R_ICA,          B_IMM,  CC_TWO_THIRDS,      17,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     29: cc_step(0, A_REG,  CC_R_ICB,          B_IMM,  CC_MINUS_THIRD,     17,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     30: cc_step(0, A_REG,  CC_R_ICC,          B_IMM,  CC_MINUS_THIRD,     17,             CC_R_IC_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
-     31: cc_step(1, A_REG,  CC_R_ICB,          B_IMM,  CC_INV_SQRT3,       17,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     32: cc_step(0, A_REG,  CC_R_ICC,          B_IMM,  CC_MINUS_INV_SQRT3, 17,             CC_R_IC_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     28: cc_step(1, A_REG,  CC_R_ICA,           B_IMM,  CC_TWO_THIRDS,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     29: cc_step(0, A_REG,  CC_R_ICB,           B_IMM,  CC_MINUS_THIRD,     17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     30: cc_step(0, A_REG,  CC_R_ICC,           B_IMM,  CC_MINUS_THIRD,     17,             CC_R_IC_ALPHA,       0,          CC_P_ALWAYS,  CC_F_NONE),
+     31: cc_step(1, A_REG,  CC_R_ICB,           B_IMM,  CC_INV_SQRT3,       17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     32: cc_step(0, A_REG,  CC_R_ICC,           B_IMM,  CC_MINUS_INV_SQRT3, 17,             CC_R_IC_BETA,        0,          CC_P_ALWAYS,  CC_F_NONE),
     // capacitor-current damping
-     33: cc_step(1, A_REG,  CC_R_IG_ALPHA,     B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     34: cc_step(0, A_REG,  CC_R_IC_ALPHA,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_DIFF_ALPHA,   0,          CC_P_ALWAYS,  CC_F_NONE),
-     35: cc_step(1, A_REG,  CC_R_IG_BETA,      B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     36: cc_step(0, A_REG,  CC_R_IC_BETA,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_DIFF_BETA,    0,          CC_P_ALWAYS,  CC_F_NONE),
-     37: cc_step(1, A_REG,  CC_R_DIFF_ALPHA,   B_COEF, CC_K_K_D,           14,             CC_R_DAMP_ALPHA,   0,          CC_P_ALWAYS,  CC_F_NONE),
-     39: cc_step(1, A_REG,  CC_R_DIFF_BETA,    B_COEF, CC_K_K_D,           14,             CC_R_DAMP_BETA,    0,          CC_P_ALWAYS,  CC_F_NONE),
+     33: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     34: cc_step(0, A_REG,  CC_R_IC_ALPHA,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_DIFF_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     35: cc_step(1, A_REG,  CC_R_IG_BETA,       B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     36: cc_step(0, A_REG,  CC_R_IC_BETA,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_DIFF_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     37: cc_step(1, A_REG,  CC_R_DIFF_ALPHA,    B_COEF, CC_K_K_D,           14,             CC_R_DAMP_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     38: cc_step(1, A_REG,  CC_R_IG_BETA,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_IG_BETA_NEG,    0,          CC_P_ALWAYS,  CC_F_NONE),
+     39: cc_step(1, A_REG,  CC_R_DIFF_BETA,     B_COEF, CC_K_K_D,           14,             CC_R_DAMP_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    // double angle
+     40: cc_step(1, A_EXT,  CC_A_SIN,           B_EXT,  CC_B_COS,           5,              CC_R_SIN2,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     41: cc_step(1, A_EXT,  CC_A_SIN,           B_EXT,  CC_B_SIN,           5,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     42: cc_step(0, A_ONE,  0,                  B_IMM,  CC_MINUS_ONE,       6,              CC_R_COS2_NEG,       0,          CC_P_ALWAYS,  CC_F_NONE),
+    // Park of the grid current into the negative frame
+     43: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     44: cc_step(0, A_REG,  CC_R_IG_BETA_NEG,   B_EXT,  CC_B_SIN,           16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     45: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_SIN,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     46: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_COS,           16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     47: cc_step(1, A_REG,  CC_R_SIN2,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_SIN2_NEG,       0,          CC_P_ALWAYS,  CC_F_NONE),
+    // positive-sequence tracking differences
+     48: cc_step(1, A_REG,  CC_R_VREF_PD,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_DP,       0,          CC_P_ALWAYS,  CC_F_NONE),
+     49: cc_step(1, A_REG,  CC_R_VREF_PQ,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_QP,       0,          CC_P_ALWAYS,  CC_F_NONE),
+    // DDSRF decoupling
+     50: cc_step(1, A_REG,  CC_R_ID_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     51: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     52: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_SIN2_NEG,      16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     53: cc_step(1, A_REG,  CC_R_IQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     54: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_SIN2,          16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     55: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     56: cc_step(1, A_REG,  CC_R_ID_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     57: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     58: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_SIN2,          16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     59: cc_step(1, A_REG,  CC_R_IQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     60: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_SIN2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     61: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
     // hold integrators while stopped
-     90: cc_step(1, A_ONE,  0,                 B_IMM,  0,                  0,              CC_R_XD_P,         0,          CC_P_RUN_LOW, CC_F_NONE),
-     91: cc_step(1, A_ONE,  0,                 B_IMM,  0,                  0,              CC_R_XQ_P,         0,          CC_P_RUN_LOW, CC_F_NONE),
+     62: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XD_P,           0,          CC_P_RUN_LOW, CC_F_NONE),
+     63: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XQ_P,           0,          CC_P_RUN_LOW, CC_F_NONE),
+     64: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XD_N,           0,          CC_P_RUN_LOW, CC_F_NONE),
+     65: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XQ_N,           0,          CC_P_RUN_LOW, CC_F_NONE),
     // positive-sequence errors
-     92: cc_step(1, A_COEF, CC_K_ID_REF,       B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     93: cc_step(0, A_REG,  CC_R_ID_P,         B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_P,         0,          CC_P_ALWAYS,  CC_F_SIGN_ED),
-     94: cc_step(1, A_COEF, CC_K_IQ_REF,       B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     95: cc_step(0, A_REG,  CC_R_IQ_P,         B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_P,         0,          CC_P_ALWAYS,  CC_F_SIGN_EQ),
-     96: cc_step(1, A_REG,  CC_R_ID_P,         B_EXT,  CC_B_OMEGA,         14,             CC_R_W_ID_P,       0,          CC_P_ALWAYS,  CC_F_NONE),
-     97: cc_step(1, A_REG,  CC_R_IQ_P,         B_EXT,  CC_B_OMEGA,         14,             CC_R_W_IQ_P,       0,          CC_P_ALWAYS,  CC_F_NONE),
-    // integrate with anti-windup
-     98: cc_step(1, A_REG,  CC_R_XD_P,         B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-     99: cc_step(0, A_REG,  CC_R_ED_P,         B_COEF, CC_K_KI_TS,         18,             CC_R_XD_P,         CC_LIM_INT, CC_P_INT_D,   CC_F_NONE),
-    100: cc_step(1, A_REG,  CC_R_XQ_P,         B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-    101: cc_step(0, A_REG,  CC_R_EQ_P,         B_COEF, CC_K_KI_TS,         18,             CC_R_XQ_P,         CC_LIM_INT, CC_P_INT_Q,   CC_F_NONE),
-    // negate omega iq for the d axis
-    102: cc_step(1, A_REG,  CC_R_W_IQ_P,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_W_IQ_P_NEG,   0,          CC_P_ALWAYS,  CC_F_NONE),
-    // d output
-    103: cc_step(1, A_REG,  CC_R_ED_P,         B_COEF, CC_K_KP,            14,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-    104: cc_step(0, A_REG,  CC_R_XD_P,         B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-    105: cc_step(0, A_EXT,  CC_A_VP_D,         B_COEF, CC_K_K_FF,          14,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-    106: cc_step(0, A_REG,  CC_R_W_IQ_P_NEG,   B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_PD,      CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UD),
-    // q output
-    107: cc_step(1, A_REG,  CC_R_EQ_P,         B_COEF, CC_K_KP,            14,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-    108: cc_step(0, A_REG,  CC_R_XQ_P,         B_IMM,  CC_ONE,             16,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-    109: cc_step(0, A_EXT,  CC_A_VP_Q,         B_COEF, CC_K_K_FF,          14,             CC_NO_WB,          0,          CC_P_ALWAYS,  CC_F_NONE),
-    110: cc_step(0, A_REG,  CC_R_W_ID_P,       B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_PQ,      CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UQ),
-    // negative-sequence outputs held at zero
-    127: cc_step(1, A_ONE,  0,                 B_IMM,  0,                  0,              CC_R_VREF_ND,      0,          CC_P_ALWAYS,  CC_F_NONE),
-    131: cc_step(1, A_ONE,  0,                 B_IMM,  0,                  0,              CC_R_VREF_NQ,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     66: cc_step(1, A_EXT,  CC_A_REF_PD,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     67: cc_step(0, A_REG,  CC_R_ID_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_P),
+     68: cc_step(1, A_EXT,  CC_A_REF_PQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     69: cc_step(0, A_REG,  CC_R_IQ_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_P),
+     70: cc_step(1, A_REG,  CC_R_ID_P,          B_EXT,  CC_B_OMEGA,         14,             CC_R_W_ID_P,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     71: cc_step(1, A_REG,  CC_R_IQ_P,          B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_IQ_P_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
+    // positive-sequence integrators
+     72: cc_step(1, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     73: cc_step(0, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     74: cc_step(0, A_REG,  CC_R_TRACK_DP,      B_COEF, CC_K_TRACK,         14,             CC_R_XD_P,           CC_LIM_INT, CC_P_INT_DP,  CC_F_NONE),
+     75: cc_step(1, A_REG,  CC_R_XQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     76: cc_step(0, A_REG,  CC_R_EQ_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     77: cc_step(0, A_REG,  CC_R_TRACK_QP,      B_COEF, CC_K_TRACK,         14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_INT_QP,  CC_F_NONE),
+    // positive-sequence outputs
+     78: cc_step(1, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KP,            14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     79: cc_step(0, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     80: cc_step(0, A_EXT,  CC_A_VP_D,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     81: cc_step(0, A_REG,  CC_R_W_IQ_P_NEG,    B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_PD,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UD_P),
+     82: cc_step(1, A_REG,  CC_R_EQ_P,          B_COEF, CC_K_KP,            14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     83: cc_step(0, A_REG,  CC_R_XQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     84: cc_step(0, A_EXT,  CC_A_VP_Q,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     85: cc_step(0, A_REG,  CC_R_W_ID_P,        B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_PQ,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UQ_P),
+    // negative-sequence tracking differences
+     86: cc_step(1, A_REG,  CC_R_VREF_ND,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_DN,       0,          CC_P_ALWAYS,  CC_F_NONE),
+     87: cc_step(1, A_REG,  CC_R_VREF_NQ,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_QN,       0,          CC_P_ALWAYS,  CC_F_NONE),
+    // negative-sequence errors
+     88: cc_step(1, A_EXT,  CC_A_REF_ND,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     89: cc_step(0, A_REG,  CC_R_ID_N,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_N,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_N),
+     90: cc_step(1, A_EXT,  CC_A_REF_NQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     91: cc_step(0, A_REG,  CC_R_IQ_N,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_N,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_N),
+     92: cc_step(1, A_EXT,  CC_A_REF_ND,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     93: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_EF_D_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     94: cc_step(1, A_EXT,  CC_A_REF_NQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     95: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_EF_Q_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     96: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_EXT,  CC_B_OMEGA,         14,             CC_R_W_IQ_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     97: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_ID_N_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
+    // negative-sequence integrators
+     98: cc_step(1, A_REG,  CC_R_XD_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     99: cc_step(0, A_REG,  CC_R_ED_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    100: cc_step(0, A_REG,  CC_R_TRACK_DN,      B_COEF, CC_K_TRACK,         14,             CC_R_XD_N,           CC_LIM_INT, CC_P_INT_DN,  CC_F_NONE),
+    101: cc_step(1, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    102: cc_step(0, A_REG,  CC_R_EQ_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    103: cc_step(0, A_REG,  CC_R_TRACK_QN,      B_COEF, CC_K_TRACK,         14,             CC_R_XQ_N,           CC_LIM_INT, CC_P_INT_QN,  CC_F_NONE),
+    // negative-sequence outputs
+    104: cc_step(1, A_REG,  CC_R_EF_D_N,        B_COEF, CC_K_KP_N,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    105: cc_step(0, A_REG,  CC_R_XD_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    106: cc_step(0, A_EXT,  CC_A_VN_D,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    107: cc_step(0, A_REG,  CC_R_W_IQ_N,        B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_ND,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UD_N),
+    108: cc_step(1, A_REG,  CC_R_EF_Q_N,        B_COEF, CC_K_KP_N,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    109: cc_step(0, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    110: cc_step(0, A_EXT,  CC_A_VN_Q,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    111: cc_step(0, A_REG,  CC_R_W_ID_N_NEG,    B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_NQ,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UQ_N),
+    // DDSRF filters
+    112: cc_step(1, A_REG,  CC_R_FILT_ID_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    113: cc_step(0, A_REG,  CC_R_ID_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    114: cc_step(1, A_REG,  CC_R_FILT_IQ_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    115: cc_step(0, A_REG,  CC_R_IQ_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    116: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    117: cc_step(0, A_REG,  CC_R_ID_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    118: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    119: cc_step(0, A_REG,  CC_R_IQ_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
     default: STEP_NOP
 };
 // verilog_format: on
-
-localparam int unsigned CC_N_REGS = CC_R_NSEQ_LAST + 1;
-
-localparam logic [CC_N_REGS-1:0][31:0] CC_REG_RESET = '0;

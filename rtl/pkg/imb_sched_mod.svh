@@ -133,6 +133,7 @@ localparam int unsigned MOD_SLOT_RECIP_P = 0;
 localparam int unsigned MOD_SLOT_RECIP_N = 1;
 localparam int unsigned MOD_SLOT_VEC = 4;
 localparam int unsigned MOD_SLOT_ROT = 5;
+localparam int unsigned MOD_SLOT_SCALE = 8;
 
 localparam int MOD_SHIFT_FRAME = -1;
 localparam int MOD_NO_WB = -1;
@@ -149,6 +150,7 @@ localparam int unsigned MOD_STEP_PARK_N_LAST = 140;
 localparam int unsigned MOD_STEP_ALPHA = 137;
 localparam int unsigned MOD_STEP_BETA = 141;
 localparam int unsigned MOD_STEP_MAG = 184;
+localparam int unsigned MOD_STEP_MAG_RAW = 185;
 localparam int unsigned MOD_STEP_ROT_X = 209;
 localparam int unsigned MOD_STEP_ROT_Y = 210;
 localparam int unsigned MOD_STEP_SENS = 234;
@@ -228,8 +230,9 @@ localparam step_t MOD_TABLE[MOD_N_STEPS] = '{
     139: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
     140: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
     141: mod_step(0, A_EXT,  MOD_A_DAMP_BETA,  B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Compare the magnitude with the linear limit
-    184: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_MAG,        MOD_LIM_VEC,  MOD_P_ALWAYS,   MOD_F_VLIM),
+    // Compare the magnitude with the linear limit and keep it for the scale
+    184: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        MOD_LIM_VEC,  MOD_P_ALWAYS,   MOD_F_VLIM),
+    185: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_MAG,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Take the limited vector from the rotation
     209: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_VALPHA,     0,            MOD_P_VLIM,     MOD_F_NONE),
     210: mod_step(1, A_EXT,  MOD_A_CORDIC_Y,   B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_VLIM,     MOD_F_NONE),

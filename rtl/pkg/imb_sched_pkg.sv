@@ -78,7 +78,7 @@ package imb_sched_pkg;
   } slot_t;
 
   // slot start offsets are clocks after the frame strobe
-  localparam int unsigned N_SLOTS = 8;
+  localparam int unsigned N_SLOTS = 9;
   localparam slot_t CORDIC_SLOTS[N_SLOTS] = '{
     '{offset: 9'd10, owner: OWN_MOD, mode: CORDIC_LIN},
     '{offset: 9'd38, owner: OWN_MOD, mode: CORDIC_LIN},
@@ -87,12 +87,14 @@ package imb_sched_pkg;
     '{offset: 9'd156, owner: OWN_MOD, mode: CORDIC_VEC},
     '{offset: 9'd184, owner: OWN_MOD, mode: CORDIC_ROT},
     '{offset: 9'd236, owner: OWN_SYNC, mode: CORDIC_ROT},
-    '{offset: 9'd264, owner: OWN_SYNC, mode: CORDIC_ROT}
+    '{offset: 9'd264, owner: OWN_SYNC, mode: CORDIC_ROT},
+    '{offset: 9'd292, owner: OWN_MOD, mode: CORDIC_LIN}
   };
 
   // per-unit schedule tables
   `include "imb_sched_sync.svh"
   `include "imb_sched_cc.svh"
   `include "imb_sched_mod.svh"
+  `include "imb_sched_outer.svh"
 
 endpackage

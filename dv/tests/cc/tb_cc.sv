@@ -5,10 +5,12 @@ module tb_cc;
   import imb_sched_pkg::*;
   import imb_reg_pkg::*;
 
-  localparam int unsigned WATCHDOG_CLOCKS = 3_000_000;
+  localparam int unsigned WATCHDOG_CLOCKS = 6_000_000;
   localparam int unsigned TICK_CLOCKS = 200;
   localparam int unsigned SYNC_EXPORT_CLOCK = 60;
   localparam int unsigned RUN_TOGGLE_CLOCK = 80;
+  localparam int unsigned FRONT_CLOCK = 41;
+  localparam int unsigned PARK_N_CLOCK = 52;
   localparam real PI = 3.14159265358979323846;
   localparam real SQRT3 = 1.73205080756887729353;
   localparam real OMEGA_BASE = 2.0 * PI * 50.0;
@@ -17,32 +19,36 @@ module tb_cc;
   localparam real LSB = 1.0 / 1048576.0;
 
   // Device under test
-  logic             clk;
-  logic             rst_n;
-  logic             start;
-  logic             run;
-  frame_t           frame;
-  cc_coef_t         coef;
-  sync_exp_t        sync_exp;
-  mod_exp_t         mod_exp;
-  cc_exp_t          cc_exp;
-  q_t        [ 5:0] norm;
-  logic             done;
-  q_t        [63:0] regs;
-  logic      [ 7:0] flags;
+  logic               clk;
+  logic               rst_n;
+  logic               start;
+  logic               run;
+  logic               host_ref;
+  frame_t             frame;
+  cc_coef_t           coef;
+  sync_exp_t          sync_exp;
+  mod_exp_t           mod_exp;
+  outer_exp_t         outer_exp;
+  cc_exp_t            cc_exp;
+  q_t         [ 5:0]  norm;
+  logic               done;
+  q_t         [CC_N_REGS-1:0] regs;
+  logic       [ 7:0]  flags;
 
   imb_cc u_cc (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_start   (start),
-      .i_frame   (frame),
-      .i_run     (run),
-      .i_coef    (coef),
-      .i_sync_exp(sync_exp),
-      .i_mod_exp (mod_exp),
-      .o_exp     (cc_exp),
-      .o_norm    (norm),
-      .o_done    (done)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_start    (start),
+      .i_frame    (frame),
+      .i_run      (run),
+      .i_coef     (coef),
+      .i_sync_exp (sync_exp),
+      .i_mod_exp  (mod_exp),
+      .i_outer_exp(outer_exp),
+      .i_host_ref (host_ref),
+      .o_exp      (cc_exp),
+      .o_norm     (norm),
+      .o_done     (done)
   );
 
   assign regs  = u_cc.u_eng.o_reg;
@@ -106,6 +112,10 @@ module tb_cc;
     return value;
   endfunction
 
+  function automatic real abs_real(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   // Bank contents in engineering units, rounded back after packing
   real gain[6];
   real offset[6];
@@ -118,6 +128,13 @@ module tb_cc;
   real out_max;
   real id_ref;
   real iq_ref;
+  real kp_n;
+  real ki_ts_n;
+  real id_n_ref;
+  real iq_n_ref;
+  real k_lpf;
+  real k_lpf_keep;
+  real k_track;
 
   task automatic default_bank();
     for (int ch = 0; ch < 6; ch++) begin
@@ -133,6 +150,13 @@ module tb_cc;
     out_max = 2.0;
     id_ref = 0.0;
     iq_ref = 0.0;
+    kp_n = 0.5;
+    ki_ts_n = 0.01;
+    id_n_ref = 0.0;
+    iq_n_ref = 0.0;
+    k_lpf = coef_value(CC_BANK_RESET[CC_K_LPF], 17);
+    k_lpf_keep = coef_value(CC_BANK_RESET[CC_K_LPF_KEEP], 17);
+    k_track = 0.5;
   endtask
 
   task automatic build_bank();
@@ -152,6 +176,13 @@ module tb_cc;
     words[CC_K_OUT_MAX] = q_word(out_max);
     words[CC_K_ID_REF] = q_word(id_ref);
     words[CC_K_IQ_REF] = q_word(iq_ref);
+    words[CC_K_KP_N] = coef_word(kp_n, 14);
+    words[CC_K_KI_TS_N] = coef_word(ki_ts_n, 18);
+    words[CC_K_ID_N_REF] = q_word(id_n_ref);
+    words[CC_K_IQ_N_REF] = q_word(iq_n_ref);
+    words[CC_K_LPF] = coef_word(k_lpf, 17);
+    words[CC_K_LPF_KEEP] = coef_word(k_lpf_keep, 17);
+    words[CC_K_TRACK] = coef_word(k_track, 14);
     kp = coef_value(words[CC_K_KP], 14);
     ki_ts = coef_value(words[CC_K_KI_TS], 18);
     x_dec = coef_value(words[CC_K_X_DEC], 14);
@@ -161,7 +192,33 @@ module tb_cc;
     out_max = to_real(q_t'(words[CC_K_OUT_MAX]));
     id_ref = to_real(q_t'(words[CC_K_ID_REF]));
     iq_ref = to_real(q_t'(words[CC_K_IQ_REF]));
+    kp_n = coef_value(words[CC_K_KP_N], 14);
+    ki_ts_n = coef_value(words[CC_K_KI_TS_N], 18);
+    id_n_ref = to_real(q_t'(words[CC_K_ID_N_REF]));
+    iq_n_ref = to_real(q_t'(words[CC_K_IQ_N_REF]));
+    k_lpf = coef_value(words[CC_K_LPF], 17);
+    k_lpf_keep = coef_value(words[CC_K_LPF_KEEP], 17);
+    k_track = coef_value(words[CC_K_TRACK], 14);
     coef = cc_coef_t'(words);
+  endtask
+
+  // Outer references, rounded back after packing
+  real outer_pd;
+  real outer_pq;
+  real outer_nd;
+  real outer_nq;
+
+  task automatic set_outer(input real pd, input real pq, input real nd, input real nq);
+    outer_exp = '0;
+    outer_exp.id_p_ref = q_t'(q_word(pd));
+    outer_exp.iq_p_ref = q_t'(q_word(pq));
+    outer_exp.id_n_ref = q_t'(q_word(nd));
+    outer_exp.iq_n_ref = q_t'(q_word(nq));
+    outer_exp.ref_cur_valid = 1'b1;
+    outer_pd = to_real(outer_exp.id_p_ref);
+    outer_pq = to_real(outer_exp.iq_p_ref);
+    outer_nd = to_real(outer_exp.id_n_ref);
+    outer_nq = to_real(outer_exp.iq_n_ref);
   endtask
 
   // Plant state and unit inputs
@@ -169,8 +226,12 @@ module tb_cc;
   real omega;
   real vp_d;
   real vp_q;
+  real vn_d;
+  real vn_q;
   real ig_d;
   real ig_q;
+  real ign_d;
+  real ign_q;
   real icap_d;
   real icap_q;
   int  osr;
@@ -178,21 +239,34 @@ module tb_cc;
   real sin_used;
   real cos_used;
 
+  // Modulator feedback of the previous tick
+  real scale;
+  bit  sat;
+
+  task automatic set_mod();
+    mod_exp = '0;
+    mod_exp.scale_cur = coef_t'(round_real(scale * 65536.0));
+    mod_exp.sat_cur = sat;
+    mod_exp.limit_cur = sat || (mod_exp.scale_cur != TRIG_ONE);
+    mod_exp.limit_cur_valid = 1'b1;
+    scale = real'(mod_exp.scale_cur) / 65536.0;
+  endtask
+
   // Pick the 1/R^3 mantissa and shift for an OSR
   function automatic norm_t norm_word(input int ratio);
     norm_t word;
-    real   scale;
+    real   factor;
     int    shift;
-    scale = 1048576.0 / (real'(ratio) ** 3);
+    factor = 1048576.0 / (real'(ratio) ** 3);
     shift = 0;
-    while (scale * (2.0 ** shift) < 65536.0) shift++;
+    while (factor * (2.0 ** shift) < 65536.0) shift++;
     word.osr   = OSR_W'(ratio);
     word.shift = NORM_SHIFT_W'(shift);
-    word.mant  = NORM_MANT_W'(round_real(scale * (2.0 ** shift)));
+    word.mant  = NORM_MANT_W'(round_real(factor * (2.0 ** shift)));
     return word;
   endfunction
 
-  // Turn dq currents into the six raw words
+  // Turn the dq currents of both sequences into the six raw words
   task automatic build_frame();
     real ig_alpha;
     real ig_beta;
@@ -200,10 +274,10 @@ module tb_cc;
     real ic_beta;
     real full_scale;
     longint raw;
-    ig_alpha = ig_d * $cos(theta) - ig_q * $sin(theta);
-    ig_beta = ig_d * $sin(theta) + ig_q * $cos(theta);
-    ic_alpha = (ig_d + icap_d) * $cos(theta) - (ig_q + icap_q) * $sin(theta);
-    ic_beta = (ig_d + icap_d) * $sin(theta) + (ig_q + icap_q) * $cos(theta);
+    ig_alpha = ig_d * $cos(theta) - ig_q * $sin(theta) + ign_d * $cos(theta) + ign_q * $sin(theta);
+    ig_beta = ig_d * $sin(theta) + ig_q * $cos(theta) - ign_d * $sin(theta) + ign_q * $cos(theta);
+    ic_alpha = ig_alpha + icap_d * $cos(theta) - icap_q * $sin(theta);
+    ic_beta = ig_beta + icap_d * $sin(theta) + icap_q * $cos(theta);
     current[0] = ig_alpha;
     current[1] = -0.5 * ig_alpha + 0.5 * SQRT3 * ig_beta;
     current[2] = -0.5 * ig_alpha - 0.5 * SQRT3 * ig_beta;
@@ -229,66 +303,99 @@ module tb_cc;
     sync_exp.omega_cur = q_t'(q_word(omega));
     sync_exp.trig_cur_valid = 1'b1;
     sync_exp.omega_cur_valid = 1'b1;
-    sync_exp.vp_dq_valid = 1'b0;
     sin_used = real'(sync_exp.sin_cur) / 65536.0;
     cos_used = real'(sync_exp.cos_cur) / 65536.0;
   endtask
 
   // Floating-point controller
-  real model_xd;
-  real model_xq;
-  real model_ud;
-  real model_uq;
-  real model_id;
-  real model_iq;
+  real model_x[4];
+  real model_u[4];
+  real model_f[4];
+  real model_i[4];
+  real model_raw[4];
+  real model_e[4];
+  real model_alpha;
+  real model_beta;
   real model_damp_alpha;
   real model_damp_beta;
 
   task automatic model_reset();
-    model_xd = 0.0;
-    model_xq = 0.0;
-    model_ud = 0.0;
-    model_uq = 0.0;
+    model_x = '{0.0, 0.0, 0.0, 0.0};
+    model_u = '{0.0, 0.0, 0.0, 0.0};
+    model_f = '{0.0, 0.0, 0.0, 0.0};
   endtask
 
-  task automatic model_tick(input bit run_tick, input bit limit_tick);
-    real ig_alpha;
-    real ig_beta;
+  // Axes are d+, q+, d-, q- in this order
+  task automatic model_tick(input bit run_tick, input bit host_tick);
     real ic_alpha;
     real ic_beta;
-    real ed;
-    real eq;
-    ig_alpha = (2.0 * current[0] - current[1] - current[2]) / 3.0;
-    ig_beta = (current[1] - current[2]) / SQRT3;
+    real sin2;
+    real cos2;
+    real ref_axis[4];
+    real gain_i[4];
+    real track;
+    real error_filtered_d;
+    real error_filtered_q;
+    bit  push;
+    model_alpha = (2.0 * current[0] - current[1] - current[2]) / 3.0;
+    model_beta = (current[1] - current[2]) / SQRT3;
     ic_alpha = (2.0 * current[3] - current[4] - current[5]) / 3.0;
     ic_beta = (current[4] - current[5]) / SQRT3;
-    model_id = ig_alpha * cos_used + ig_beta * sin_used;
-    model_iq = -ig_alpha * sin_used + ig_beta * cos_used;
-    model_damp_alpha = k_d * (ig_alpha - ic_alpha);
-    model_damp_beta = k_d * (ig_beta - ic_beta);
-    ed = id_ref - model_id;
-    eq = iq_ref - model_iq;
-    if (!run_tick) begin
-      model_xd = 0.0;
-      model_xq = 0.0;
-    end else begin
-      if (!(limit_tick && ((ed < 0.0) == (model_ud < 0.0)))) begin
-        model_xd = clip(model_xd + ki_ts * ed, int_max);
-      end
-      if (!(limit_tick && ((eq < 0.0) == (model_uq < 0.0)))) begin
-        model_xq = clip(model_xq + ki_ts * eq, int_max);
-      end
+    model_damp_alpha = k_d * (model_alpha - ic_alpha);
+    model_damp_beta = k_d * (model_beta - ic_beta);
+
+    // Park into both frames and decouple with last tick's filters
+    model_raw[0] = model_alpha * cos_used + model_beta * sin_used;
+    model_raw[1] = -model_alpha * sin_used + model_beta * cos_used;
+    model_raw[2] = model_alpha * cos_used - model_beta * sin_used;
+    model_raw[3] = model_alpha * sin_used + model_beta * cos_used;
+    sin2 = 2.0 * sin_used * cos_used;
+    cos2 = 1.0 - 2.0 * sin_used * sin_used;
+    model_i[0] = model_raw[0] - cos2 * model_f[2] - sin2 * model_f[3];
+    model_i[1] = model_raw[1] + sin2 * model_f[2] - cos2 * model_f[3];
+    model_i[2] = model_raw[2] - cos2 * model_f[0] + sin2 * model_f[1];
+    model_i[3] = model_raw[3] - sin2 * model_f[0] - cos2 * model_f[1];
+
+    // Errors on the decoupled currents, and on the filtered ones for the
+    // negative proportional term
+    if (host_tick) ref_axis = '{id_ref, iq_ref, id_n_ref, iq_n_ref};
+    else ref_axis = '{outer_pd, outer_pq, outer_nd, outer_nq};
+    for (int axis = 0; axis < 4; axis++) model_e[axis] = ref_axis[axis] - model_i[axis];
+    error_filtered_d = ref_axis[2] - model_f[2];
+    error_filtered_q = ref_axis[3] - model_f[3];
+
+    // Integrators with back-calculation and the backstop rule
+    gain_i = '{ki_ts, ki_ts, ki_ts_n, ki_ts_n};
+    for (int axis = 0; axis < 4; axis++) begin
+      track = (scale - 1.0) * model_u[axis];
+      push = (model_e[axis] < 0.0) == (model_u[axis] < 0.0);
+      if (!run_tick) model_x[axis] = 0.0;
+      else if (!(sat && push))
+        model_x[axis] = clip(model_x[axis] + gain_i[axis] * model_e[axis] + k_track * track, int_max);
     end
-    model_ud = clip(kp * ed + model_xd + k_ff * vp_d - x_dec * omega * model_iq, out_max);
-    model_uq = clip(kp * eq + model_xq + k_ff * vp_q + x_dec * omega * model_id, out_max);
+
+    // Outputs
+    model_u[0] = clip(kp * model_e[0] + model_x[0] + k_ff * vp_d - x_dec * omega * model_i[1],
+                      out_max);
+    model_u[1] = clip(kp * model_e[1] + model_x[1] + k_ff * vp_q + x_dec * omega * model_i[0],
+                      out_max);
+    model_u[2] = clip(kp_n * error_filtered_d + model_x[2] + k_ff * vn_d
+                      + x_dec * omega * model_f[3], out_max);
+    model_u[3] = clip(kp_n * error_filtered_q + model_x[3] + k_ff * vn_q
+                      - x_dec * omega * model_f[2], out_max);
+
+    // DDSRF filters
+    for (int axis = 0; axis < 4; axis++) begin
+      model_f[axis] = k_lpf_keep * model_f[axis] + k_lpf * model_i[axis];
+    end
   endtask
 
   // Tick log for the bit-exact replay
   int log_fd;
   int tick;
 
-  task automatic log_inputs(input bit run_tick, input bit limit_tick);
-    $fwrite(log_fd, "T %0d %0d\n", tick, run_tick);
+  task automatic log_inputs(input bit run_tick, input bit host_tick);
+    $fwrite(log_fd, "T %0d %0d %0d\n", tick, run_tick, host_tick);
     $fwrite(log_fd, "F");
     for (int ch = 0; ch < int'(N_CH); ch++) $fwrite(log_fd, " %08h", 32'(frame.raw[ch]));
     $fwrite(log_fd, " %08h\n", 32'(frame.norm));
@@ -297,42 +404,52 @@ module tb_cc;
       $fwrite(log_fd, " %08h", coef[32*word+:32]);
     end
     $fwrite(log_fd, "\n");
-    $fwrite(log_fd, "X %08h %05h %05h %08h %08h %0d\n", sync_exp.omega_cur, sync_exp.sin_cur,
-            sync_exp.cos_cur, q_word(vp_d), q_word(vp_q), limit_tick);
+    $fwrite(log_fd, "X %08h %05h %05h %08h %08h %08h %08h %05h %0d\n", sync_exp.omega_cur,
+            sync_exp.sin_cur, sync_exp.cos_cur, q_word(vp_d), q_word(vp_q), q_word(vn_d),
+            q_word(vn_q), mod_exp.scale_cur, mod_exp.sat_cur);
+    $fwrite(log_fd, "O %08h %08h %08h %08h\n", outer_exp.id_p_ref, outer_exp.iq_p_ref,
+            outer_exp.id_n_ref, outer_exp.iq_n_ref);
   endtask
 
   task automatic log_result();
     $fwrite(log_fd, "R");
-    for (int r = 0; r < 64; r++) $fwrite(log_fd, " %08h", regs[r]);
+    for (int r = 0; r < int'(CC_N_REGS); r++) $fwrite(log_fd, " %08h", regs[r]);
     $fwrite(log_fd, " %02h\n", flags);
   endtask
 
-  // Run one tick: strobe, export v+dq, wait for done and compare
+  // Run one tick: strobe, export v+dq and v-dq, wait for done and compare
   int vref_p_clock;
   int vref_n_clock;
   int damp_clock;
+  int idq_clock;
   int done_clock;
   bit toggle_run;
+  bit toggle_host;
   bit reset_in_tick;
+  bit check_model;
+  q_t front[CC_N_REGS];
+  q_t park_n[2];
 
-  task automatic do_tick(input bit run_tick, input bit limit_tick);
+  task automatic do_tick(input bit run_tick);
     int n;
+    bit host_tick;
     build_frame();
     set_sync();
-    mod_exp.limit_cur = limit_tick;
-    mod_exp.limit_cur_valid = 1'b1;
+    set_mod();
     run = run_tick;
-    log_inputs(run_tick, limit_tick);
+    host_tick = host_ref;
+    log_inputs(run_tick, host_tick);
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
-    if (cc_exp.vref_p_valid || cc_exp.vref_n_valid || cc_exp.damp_valid) begin
+    if (cc_exp.vref_p_valid || cc_exp.vref_n_valid || cc_exp.damp_valid || cc_exp.idq_valid) begin
       fail("export valid bits not cleared at the frame strobe");
     end
     n = 0;
     vref_p_clock = -1;
     vref_n_clock = -1;
     damp_clock = -1;
+    idq_clock = -1;
     done_clock = -1;
     while (done_clock < 0 && n < 400) begin
       @(negedge clk);
@@ -340,13 +457,22 @@ module tb_cc;
       if (n == int'(SYNC_EXPORT_CLOCK)) begin
         sync_exp.vp_d = q_t'(q_word(vp_d));
         sync_exp.vp_q = q_t'(q_word(vp_q));
+        sync_exp.vn_d = q_t'(q_word(vn_d));
+        sync_exp.vn_q = q_t'(q_word(vn_q));
         sync_exp.vp_dq_valid = 1'b1;
+        sync_exp.vn_dq_valid = 1'b1;
       end
+      if (n == int'(FRONT_CLOCK)) begin
+        for (int r = 0; r < int'(CC_N_REGS); r++) front[r] = regs[r];
+      end
+      if (n == int'(PARK_N_CLOCK)) park_n = '{regs[CC_R_ID_N], regs[CC_R_IQ_N]};
       if (toggle_run && n == int'(RUN_TOGGLE_CLOCK)) run = !run;
+      if (toggle_host && n == int'(RUN_TOGGLE_CLOCK)) host_ref = !host_ref;
       if (reset_in_tick && n == int'(SYNC_EXPORT_CLOCK)) return;
       if (cc_exp.damp_valid && damp_clock < 0) damp_clock = n;
       if (cc_exp.vref_p_valid && vref_p_clock < 0) vref_p_clock = n;
       if (cc_exp.vref_n_valid && vref_n_clock < 0) vref_n_clock = n;
+      if (cc_exp.idq_valid && idq_clock < 0) idq_clock = n;
       if (done) done_clock = n;
     end
 
@@ -357,79 +483,168 @@ module tb_cc;
     if (vref_p_clock != int'(CC_STEP_EXPORT_VREF_P) + 3) begin
       fail($sformatf("vref_p_valid at clock %0d", vref_p_clock));
     end
+    if (idq_clock != vref_p_clock) fail($sformatf("idq_valid at clock %0d", idq_clock));
     if (vref_n_clock != int'(CC_STEP_EXPORT_VREF_N) + 3) begin
       fail($sformatf("vref_n_valid at clock %0d", vref_n_clock));
     end
     if (done_clock != int'(CC_N_STEPS) + 2) fail($sformatf("done at clock %0d", done_clock));
 
     // Compare with the floating-point controller
-    model_tick(run_tick, limit_tick);
-    check_close($sformatf("tick %0d id+", tick), to_real(regs[CC_R_ID_P]), model_id, TOL);
-    check_close($sformatf("tick %0d iq+", tick), to_real(regs[CC_R_IQ_P]), model_iq, TOL);
-    check_close($sformatf("tick %0d xd+", tick), to_real(regs[CC_R_XD_P]), model_xd, TOL);
-    check_close($sformatf("tick %0d xq+", tick), to_real(regs[CC_R_XQ_P]), model_xq, TOL);
-    check_close($sformatf("tick %0d vref d+", tick), to_real(cc_exp.vref_pd), model_ud, TOL);
-    check_close($sformatf("tick %0d vref q+", tick), to_real(cc_exp.vref_pq), model_uq, TOL);
-    check_close($sformatf("tick %0d damp alpha", tick), to_real(cc_exp.damp_alpha),
-                model_damp_alpha, TOL);
-    check_close($sformatf("tick %0d damp beta", tick), to_real(cc_exp.damp_beta), model_damp_beta,
-                TOL);
-    if (cc_exp.vref_nd != '0 || cc_exp.vref_nq != '0) fail("negative-sequence output not zero");
+    model_tick(run_tick, host_tick);
+    if (check_model) compare_model();
     log_result();
     tick++;
     repeat (int'(TICK_CLOCKS) - n) @(negedge clk);
   endtask
 
-  // Integrating plant in dq
-  // The voltage computed in tick k is applied during tick k+1, so the loop
-  // sees one tick of transport delay.
-  real applied_d;
-  real applied_q;
+  task automatic compare_model();
+    string where;
+    where = $sformatf("tick %0d", tick);
+    check_close({where, " ig alpha"}, to_real(front[CC_R_IG_ALPHA]), model_alpha, TOL);
+    check_close({where, " ig beta"}, to_real(front[CC_R_IG_BETA]), model_beta, TOL);
+    check_close({where, " id+ before decoupling"}, to_real(front[CC_R_ID_P]), model_raw[0], TOL);
+    check_close({where, " iq+ before decoupling"}, to_real(front[CC_R_IQ_P]), model_raw[1], TOL);
+    check_close({where, " id- before decoupling"}, to_real(park_n[0]), model_raw[2], TOL);
+    check_close({where, " iq- before decoupling"}, to_real(park_n[1]), model_raw[3], TOL);
+    check_close({where, " id+"}, to_real(regs[CC_R_ID_P]), model_i[0], TOL);
+    check_close({where, " iq+"}, to_real(regs[CC_R_IQ_P]), model_i[1], TOL);
+    check_close({where, " id-"}, to_real(regs[CC_R_ID_N]), model_i[2], TOL);
+    check_close({where, " iq-"}, to_real(regs[CC_R_IQ_N]), model_i[3], TOL);
+    check_close({where, " filtered id+"}, to_real(regs[CC_R_FILT_ID_P]), model_f[0], TOL);
+    check_close({where, " filtered iq+"}, to_real(regs[CC_R_FILT_IQ_P]), model_f[1], TOL);
+    check_close({where, " filtered id-"}, to_real(regs[CC_R_FILT_ID_N]), model_f[2], TOL);
+    check_close({where, " filtered iq-"}, to_real(regs[CC_R_FILT_IQ_N]), model_f[3], TOL);
+    check_close({where, " xd+"}, to_real(regs[CC_R_XD_P]), model_x[0], TOL);
+    check_close({where, " xq+"}, to_real(regs[CC_R_XQ_P]), model_x[1], TOL);
+    check_close({where, " xd-"}, to_real(regs[CC_R_XD_N]), model_x[2], TOL);
+    check_close({where, " xq-"}, to_real(regs[CC_R_XQ_N]), model_x[3], TOL);
+    check_close({where, " vref d+"}, to_real(cc_exp.vref_pd), model_u[0], TOL);
+    check_close({where, " vref q+"}, to_real(cc_exp.vref_pq), model_u[1], TOL);
+    check_close({where, " vref d-"}, to_real(cc_exp.vref_nd), model_u[2], TOL);
+    check_close({where, " vref q-"}, to_real(cc_exp.vref_nq), model_u[3], TOL);
+    check_close({where, " damp alpha"}, to_real(cc_exp.damp_alpha), model_damp_alpha, TOL);
+    check_close({where, " damp beta"}, to_real(cc_exp.damp_beta), model_damp_beta, TOL);
+    if (cc_exp.id_p != regs[CC_R_ID_P] || cc_exp.iq_p != regs[CC_R_IQ_P]
+        || cc_exp.id_n != regs[CC_R_ID_N] || cc_exp.iq_n != regs[CC_R_IQ_N]) begin
+      fail({where, " exported dq currents differ from their registers"});
+    end
+  endtask
+
+  // Inductive plant in alpha-beta
+  // The voltage computed in tick k is applied during tick k+1 at the
+  // modulation angle, so the loop sees one tick of transport delay. The
+  // vector limit scales both sequences together, like imb_mod. The state is
+  // the alpha-beta current, and ig_d, ig_q carry all of it into the next
+  // frame.
+  localparam int unsigned SUBSTEPS = 8;
+  localparam int unsigned CYCLE_TICKS = 320;
+
+  real applied_alpha;
+  real applied_beta;
   real plant_x;
   real grid_d;
   real grid_q;
+  real grid_nd;
+  real grid_nq;
   real vector_limit;
-  bit  limit_next;
+  real request_size;
+  real history_p[CYCLE_TICKS][2];
+  real history_n[CYCLE_TICKS][2];
+  int  history_count;
 
   task automatic plant_step();
-    real gain_per_tick;
-    real next_d;
-    real next_q;
-    real magnitude;
-    gain_per_tick = TS * OMEGA_BASE / plant_x;
-    next_d = ig_d + gain_per_tick * (applied_d - grid_d + plant_x * omega * ig_q);
-    next_q = ig_q + gain_per_tick * (applied_q - grid_q - plant_x * omega * ig_d);
-    ig_d = next_d;
-    ig_q = next_q;
-    applied_d = to_real(cc_exp.vref_pd);
-    applied_q = to_real(cc_exp.vref_pq);
-    magnitude = $sqrt(applied_d * applied_d + applied_q * applied_q);
-    limit_next = (magnitude > vector_limit);
-    if (limit_next) begin
-      applied_d = applied_d * vector_limit / magnitude;
-      applied_q = applied_q * vector_limit / magnitude;
+    real g;
+    real i_alpha;
+    real i_beta;
+    real t;
+    real v_alpha;
+    real v_beta;
+    real request[4];
+    real angle;
+    int  slot;
+    g = TS * OMEGA_BASE / plant_x / real'(SUBSTEPS);
+    i_alpha = ig_d * $cos(theta) - ig_q * $sin(theta) + ign_d * $cos(theta) + ign_q * $sin(theta);
+    i_beta = ig_d * $sin(theta) + ig_q * $cos(theta) - ign_d * $sin(theta) + ign_q * $cos(theta);
+    for (int sub = 0; sub < int'(SUBSTEPS); sub++) begin
+      t = theta + omega * OMEGA_BASE * TS * (real'(sub) + 0.5) / real'(SUBSTEPS);
+      v_alpha = grid_d * $cos(t) - grid_q * $sin(t) + grid_nd * $cos(t) + grid_nq * $sin(t);
+      v_beta = grid_d * $sin(t) + grid_q * $cos(t) - grid_nd * $sin(t) + grid_nq * $cos(t);
+      i_alpha = i_alpha + g * (applied_alpha - v_alpha);
+      i_beta = i_beta + g * (applied_beta - v_beta);
     end
+
+    // Limit the new request as imb_mod does
+    request = '{to_real(cc_exp.vref_pd), to_real(cc_exp.vref_pq), to_real(cc_exp.vref_nd),
+                to_real(cc_exp.vref_nq)};
+    angle = theta + 1.5 * omega * OMEGA_BASE * TS;
+    v_alpha = request[0] * $cos(angle) - request[1] * $sin(angle) + request[2] * $cos(angle)
+        + request[3] * $sin(angle);
+    v_beta = request[0] * $sin(angle) + request[1] * $cos(angle) - request[2] * $sin(angle)
+        + request[3] * $cos(angle);
+    request_size = $sqrt(v_alpha * v_alpha + v_beta * v_beta);
+    scale = (request_size > vector_limit) ? vector_limit / request_size : 1.0;
+    applied_alpha = scale * v_alpha;
+    applied_beta = scale * v_beta;
+
+    // Move to the next tick and keep one grid cycle of both projections
     theta = theta + omega * OMEGA_BASE * TS;
     if (theta > PI) theta = theta - 2.0 * PI;
+    ig_d = i_alpha * $cos(theta) + i_beta * $sin(theta);
+    ig_q = i_beta * $cos(theta) - i_alpha * $sin(theta);
+    ign_d = 0.0;
+    ign_q = 0.0;
+    slot = history_count % int'(CYCLE_TICKS);
+    history_p[slot] = '{ig_d, ig_q};
+    history_n[slot] = '{i_alpha * $cos(theta) - i_beta * $sin(theta),
+                        i_beta * $cos(theta) + i_alpha * $sin(theta)};
+    history_count++;
   endtask
+
+  // Sequence of the plant current, averaged over the last grid cycle
+  function automatic real cycle_mean(input bit negative, input int axis);
+    real sum;
+    sum = 0.0;
+    for (int k = 0; k < int'(CYCLE_TICKS); k++) begin
+      sum += negative ? history_n[k][axis] : history_p[k][axis];
+    end
+    return sum / real'(CYCLE_TICKS);
+  endfunction
 
   task automatic plant_reset();
     theta = 0.3;
     omega = 1.0;
     grid_d = 1.0;
     grid_q = 0.0;
+    grid_nd = 0.0;
+    grid_nq = 0.0;
     vp_d = 1.0;
     vp_q = 0.0;
+    vn_d = 0.0;
+    vn_q = 0.0;
     ig_d = 0.0;
     ig_q = 0.0;
+    ign_d = 0.0;
+    ign_q = 0.0;
     icap_d = 0.0;
     icap_q = 0.0;
-    applied_d = 1.0;
-    applied_q = 0.0;
+    applied_alpha = $cos(theta + 1.5 * OMEGA_BASE * TS);
+    applied_beta = $sin(theta + 1.5 * OMEGA_BASE * TS);
+    history_count = 0;
+    for (int k = 0; k < int'(CYCLE_TICKS); k++) begin
+      history_p[k] = '{0.0, 0.0};
+      history_n[k] = '{0.0, 0.0};
+    end
     plant_x = 0.14;
     vector_limit = 10.0;
-    limit_next = 1'b0;
+    scale = 1.0;
+    sat = 1'b0;
     osr = 256;
+  endtask
+
+  // Advance the angle without a plant, for open-loop cases
+  task automatic turn();
+    theta = theta + omega * OMEGA_BASE * TS;
+    if (theta > PI) theta = theta - 2.0 * PI;
   endtask
 
   // Reset the unit and the model
@@ -445,7 +660,7 @@ module tb_cc;
   task automatic check_reset_state();
     if (regs != CC_REG_RESET) fail("register file differs from CC_REG_RESET");
     if (flags != '0) fail("flags set after reset");
-    if (cc_exp.vref_p_valid || cc_exp.vref_n_valid || cc_exp.damp_valid) begin
+    if (cc_exp.vref_p_valid || cc_exp.vref_n_valid || cc_exp.damp_valid || cc_exp.idq_valid) begin
       fail("export valid after reset");
     end
     if (norm != '0) fail("normalised outputs not zero after reset");
@@ -463,13 +678,14 @@ module tb_cc;
     id_ref = 0.3;
     iq_ref = 0.1;
     build_bank();
-    do_tick(1'b1, 1'b0);
+    do_tick(1'b1);
     check_close("first tick xd+", to_real(regs[CC_R_XD_P]), ki_ts * (id_ref - 0.4), TOL);
+    check_close("first tick xd-", to_real(regs[CC_R_XD_N]), model_x[2], 1.0e-6);
 
     $display("cc: reset in mid-tick, strobe in the first clock after it");
-    do_tick(1'b1, 1'b0);
+    do_tick(1'b1);
     reset_in_tick = 1'b1;
-    do_tick(1'b1, 1'b0);
+    do_tick(1'b1);
     reset_in_tick = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -477,15 +693,15 @@ module tb_cc;
     model_reset();
     $fwrite(log_fd, "Z\n");
     rst_n = 1'b1;
-    do_tick(1'b1, 1'b0);
+    do_tick(1'b1);
     check_close("first tick xd+ after reset", to_real(regs[CC_R_XD_P]), ki_ts * (id_ref - 0.4),
                 TOL);
-    do_tick(1'b1, 1'b0);
+    do_tick(1'b1);
   endtask
 
   task automatic case_transforms();
     real norm_expected;
-    $display("cc: calibration, Clarke, Park and damping over angles and OSR");
+    $display("cc: calibration, Clarke, both Park transforms and damping over angles and OSR");
     gain[0]   = 2.9;
     gain[1]   = 3.1;
     gain[2]   = 3.05;
@@ -504,18 +720,73 @@ module tb_cc;
       theta = -PI + 2.0 * PI * real'(index) / 24.0 + 0.01;
       ig_d = 0.8 * $cos(0.7 * index);
       ig_q = 0.6 * $sin(1.3 * index);
+      ign_d = 0.3 * $sin(0.4 * index);
+      ign_q = -0.2 * $cos(1.1 * index);
       icap_d = 0.05 * $sin(0.5 * index);
       icap_q = 0.07 * $cos(0.9 * index);
       omega = 0.95 + 0.01 * index;
       vp_d = 0.9 + 0.01 * index;
       vp_q = 0.02 * (index - 12);
-      do_tick(1'b1, 1'b0);
+      vn_d = 0.01 * (index - 12);
+      vn_q = 0.1 - 0.005 * index;
+      do_tick(1'b1);
       for (int ch = 0; ch < 6; ch++) begin
         norm_expected = real'(frame.raw[CH_IGA+ch]) * real'(frame.norm.mant)
             / (2.0 ** frame.norm.shift) * LSB;
         check_close($sformatf("normalised channel %0d", ch), to_real(norm[ch]), norm_expected, LSB);
-        check_close($sformatf("calibrated channel %0d", ch), to_real(regs[CC_R_IGA+ch]),
+        check_close($sformatf("calibrated channel %0d", ch), to_real(front[CC_R_IGA+ch]),
                     current[ch], 1.0e-4);
+      end
+    end
+  endtask
+
+  // Hold both sequences constant and let the DDSRF settle
+  task automatic case_sequences();
+    real mix[3][4];
+    real truth[4];
+    real low[4];
+    real high[4];
+    real seen;
+    $display("cc: sequence separation by DDSRF decoupling");
+    kp = 0.0;
+    ki_ts = 0.0;
+    kp_n = 0.0;
+    ki_ts_n = 0.0;
+    k_ff = 0.0;
+    k_d = 0.0;
+    build_bank();
+    mix[0] = '{0.6, -0.3, 0.2, 0.1};
+    mix[1] = '{0.0, 0.0, 0.4, -0.25};
+    mix[2] = '{-0.7, 0.5, 0.0, 0.0};
+    for (int set = 0; set < 3; set++) begin
+      truth = mix[set];
+      ig_d  = truth[0];
+      ig_q  = truth[1];
+      ign_d = truth[2];
+      ign_q = truth[3];
+      low   = '{10.0, 10.0, 10.0, 10.0};
+      high  = '{-10.0, -10.0, -10.0, -10.0};
+      for (int index = 0; index < 1000; index++) begin
+        do_tick(1'b1);
+        turn();
+        if (index >= 800) begin
+          for (int axis = 0; axis < 4; axis++) begin
+            seen = to_real(regs[axis < 2 ? CC_R_ID_P + axis : CC_R_ID_N + axis - 2]);
+            if (seen < low[axis]) low[axis] = seen;
+            if (seen > high[axis]) high[axis] = seen;
+          end
+        end
+      end
+      $display(
+          "cc: I+ (%5.2f, %5.2f) I- (%5.2f, %5.2f): decoupled within [%f, %f] [%f, %f] [%f, %f] [%f, %f]",
+          truth[0], truth[1], truth[2], truth[3], low[0], high[0], low[1], high[1], low[2], high[2],
+          low[3], high[3]);
+      for (int axis = 0; axis < 4; axis++) begin
+        if (high[axis] - low[axis] > 2.0e-3) fail($sformatf("axis %0d keeps a 2 omega ripple", axis));
+        check_close($sformatf("set %0d decoupled axis %0d", set, axis), 0.5 * (low[axis] + high[axis]),
+                    truth[axis], 2.0e-3);
+        check_close($sformatf("set %0d filtered axis %0d", set, axis),
+                    to_real(regs[CC_R_FILT_ID_P+axis]), truth[axis], 2.0e-3);
       end
     end
   endtask
@@ -523,9 +794,13 @@ module tb_cc;
   task automatic case_decoupling();
     real seen_d;
     real seen_q;
-    $display("cc: decoupling sign");
+    real fd;
+    real fq;
+    $display("cc: omega L decoupling sign, positive frame");
     kp = 0.0;
     ki_ts = 0.0;
+    kp_n = 0.0;
+    ki_ts_n = 0.0;
     k_ff = 0.0;
     k_d = 0.0;
     build_bank();
@@ -533,156 +808,357 @@ module tb_cc;
       omega = (index < 2) ? 1.0 : 1.2;
       ig_d  = (index % 2 == 0) ? 0.5 : 0.0;
       ig_q  = (index % 2 == 0) ? 0.0 : 0.5;
-      do_tick(1'b1, 1'b0);
+      do_tick(1'b1);
       seen_d = to_real(cc_exp.vref_pd);
       seen_q = to_real(cc_exp.vref_pq);
-      $display("cc: omega %4.2f id %4.2f iq %4.2f gives vref d %8.5f q %8.5f", omega, ig_d, ig_q,
+      $display("cc: omega %4.2f id+ %4.2f iq+ %4.2f gives vref d+ %8.5f q+ %8.5f", omega, ig_d, ig_q,
                seen_d, seen_q);
-      if (ig_d > 0.0 && !(seen_q > 0.0)) fail("q decoupling does not add omega L id");
-      if (ig_q > 0.0 && !(seen_d < 0.0)) fail("d decoupling does not subtract omega L iq");
-      check_close("d decoupling", seen_d, -x_dec * omega * ig_q, 1.0e-4);
-      check_close("q decoupling", seen_q, x_dec * omega * ig_d, 1.0e-4);
+      if (ig_d > 0.0 && !(seen_q > 0.0)) fail("q+ decoupling does not add omega L id+");
+      if (ig_q > 0.0 && !(seen_d < 0.0)) fail("d+ decoupling does not subtract omega L iq+");
+      check_close("d+ decoupling", seen_d, -x_dec * omega * model_i[1], 1.0e-4);
+      check_close("q+ decoupling", seen_q, x_dec * omega * model_i[0], 1.0e-4);
+    end
+
+    $display("cc: omega L decoupling sign, negative frame, on the filtered currents");
+    ig_d = 0.0;
+    ig_q = 0.0;
+    for (int index = 0; index < 4; index++) begin
+      omega = (index < 2) ? 1.0 : 1.2;
+      ign_d = (index % 2 == 0) ? 0.5 : 0.0;
+      ign_q = (index % 2 == 0) ? 0.0 : 0.5;
+      for (int settle = 0; settle < 500; settle++) begin
+        do_tick(1'b1);
+        turn();
+      end
+      fd = to_real(regs[CC_R_FILT_ID_N]);
+      fq = to_real(regs[CC_R_FILT_IQ_N]);
+      do_tick(1'b1);
+      turn();
+      seen_d = to_real(cc_exp.vref_nd);
+      seen_q = to_real(cc_exp.vref_nq);
+      $display("cc: omega %4.2f id- %4.2f iq- %4.2f gives vref d- %8.5f q- %8.5f", omega, ign_d,
+               ign_q, seen_d, seen_q);
+      if (ign_d > 0.0 && !(seen_q < 0.0)) fail("q- decoupling does not subtract omega L id-");
+      if (ign_q > 0.0 && !(seen_d > 0.0)) fail("d- decoupling does not add omega L iq-");
+      check_close("d- decoupling", seen_d, x_dec * omega * fq, 1.0e-4);
+      check_close("q- decoupling", seen_q, -x_dec * omega * fd, 1.0e-4);
+    end
+  endtask
+
+  // Closed-loop step of one sequence, the other held at zero
+  task automatic closed_step(input bit negative, input real ref_d, input real ref_q);
+    real peak;
+    real seen[2];
+    real other[2];
+    real progress;
+    real step_size;
+    int  reach_tick;
+    step_size = $sqrt(ref_d * ref_d + ref_q * ref_q);
+    for (int index = 0; index < 20; index++) begin
+      do_tick(1'b1);
+      plant_step();
+    end
+    if (negative) set_outer(0.0, 0.0, ref_d, ref_q);
+    else set_outer(ref_d, ref_q, 0.0, 0.0);
+    peak = 0.0;
+    reach_tick = -1;
+    for (int index = 0; index < 700; index++) begin
+      do_tick(1'b1);
+      plant_step();
+      seen = negative ? history_n[(history_count - 1) % int'(CYCLE_TICKS)]
+                      : history_p[(history_count - 1) % int'(CYCLE_TICKS)];
+      progress = (seen[0] * ref_d + seen[1] * ref_q) / (step_size * step_size);
+      if (progress > peak) peak = progress;
+      if (reach_tick < 0 && progress >= 0.9) reach_tick = index + 1;
+    end
+    seen = '{cycle_mean(negative, 0), cycle_mean(negative, 1)};
+    other = '{cycle_mean(!negative, 0), cycle_mean(!negative, 1)};
+    $display("cc: %0s step to (%f, %f): 90 %% after %0d ticks, peak %5.1f %%, settles at (%f, %f), other sequence (%f, %f)",
+             negative ? "negative" : "positive", ref_d, ref_q, reach_tick, 100.0 * peak, seen[0],
+             seen[1], other[0], other[1]);
+    check_close("settled d", seen[0], ref_d, 0.02 * step_size);
+    check_close("settled q", seen[1], ref_q, 0.02 * step_size);
+    if (peak > 1.05) fail("overshoot above 5 % on the plant");
+    if ($sqrt(other[0] ** 2 + other[1] ** 2) > 0.02 * step_size) begin
+      fail("the other sequence kept more than 2 % of the step");
     end
   endtask
 
   task automatic case_step();
-    real peak;
-    real step_size;
-    $display("cc: reference step on an integrating plant");
-    kp = 2.0;
-    ki_ts = 0.01;
+    $display("cc: positive-sequence reference step on an inductive plant, reset gains");
+    kp = 1.0;
+    ki_ts = 0.001;
+    kp_n = 1.0;
+    ki_ts_n = 0.001;
     k_d = 0.0;
+    host_ref = 1'b0;
+    set_outer(0.0, 0.0, 0.0, 0.0);
     build_bank();
-    for (int index = 0; index < 10; index++) begin
-      do_tick(1'b1, 1'b0);
-      plant_step();
-    end
-    id_ref = 0.8;
-    iq_ref = -0.4;
-    step_size = 0.8;
-    build_bank();
-    peak = 0.0;
-    for (int index = 0; index < 120; index++) begin
-      do_tick(1'b1, 1'b0);
-      if (model_id > peak) peak = model_id;
-      plant_step();
-    end
-    $display("cc: id+ settles at %f, peak %f, overshoot %4.1f %%", model_id, peak,
-             100.0 * (peak - id_ref) / step_size);
-    check_close("settled id+", model_id, id_ref, 0.02 * step_size);
-    check_close("settled iq+", model_iq, iq_ref, 0.02 * step_size);
-    if (peak > id_ref + 0.05 * step_size) fail("overshoot above 5 % on the integrating plant");
+    closed_step(1'b0, 0.8, -0.4);
   endtask
 
+  task automatic case_nseq_step();
+    $display("cc: negative-sequence reference step on an inductive plant, reset gains");
+    kp = 1.0;
+    ki_ts = 0.001;
+    kp_n = 1.0;
+    ki_ts_n = 0.001;
+    k_d = 0.0;
+    host_ref = 1'b0;
+    set_outer(0.0, 0.0, 0.0, 0.0);
+    build_bank();
+    closed_step(1'b1, 0.3, 0.2);
+
+    $display("cc: negative-sequence grid voltage with a zero reference");
+    set_outer(0.0, 0.0, 0.0, 0.0);
+    grid_nd = 0.2;
+    grid_nq = -0.1;
+    vn_d = 0.2;
+    vn_q = -0.1;
+    k_ff = 0.5;
+    ki_ts_n = 0.004;
+    build_bank();
+    for (int index = 0; index < 1200; index++) begin
+      do_tick(1'b1);
+      plant_step();
+    end
+    $display("cc: I- settles at (%f, %f) against V- (%f, %f)", cycle_mean(1'b1, 0),
+             cycle_mean(1'b1, 1), grid_nd, grid_nq);
+    check_close("I- d with a zero reference", cycle_mean(1'b1, 0), 0.0, 0.01);
+    check_close("I- q with a zero reference", cycle_mean(1'b1, 1), 0.0, 0.01);
+  endtask
+
+  task automatic check_integrators(input string label);
+    check_close({label, " xd+"}, to_real(regs[CC_R_XD_P]), model_x[0], 5.0e-6);
+    check_close({label, " xq+"}, to_real(regs[CC_R_XQ_P]), model_x[1], 5.0e-6);
+    check_close({label, " xd-"}, to_real(regs[CC_R_XD_N]), model_x[2], 5.0e-6);
+    check_close({label, " xq-"}, to_real(regs[CC_R_XQ_N]), model_x[3], 5.0e-6);
+  endtask
+
+  function automatic bit integrators_zero();
+    return regs[CC_R_XD_P] == '0 && regs[CC_R_XQ_P] == '0 && regs[CC_R_XD_N] == '0
+        && regs[CC_R_XQ_N] == '0;
+  endfunction
+
   task automatic case_hold();
-    $display("cc: integrators held while run is low");
+    $display("cc: integrators of both frames held while run is low");
     ki_ts  = 0.005;
+    ki_ts_n = 0.005;
     k_ff   = 1.0;
     icap_d = 0.0;
     icap_q = 0.0;
     ig_d   = 0.02;
     ig_q   = 0.05;
+    ign_d  = 0.03;
+    ign_q  = -0.01;
     build_bank();
     for (int index = 0; index < 300; index++) begin
-      do_tick(1'b0, 1'b0);
-      if (regs[CC_R_XD_P] != '0 || regs[CC_R_XQ_P] != '0) begin
-        fail($sformatf("integrator moved while stopped in tick %0d", tick));
-      end
+      do_tick(1'b0);
+      turn();
+      if (!integrators_zero()) fail($sformatf("integrator moved while stopped in tick %0d", tick));
     end
 
     $display("cc: release on the first tick with run high");
-    do_tick(1'b1, 1'b0);
-    check_close("released xd+", to_real(regs[CC_R_XD_P]), -ki_ts * 0.02, 1.0e-6);
-    check_close("released xq+", to_real(regs[CC_R_XQ_P]), -ki_ts * 0.05, 1.0e-6);
-    do_tick(1'b1, 1'b0);
-    check_close("second xd+", to_real(regs[CC_R_XD_P]), -2.0 * ki_ts * 0.02, 1.0e-6);
-    check_close("second xq+", to_real(regs[CC_R_XQ_P]), -2.0 * ki_ts * 0.05, 1.0e-6);
+    do_tick(1'b1);
+    turn();
+    check_integrators("released");
+    check_close("released xd+ size", to_real(regs[CC_R_XD_P]), -ki_ts * 0.02, 0.05 * ki_ts * 0.02);
+    check_close("released xd- size", to_real(regs[CC_R_XD_N]), -ki_ts_n * 0.03,
+                0.05 * ki_ts_n * 0.03);
+    do_tick(1'b1);
+    turn();
+    check_integrators("second tick");
 
     $display("cc: run sampled at the frame strobe");
     toggle_run = 1'b1;
-    do_tick(1'b1, 1'b0);
+    do_tick(1'b1);
+    turn();
     toggle_run = 1'b0;
-    check_close("xd+ with run dropped mid-tick", to_real(regs[CC_R_XD_P]), -3.0 * ki_ts * 0.02,
-                1.0e-6);
-    check_close("xq+ with run dropped mid-tick", to_real(regs[CC_R_XQ_P]), -3.0 * ki_ts * 0.05,
-                1.0e-6);
-    do_tick(1'b0, 1'b0);
-    if (regs[CC_R_XD_P] != '0 || regs[CC_R_XQ_P] != '0) fail("integrator not back to zero");
+    check_integrators("run dropped mid-tick");
+    if (integrators_zero()) fail("integrators cleared by a run change after F");
+    do_tick(1'b0);
+    turn();
+    if (!integrators_zero()) fail("integrator not back to zero");
     toggle_run = 1'b1;
-    do_tick(1'b0, 1'b0);
+    do_tick(1'b0);
+    turn();
     toggle_run = 1'b0;
-    if (regs[CC_R_XD_P] != '0 || regs[CC_R_XQ_P] != '0) fail("integrator moved in a stopped tick");
+    if (!integrators_zero()) fail("integrator moved in a stopped tick");
   endtask
 
-  task automatic case_windup();
-    q_t held_d;
-    q_t held_q;
-    $display("cc: anti-windup with the modulator limit held");
+  // Compare backstop: freeze when pushing, as the old limit rule did
+  task automatic case_backstop();
+    q_t held[4];
+    $display("cc: compare backstop held, integrators of both frames frozen while pushing");
     kp = 0.5;
     ki_ts = 0.01;
+    kp_n = 0.5;
+    ki_ts_n = 0.01;
+    host_ref = 1'b1;
     id_ref = 0.5;
     iq_ref = -0.5;
+    id_n_ref = 0.3;
+    iq_n_ref = -0.3;
     build_bank();
-    do_tick(1'b1, 1'b0);
-    do_tick(1'b1, 1'b1);
-    held_d = regs[CC_R_XD_P];
-    held_q = regs[CC_R_XQ_P];
+    do_tick(1'b1);
+    sat = 1'b1;
+    do_tick(1'b1);
+    held = '{regs[CC_R_XD_P], regs[CC_R_XQ_P], regs[CC_R_XD_N], regs[CC_R_XQ_N]};
     for (int index = 0; index < 50; index++) begin
-      do_tick(1'b1, 1'b1);
-      if (regs[CC_R_XD_P] != held_d || regs[CC_R_XQ_P] != held_q) begin
-        fail($sformatf("integrator moved against the limit in tick %0d", tick));
+      do_tick(1'b1);
+      if (regs[CC_R_XD_P] != held[0] || regs[CC_R_XQ_P] != held[1] || regs[CC_R_XD_N] != held[2]
+          || regs[CC_R_XQ_N] != held[3]) begin
+        fail($sformatf("integrator moved against the backstop in tick %0d", tick));
       end
     end
 
-    $display("cc: unwinding under the limit when the error reverses");
+    $display("cc: unwinding under the backstop when the error reverses");
     id_ref = -0.5;
     iq_ref = 0.5;
+    id_n_ref = -0.3;
+    iq_n_ref = 0.3;
     build_bank();
-    for (int index = 0; index < 20; index++) begin
-      do_tick(1'b1, 1'b1);
-    end
-    if (!(regs[CC_R_XD_P] < held_d) || !(regs[CC_R_XQ_P] > held_q)) begin
+    for (int index = 0; index < 20; index++) do_tick(1'b1);
+    if (!(regs[CC_R_XD_P] < held[0]) || !(regs[CC_R_XQ_P] > held[1])
+        || !(regs[CC_R_XD_N] < held[2]) || !(regs[CC_R_XQ_N] > held[3])) begin
       fail("integrators did not unwind");
     end
+    sat = 1'b0;
 
     $display("cc: integrator clamp");
     id_ref  = 1.0;
     iq_ref  = -1.0;
+    id_n_ref = 1.0;
+    iq_n_ref = -1.0;
     ki_ts   = 0.2;
+    ki_ts_n = 0.2;
     int_max = 0.75;
     build_bank();
-    for (int index = 0; index < 40; index++) do_tick(1'b1, 1'b0);
+    for (int index = 0; index < 60; index++) do_tick(1'b1);
     if (regs[CC_R_XD_P] != q_t'(q_word(int_max))) fail("xd+ not at its clamp");
     if (regs[CC_R_XQ_P] != ~q_t'(q_word(int_max))) fail("xq+ not at its low clamp");
+    if (regs[CC_R_XD_N] != q_t'(q_word(int_max))) fail("xd- not at its clamp");
+    if (regs[CC_R_XQ_N] != ~q_t'(q_word(int_max))) fail("xq- not at its low clamp");
   endtask
 
-  task automatic case_recovery();
+  // Back-calculation against the scale of imb_mod
+  task automatic case_tracking();
+    real x_before[4];
+    real request[4];
+    real expected;
+    real gain_i[4];
     real peak;
-    real max_state;
-    $display("cc: large step into the voltage limit and recovery");
-    kp = 2.0;
+    real worst_excess;
+    $display("cc: tracking term against a fixed limit scale");
+    kp = 0.5;
     ki_ts = 0.01;
-    k_d = 0.0;
-    vector_limit = 1.1;
+    kp_n = 0.5;
+    ki_ts_n = 0.01;
+    host_ref = 1'b1;
+    id_ref = 0.4;
+    iq_ref = -0.3;
+    id_n_ref = 0.2;
+    iq_n_ref = 0.1;
+    ig_d = 0.1;
+    ign_q = -0.1;
     build_bank();
-    for (int index = 0; index < 10; index++) begin
-      do_tick(1'b1, limit_next);
+    gain_i = '{ki_ts, ki_ts, ki_ts_n, ki_ts_n};
+    for (int index = 0; index < 4; index++) do_tick(1'b1);
+    for (int index = 0; index < 6; index++) begin
+      scale = 0.25 + 0.15 * index;
+      x_before = '{to_real(regs[CC_R_XD_P]), to_real(regs[CC_R_XQ_P]), to_real(regs[CC_R_XD_N]),
+                 to_real(regs[CC_R_XQ_N])};
+      request = '{to_real(regs[CC_R_VREF_PD]), to_real(regs[CC_R_VREF_PQ]),
+                  to_real(regs[CC_R_VREF_ND]), to_real(regs[CC_R_VREF_NQ])};
+      do_tick(1'b1);
+      for (int axis = 0; axis < 4; axis++) begin
+        expected = x_before[axis] + gain_i[axis] * model_e[axis]
+            + k_track * (scale - 1.0) * request[axis];
+        check_close($sformatf("scale %4.2f axis %0d integrator", scale, axis),
+                    to_real(regs[axis < 2 ? CC_R_XD_P + axis : CC_R_XD_N + axis - 2]), expected,
+                    2.0e-5);
+      end
+    end
+    scale = 1.0;
+
+    $display("cc: step into the vector limit with the reset gains, and recovery");
+    model_reset();
+    reset_all(4);
+    plant_reset();
+    default_bank();
+    kp = coef_value(CC_BANK_RESET[CC_K_KP], 14);
+    ki_ts = coef_value(CC_BANK_RESET[CC_K_KI_TS], 18);
+    kp_n = coef_value(CC_BANK_RESET[CC_K_KP_N], 14);
+    ki_ts_n = coef_value(CC_BANK_RESET[CC_K_KI_TS_N], 18);
+    k_track = coef_value(CC_BANK_RESET[CC_K_TRACK], 14);
+    k_d = 0.0;
+    vector_limit = 1.005;
+    host_ref = 1'b1;
+    build_bank();
+    for (int index = 0; index < 20; index++) begin
+      do_tick(1'b1);
       plant_step();
     end
     id_ref = 1.0;
     build_bank();
+    worst_excess = 0.0;
     peak = 0.0;
-    max_state = 0.0;
-    for (int index = 0; index < 200; index++) begin
-      do_tick(1'b1, limit_next);
-      if (model_id > peak) peak = model_id;
-      if (to_real(regs[CC_R_XD_P]) > max_state) max_state = to_real(regs[CC_R_XD_P]);
+    for (int index = 0; index < 300; index++) begin
+      do_tick(1'b1);
       plant_step();
+      if (request_size - vector_limit > worst_excess) worst_excess = request_size - vector_limit;
+      for (int axis = 0; axis < 4; axis++) begin
+        if (abs_real(model_x[axis]) > peak) peak = abs_real(model_x[axis]);
+      end
     end
-    $display("cc: id+ settles at %f, peak %f, largest xd+ %f", model_id, peak, max_state);
-    check_close("recovered id+", model_id, id_ref, 0.02);
+    $display("cc: at the limit id+ %f iq+ %f, scale %f, request up to %f pu above the limit, integrators within %f pu",
+             cycle_mean(1'b0, 0), cycle_mean(1'b0, 1), scale, worst_excess, peak);
+    if (!(scale < 1.0)) fail("the step did not hold the vector limit");
+    if (peak > int_max) fail("integrator beyond int_max");
+
+    $display("cc: limit raised, recovery");
+    vector_limit = 10.0;
+    peak = 0.0;
+    for (int index = 0; index < 400; index++) begin
+      do_tick(1'b1);
+      plant_step();
+      if (ig_d > peak) peak = ig_d;
+    end
+    $display("cc: id+ settles at %f, peak %f", cycle_mean(1'b0, 0), peak);
+    check_close("recovered id+", cycle_mean(1'b0, 0), id_ref, 0.02);
     if (peak > id_ref * 1.05) fail("overshoot above 5 % after the limit");
-    if (limit_next) fail("still limited at the end");
+    if (scale < 1.0) fail("still limited at the end");
+  endtask
+
+  // Reference source: imb_outer by default, the bank with host_ref
+  task automatic case_refs();
+    $display("cc: references from imb_outer and from the bank");
+    kp = 0.5;
+    ki_ts = 0.01;
+    kp_n = 0.5;
+    ki_ts_n = 0.01;
+    id_ref = 0.3;
+    iq_ref = -0.2;
+    id_n_ref = 0.1;
+    iq_n_ref = 0.05;
+    build_bank();
+    set_outer(-0.4, 0.25, -0.15, 0.2);
+    for (int index = 0; index < 12; index++) begin
+      host_ref = (index % 3 == 1);
+      do_tick(1'b1);
+      turn();
+      check_close("ed+ from the selected source", to_real(regs[CC_R_ED_P]), model_e[0], TOL);
+      check_close("eq+ from the selected source", to_real(regs[CC_R_EQ_P]), model_e[1], TOL);
+    end
+
+    $display("cc: source sampled at the frame strobe");
+    host_ref = 1'b0;
+    toggle_host = 1'b1;
+    for (int index = 0; index < 6; index++) begin
+      do_tick(1'b1);
+      turn();
+    end
+    toggle_host = 1'b0;
   endtask
 
   // Dump the compiled table for the document check
@@ -693,6 +1169,7 @@ module tb_cc;
     for (int word = 0; word < int'(CC_BANK_WORDS); word++) begin
       $fwrite(table_fd, "K %0d %08h %08h\n", word, CC_BANK_RESET[word], CC_BANK_WMASK[word]);
     end
+    $fwrite(table_fd, "N %0d\n", CC_N_REGS);
     $fclose(table_fd);
   endtask
 
@@ -710,11 +1187,15 @@ module tb_cc;
     errors = 0;
     tick = 0;
     toggle_run = 1'b0;
+    toggle_host = 1'b0;
     reset_in_tick = 1'b0;
+    check_model = 1'b1;
     run = 1'b0;
+    host_ref = 1'b1;
     frame = '0;
     sync_exp = '0;
     mod_exp = '0;
+    set_outer(0.0, 0.0, 0.0, 0.0);
     log_fd = $fopen("cc_ticks.log", "w");
     dump_table();
     default_bank();
@@ -725,11 +1206,14 @@ module tb_cc;
     case (test_case)
       "reset": case_reset();
       "transforms": case_transforms();
+      "sequences": case_sequences();
       "decoupling": case_decoupling();
       "step": case_step();
+      "nseq_step": case_nseq_step();
       "hold": case_hold();
-      "windup": case_windup();
-      "recovery": case_recovery();
+      "backstop": case_backstop();
+      "tracking": case_tracking();
+      "refs": case_refs();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
 

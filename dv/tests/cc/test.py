@@ -9,11 +9,12 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 from imb_model import engine  # noqa: E402
 
-N_REGS = 64
 N_FLAGS = 8
 Q_W = 32
 COEF_W = 18
 OMEGA_SHIFT = 6
+TRIG_ONE = 1 << 16
+TRIG_PAD = 4
 
 # step_t fields from the most significant bit down
 STEP_LAYOUT = (
@@ -27,10 +28,12 @@ STEP_W = sum(width for _, width in STEP_LAYOUT)
 # bank words read by the side logic
 K_INT_MAX = 17
 K_OUT_MAX = 18
+K_REFS = (19, 20, 23, 24)
 
-# condition and flag numbers of the side logic
-C_RUN, C_INT_D, C_INT_Q = 0, 1, 2
-FL_ED, FL_EQ, FL_UD, FL_UQ = 0, 1, 2, 3
+# condition numbers of the side logic, with the error and output flags of
+# the axis that each integrator condition compares
+C_RUN = 0
+C_AXES = {1: (0, 2), 2: (1, 3), 3: (4, 6), 4: (5, 7)}
 
 failures = 0
 
@@ -75,24 +78,33 @@ def simple_table(text, label):
 
 
 def parse_operand(text, sources):
+    key, value = operand_kind(text)
+    if sources.get(key) is None:
+        raise ValueError(f"operand {text} not allowed here")
+    return sources[key], value
+
+
+def operand_kind(text):
     if text == "one":
-        return sources["one"], 0
-    match = re.fullmatch(r"r(\d+)|ext (\d+)|bank (\d+)|imm (-?\d+)", text)
+        return "one", 0
+    match = re.fullmatch(r"r(\d+)|ext (\d+)|bank (\d+)|imm (-?\d+)|reg r(\d+)", text)
     if not match:
         raise ValueError(f"bad operand {text}")
     if match.group(1):
-        return sources["reg"], int(match.group(1))
+        return "reg", int(match.group(1))
     if match.group(2):
-        return sources["ext"], int(match.group(2))
+        return "ext", int(match.group(2))
     if match.group(3):
-        return sources["bank"], int(match.group(3))
-    return sources["imm"], int(match.group(4))
+        return "bank", int(match.group(3))
+    if match.group(5):
+        return "breg", int(match.group(5))
+    return "imm", int(match.group(4))
 
 
 def doc_schedule(text):
     """The schedule of doc/cc.rst as engine step dictionaries."""
-    a_sources = {"reg": 0, "ext": 1, "bank": 2, "one": 3}
-    b_sources = {"imm": 0, "bank": 1, "reg": 2, "ext": 3}
+    a_sources = {"reg": 0, "ext": 1, "bank": 2, "one": 3, "breg": None}
+    b_sources = {"imm": 0, "bank": 1, "breg": 2, "ext": 3, "reg": None, "one": None}
     steps = {}
     for cells in simple_table(text, "cc-schedule"):
         number, operation, a_text, b_text, shift, dest, clamp, predicate, flag = cells[:9]
@@ -151,20 +163,31 @@ def doc_bank(text):
 class TickEnv:
     """Engine inputs and side logic of one tick, as doc/cc.rst gives them."""
 
-    def __init__(self, eng, frame, bank, side, run):
+    def __init__(self, eng, pending):
         self.eng = eng
+        frame = pending["frame"]
         raw = [signed(word, 26) for word in frame[:12]]
         norm = frame[12]
         self.shift = (norm >> 27) & 0x1F
         mant = (norm >> 9) & 0x3FFFF
-        omega, sin_cur, cos_cur, vp_d, vp_q, limit = side
-        self.a_words = raw[3:9] + [signed(vp_d, Q_W), signed(vp_q, Q_W)]
+        omega, sin_cur, cos_cur, vp_d, vp_q, vn_d, vn_q, scale, sat = pending["side"]
+        sin_cur = signed(sin_cur, COEF_W)
+        cos_cur = signed(cos_cur, COEF_W)
+        self.run = pending["run"]
+        self.host = pending["host"]
+        self.bank = pending["bank"]
+        if self.host:
+            refs = [signed(self.bank[word], Q_W) for word in K_REFS]
+        else:
+            refs = [signed(word, Q_W) for word in pending["outer"]]
+        self.a_words = raw[3:9] + [signed(word, Q_W) for word in (vp_d, vp_q, vn_d, vn_q)]
+        self.a_words += [sin_cur << TRIG_PAD] + refs
         omega = signed(omega, Q_W)
         omega_b = engine.sat((omega + (1 << (OMEGA_SHIFT - 1))) >> OMEGA_SHIFT, COEF_W)
-        self.b_words = [mant, signed(cos_cur, COEF_W), signed(sin_cur, COEF_W), omega_b]
-        self.bank = bank
-        self.run = run
-        self.limit_cur = limit
+        omega_neg = engine.sat(-omega_b, COEF_W)
+        scale_diff = signed(scale, COEF_W) - TRIG_ONE
+        self.b_words = [mant, cos_cur, sin_cur, omega_b, omega_neg, scale_diff]
+        self.sat = sat
 
     def coef(self, index):
         return self.bank[index]
@@ -191,16 +214,15 @@ class TickEnv:
         flags = self.eng.flags
         if index == C_RUN:
             return self.run
-        if index == C_INT_D:
-            return self.run and not (self.limit_cur and flags[FL_ED] == flags[FL_UD])
-        if index == C_INT_Q:
-            return self.run and not (self.limit_cur and flags[FL_EQ] == flags[FL_UQ])
+        if index in C_AXES:
+            error, output = C_AXES[index]
+            return self.run and not (self.sat and flags[error] == flags[output])
         return 0
 
 
-def replay(path, table):
+def replay(path, table, n_regs):
     """Run every complete tick of a log through the engine model."""
-    eng = engine.Engine(table, [0] * N_REGS, name="cc")
+    eng = engine.Engine(table, [0] * n_regs, name="cc")
     ticks = 0
     pending = {}
     for line_number, line in enumerate(path.read_text().splitlines(), 1):
@@ -212,21 +234,22 @@ def replay(path, table):
             eng.reset()
             pending = {}
         elif kind == "T":
-            pending = {"run": int(fields[2])}
+            pending = {"run": int(fields[2]), "host": int(fields[3])}
         elif kind == "F":
             pending["frame"] = [int(word, 16) for word in fields[1:]]
         elif kind == "B":
             pending["bank"] = [int(word, 16) for word in fields[1:]]
         elif kind == "X":
-            pending["side"] = [int(word, 16) for word in fields[1:6]] + [int(fields[6])]
+            pending["side"] = [int(word, 16) for word in fields[1:9]] + [int(fields[9])]
+        elif kind == "O":
+            pending["outer"] = [int(word, 16) for word in fields[1:5]]
         elif kind == "R":
-            env = TickEnv(eng, pending["frame"], pending["bank"], pending["side"],
-                          pending["run"])
+            env = TickEnv(eng, pending)
             eng.run(env)
-            seen = [int(word, 16) for word in fields[1:1 + N_REGS]]
-            seen_flags = int(fields[1 + N_REGS], 16)
+            seen = [int(word, 16) for word in fields[1:1 + n_regs]]
+            seen_flags = int(fields[1 + n_regs], 16)
             expected = eng.reg_words()
-            for index in range(N_REGS):
+            for index in range(n_regs):
                 if seen[index] != expected[index]:
                     fail(f"{path.parent.name} line {line_number}: r{index} seen "
                          f"{seen[index]:08x} expected {expected[index]:08x}")
@@ -274,12 +297,19 @@ def main():
             fail(f"bank word {number}: compiled {seen[0]:08x}/{seen[1]:08x} "
                  f"document {expected[0]:08x}/{expected[1]:08x}")
 
+    n_regs = [int(line.split()[1]) for line in dump if line.startswith("N ")][0]
+    used = max(max(step.get("wb_idx", 0), step.get("a_idx", 0) if step["a_src"] == 0 else 0,
+                   step["b_idx"] if step["b_src"] == 2 else 0) for step in table if step["mac"])
+    print(f"cc: register file of {n_regs} entries, highest register used r{used}")
+    if n_regs != used + 1:
+        fail(f"CC_N_REGS is {n_regs}, the schedule uses up to r{used}")
+
     total = 0
     logs = sorted(build.glob("run*/cc_ticks.log"))
     if not logs:
         fail("no tick logs")
     for path in logs:
-        ticks = replay(path, table)
+        ticks = replay(path, table, n_regs)
         print(f"cc: {path.parent.name} replayed {ticks} ticks bit for bit")
         if ticks == 0:
             fail(f"{path.parent.name}: no complete tick")

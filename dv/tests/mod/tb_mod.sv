@@ -284,7 +284,8 @@ module tb_mod;
     rst_n = 1'b1;
 
     // Check that the first tick after reset reads an open, valid limit
-    if (mod_exp.limit_cur || !mod_exp.limit_cur_valid)
+    if (mod_exp.limit_cur || mod_exp.sat_cur || mod_exp.scale_cur != TRIG_ONE
+        || !mod_exp.limit_cur_valid)
       fail("limit after reset is not open and valid");
 
     add_cases();
@@ -300,7 +301,8 @@ module tb_mod;
         rst_n = 1'b0;
         repeat (1 + n % 3) @(negedge clk);
         rst_n = 1'b1;
-        if (mod_exp.limit_cur || !mod_exp.limit_cur_valid)
+        if (mod_exp.limit_cur || mod_exp.sat_cur || mod_exp.scale_cur != TRIG_ONE
+            || !mod_exp.limit_cur_valid)
           fail("limit after reset is not open and valid");
         if (u_mod.regs != '0 || u_mod.flags != '0) fail("engine state not cleared by reset");
       end
@@ -311,9 +313,10 @@ module tb_mod;
                 cases[n].vp, cases[n].vn, cases[n].vpd, cases[n].vpq, cases[n].vnd, cases[n].vnq,
                 cases[n].damp_alpha, cases[n].damp_beta, cases[n].theta, cases[n].ia, cases[n].ib,
                 cases[n].ic, cases[n].k_np, cases[n].k_lim);
-      $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h", seen_shadow.cmp[0],
+      $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h %0d %0d", seen_shadow.cmp[0],
                 seen_shadow.cmp[1], seen_shadow.cmp[2], seen_shadow.upper, seen_sat,
-                mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags);
+                mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags, mod_exp.scale_cur,
+                mod_exp.sat_cur);
       $fwrite(log_fd, "I %08h %08h %08h %08h %08h %05h %02h %08h %08h", 32'(frame.raw[CH_VP]),
               32'(frame.raw[CH_VN]), 32'(frame.raw[CH_ICA]), 32'(frame.raw[CH_ICB]),
               32'(frame.raw[CH_ICC]), frame.norm.mant, frame.norm.shift, trig_word(

@@ -6,6 +6,7 @@ import time
 from pathlib import Path
 
 CMP_TOLERANCE = 2
+SCALE_TOLERANCE = 4.0 / 65536
 LEVEL_DEADBAND = 2e-5
 MARGIN = 1.0 - 2.0 ** -14
 
@@ -54,7 +55,8 @@ def expect(case, t_half):
 
     # compare values and levels
     result = {"limit": int(limited), "zclamp": int(zclamp), "cmp": [], "upper": [],
-              "phase": [], "sat": 0, "requested": phases, "margin": abs(magnitude - limit_value)}
+              "phase": [], "sat": 0, "requested": phases, "margin": abs(magnitude - limit_value),
+              "vector": limited, "scale": limit_value / magnitude if magnitude else 1.0}
     for v in phases:
         phase = v + v0
         duty = phase / vp if phase >= 0 else -phase / vn
@@ -80,6 +82,7 @@ def main():
     vectors = 0
     worst_cmp = 0
     worst_line = 0.0
+    worst_scale = 0.0
 
     def error(text):
         nonlocal errors
@@ -105,6 +108,8 @@ def main():
                 cmp_seen = [int(v) for v in parts[1:4]]
                 upper_seen = [(int(parts[4]) >> p) & 1 for p in range(3)]
                 sat_seen, limit_seen, zclamp_seen = (int(v) for v in parts[5:8])
+                scale_seen = int(parts[9]) / 65536
+                sat_cur_seen = int(parts[10])
                 want = expect(case, t_half)
                 name = case["name"]
 
@@ -121,6 +126,14 @@ def main():
                     error(f"{name}: applied limit {limit_seen}, expected {want['limit']}")
                 if sat_seen != want["sat"]:
                     error(f"{name}: compare saturation {sat_seen}, expected {want['sat']}")
+                # limit scale and backstop fed back to imb_cc
+                if want["margin"] > 1e-4:
+                    scale_want = want["scale"] if want["vector"] else 1.0
+                    worst_scale = max(worst_scale, abs(scale_seen - scale_want))
+                    if abs(scale_seen - scale_want) > SCALE_TOLERANCE:
+                        error(f"{name}: limit scale {scale_seen:.6f}, expected {scale_want:.6f}")
+                if sat_cur_seen != want["sat"]:
+                    error(f"{name}: backstop flag {sat_cur_seen}, expected {want['sat']}")
                 rules = CLASS_RULES[name.rsplit("_", 1)[0].rstrip("_0123456789")]
                 seen = {"limit": limit_seen, "sat": sat_seen, "zclamp": zclamp_seen}
                 for key, value in rules.items():
@@ -140,6 +153,7 @@ def main():
 
     print(f"{vectors} vectors checked")
     print(f"worst compare difference {worst_cmp} clocks, worst line-voltage error {worst_line:.6f} pu")
+    print(f"worst limit scale error {worst_scale * 65536:.2f} LSB of Q2.16")
     print(f"{errors} errors, wall time {time.time() - started:.1f} s")
     if errors or vectors == 0:
         print("FAILED")
