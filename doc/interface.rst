@@ -75,13 +75,14 @@ Ports
    * - ``i_desat``
      - in
      - 6
-     - Desaturation detector outputs, one per outer and inner switch pair.
-       Asynchronous. Not connected yet (imb_prot is not built).
+     - Desaturation detector outputs, active high. Asynchronous. Bit 2p
+       watches S1 and S2 of phase p and bit 2p+1 watches S3 and S4
+       (doc/prot.rst).
    * - ``i_trip_n``
      - in
      - 1
-     - Trip input from a shared trip bus, active low. Asynchronous. Not
-       connected yet (imb_prot is not built).
+     - Trip input from a shared trip bus, active low. Asynchronous. It
+       stops the gates but never drives ``o_trip`` (doc/prot.rst).
    * - ``o_trip``
      - out
      - 1
@@ -186,13 +187,13 @@ Register map
      - PWM and gate stage
      - doc/pwm.rst
    * - 0x200
-     - Protection (not built yet)
-     - doc/regs.rst
+     - Protection
+     - doc/prot.rst
    * - 0x280
-     - Outer loop configuration (not built yet)
+     - Outer loop configuration
      - doc/regs.rst
    * - 0x300
-     - Fault recorder (not built yet)
+     - Fault recorder
      - doc/regs.rst
    * - 0x400
      - imb_sync coefficient bank, pending copy
@@ -201,7 +202,7 @@ Register map
      - imb_cc coefficient bank, pending copy
      - doc/cc.rst
    * - 0x600
-     - imb_outer coefficient bank, pending copy (not built yet)
+     - imb_outer coefficient bank, pending copy
      - doc/regs.rst
    * - 0x700
      - imb_mod coefficient bank, pending copy
@@ -257,8 +258,21 @@ outcome is fixed as below. The unit pages give the full rules.
        (doc/sdm.rst).
    * - Event and a write of 1 to the same ``GLB_STATUS`` bit
      - The bit stays set.
+   * - Event or status change in the access clock of a read
+     - The read returns the value of its setup clock (doc/regs.rst).
+   * - Recorder data read whose setup clock writes a record
+     - The write goes first, the read waits one clock with ``o_pready``
+       low and returns the record after the write (doc/regs.rst).
+   * - Recorder trigger in a record write clock
+     - That record is the trigger record (doc/regs.rst).
    * - Host clear in the same clock as a new forbidden gate request
      - The interlock error stays set.
+   * - Host clear and a fault event, or a clear and a host trip in one
+       ``GLB_CTRL`` write
+     - The clear is accepted unless a measured or external source is
+       active, and the event is latched again after it (doc/prot.rst).
+   * - Host clear while the interlock error or the trip input is active
+     - Accepted. Neither source latches in the clock of the clear.
    * - Latency limit written above 480
      - Stored as 480 (doc/seq.rst).
    * - CORDIC requests of imb_sync and imb_mod
@@ -287,9 +301,19 @@ instantiates ``imb_ctrl`` as ``u_ctrl`` so the same paths apply below it.
    * - ``u_ctrl.i_run``, ``u_ctrl.i_outer_phase``, ``u_ctrl.i_t_half``
      - at F
      - Run state, outer-loop phase and half period
-   * - ``u_ctrl.i_sync_coef``, ``u_ctrl.i_cc_coef``, ``u_ctrl.i_mod_coef``
+   * - ``u_ctrl.i_tripped``
+     - at F and in every clock in which it changes
+     - Trip state that the supervisor reads
+   * - ``u_ctrl.i_sync_coef``, ``u_ctrl.i_cc_coef``, ``u_ctrl.i_mod_coef``,
+       ``u_ctrl.i_outer_coef``
      - at F
      - Active coefficient banks
+   * - ``u_ctrl.i_outer_cfg``
+     - at F
+     - Outer-loop configuration words
+   * - ``u_ctrl.o_outer_exp``
+     - at F
+     - Current references that imb_cc reads in the tick
    * - ``u_ctrl.u_sync.u_eng.o_reg``, ``.o_flags``
      - in the clock of ``u_ctrl.o_sync_done``
      - imb_sync register file and engine flags
@@ -299,6 +323,15 @@ instantiates ``imb_ctrl`` as ``u_ctrl`` so the same paths apply below it.
    * - ``u_ctrl.u_mod.u_eng.o_reg``, ``.o_flags``
      - in the clock of ``u_ctrl.o_mod_done``
      - imb_mod register file and engine flags
+   * - ``u_ctrl.u_outer.u_eng.o_reg``, ``.o_flags``
+     - in the clock of ``u_ctrl.o_outer_done``
+     - imb_outer register file and engine flags, in the ticks it runs
+   * - ``u_ctrl.o_outer_stat``
+     - at the next F
+     - Supervisor state and the outer ticks spent in it
+   * - ``u_ctrl.o_sup_trip_evt``, ``u_ctrl.o_sup_change_evt``
+     - every clock from F to the next F
+     - Supervisor events of the tick
    * - ``u_ctrl.o_shadow_req``, ``u_ctrl.o_shadow``, ``u_ctrl.o_cmp_sat``
      - at the shadow request
      - Compare values, levels and the compare saturation flag

@@ -8,11 +8,16 @@ rtl/common/imb_rst_sync.sv
 rtl/ctrl/imb_cc.sv
 rtl/ctrl/imb_ctrl.sv
 rtl/ctrl/imb_mod.sv
+rtl/ctrl/imb_outer_divsqrt.sv
+rtl/ctrl/imb_outer_sup.sv
 rtl/ctrl/imb_outer.sv
 rtl/ctrl/imb_sync.sv
 rtl/eng/imb_cordic.sv
 rtl/eng/imb_eng.sv
 rtl/eng/imb_eng_check.sv
+rtl/prot/imb_prot_sinc2.sv
+rtl/prot/imb_prot_cmp.sv
+rtl/prot/imb_prot_pin.sv
 rtl/prot/imb_prot.sv
 rtl/pwm/imb_pwm.sv
 rtl/pwm/imb_pwm_carrier.sv
@@ -22,6 +27,7 @@ rtl/pwm/imb_pwm_mod.sv
 rtl/regs/imb_regs.sv
 rtl/regs/imb_regs_bank.sv
 rtl/regs/imb_regs_cfg.sv
+rtl/regs/imb_rec.sv
 rtl/sdm/imb_sdm.sv
 rtl/sdm/imb_sdm_capture.sv
 rtl/sdm/imb_sdm_dec.sv

@@ -52,6 +52,16 @@ module imb_top
   outer_stat_t outer_stat;
   outer_coef_t outer_coef;
   evt_t evt;
+  rec_cfg_t rec_cfg;
+  rec_stat_t rec_stat;
+  logic rec_start;
+  logic rec_rd;
+  logic [REC_IDX_W-1:0] rec_index;
+  logic rec_busy;
+  logic [REC_DATA_W-1:0] rec_data;
+  logic rec_trigger_evt;
+  logic rec_done_evt;
+  obs_t rec_obs;
 
   logic apex;
   logic apex_peak;
@@ -161,6 +171,13 @@ module imb_top
       .o_outer_cfg(outer_cfg),
       .i_outer_stat(outer_stat),
       .o_outer_coef(outer_coef),
+      .o_rec_cfg  (rec_cfg),
+      .o_rec_start(rec_start),
+      .i_rec_stat (rec_stat),
+      .o_rec_rd   (rec_rd),
+      .o_rec_index(rec_index),
+      .i_rec_busy (rec_busy),
+      .i_rec_data (rec_data),
       .i_ofs_wr   (ofs_wr),
       .i_ofs_ch   (ofs_ch),
       .i_ofs_val  (ofs_val),
@@ -351,7 +368,35 @@ module imb_top
     evt.clear_refused = clear_refused_evt;
     evt.sup_trip = sup_trip_evt;
     evt.sup_change = sup_change_evt;
+    evt.rec_trigger = rec_trigger_evt;
+    evt.rec_done = rec_done_evt;
   end
+
+  // add the fault state to the recorded state word
+  always_comb begin
+    rec_obs = obs;
+    rec_obs[OBS_STATE][16+:$bits(fault_e)] = prot_stat.first;
+    rec_obs[OBS_STATE][24] = trip;
+  end
+
+  // fault recorder
+  imb_rec u_rec (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (rec_cfg),
+      .i_start      (rec_start),
+      .i_apex       (apex),
+      .i_fault_evt  (fault_evt),
+      .i_sup_state  (outer_stat.state),
+      .i_obs        (rec_obs),
+      .i_rd         (rec_rd),
+      .i_rd_index   (rec_index),
+      .o_busy       (rec_busy),
+      .o_rd_data    (rec_data),
+      .o_stat       (rec_stat),
+      .o_trigger_evt(rec_trigger_evt),
+      .o_done_evt   (rec_done_evt)
+  );
 
   // gather chip state
   always_comb begin
@@ -372,7 +417,6 @@ module imb_top
     outer_done,
     outer_exp,
     dc_exp,
-    obs,
     carrier,
     tick,
     sync_exp,
