@@ -1,13 +1,16 @@
 Reference model
 ===============
 
-The reference model is the Python package ``imb_model`` in ``dv/model``. It
-has two parts. The integer model computes one control tick of imb_ctrl bit
-for bit: the engines of imb_sync, imb_cc and imb_mod, their side logic and
-the shared CORDIC. The floating-point model covers the current loop and the
-LCL plant and is used for gain tuning (doc/tuning.rst). The model is written
-from the unit specifications and the shared packages only, never from the
-RTL.
+The reference model is the Python package ``imb_model`` in ``dv/model``. Its
+integer model computes one control tick of imb_ctrl bit for bit: the engines
+of imb_sync, imb_cc, imb_mod and imb_outer, their side logic, the shared
+CORDIC and the helper of imb_outer. Beside it sit four floating-point
+models: an exact twin of the integer model that bounds its rounding error,
+real-number models of imb_cc and imb_outer written from their equations
+rather than their schedules, and a loop model of the current controller and
+the LCL plant that is used for gain tuning (doc/tuning.rst). The package is
+written from the unit specifications and the shared packages only, never
+from the RTL.
 
 The package needs Python 3.11 with NumPy and SciPy.
 
@@ -28,57 +31,98 @@ Integer model
    * - ``cordic_port.py``
      - Slot check and result timing of the shared CORDIC
    * - ``tables.py``
-     - Reads the schedule tables out of doc/cc.rst, doc/mod.rst and
-       doc/sync.rst
+     - Reads the schedule tables out of doc/sync.rst, doc/cc.rst,
+       doc/mod.rst and doc/outer.rst, and the clocks of the supervisor and
+       the helper out of doc/outer.rst
    * - ``pkg.py``
-     - Reads ``CORDIC_SLOTS`` and ``CORDIC_LAT`` from imb_sched_pkg
+     - Reads ``CORDIC_SLOTS``, ``CORDIC_LAT`` and the register file sizes
+       (``SYNC_N_REGS``, ``CC_N_REGS``, ``MOD_N_REGS``, ``OUTER_N_REGS``)
+       from imb_sched_pkg
    * - ``ctrl.py``
      - One class per unit with its engine inputs, conditions, limit pairs,
-       CORDIC requests and exports, and ``CtrlModel``, which runs them
-       together
+       CORDIC requests and exports, the supervisor and helper of imb_outer,
+       and ``CtrlModel``, which runs them together
    * - ``ticklog.py``, ``compare.py``
      - Tick log reader and writer, and the comparison against a logged run
+   * - ``current.py``, ``outer.py``
+     - imb_cc and imb_outer in real numbers, and the checks that replay the
+       integer model through them
+   * - ``loop.py``, ``tuning.py``
+     - Floating-point current loop with the LCL plant, and the gain search
 
 The schedules are taken from the tables in the unit specifications each time
 the model is built, so a change to a table reaches the model without an edit.
-A table that does not parse, or that reads a register less than three steps
-after writing it, stops the model with an error.
+A table that does not parse, that reads a register less than three steps
+after writing it, or that uses a register beyond the size in imb_sched_pkg
+stops the model with an error.
 
 Tick execution
 ~~~~~~~~~~~~~~
 
 ``CtrlModel.run_tick`` takes the inputs of one tick: the twelve raw words and
-the normalisation word of the frame, ``run``, the outer phase, T_HALF and the
-three active banks. At F every unit latches them, and the tick-crossing
-results move from their next to their current copy. The model then steps all
-three engines together, one clock at a time from F. In every clock it
-evaluates, against the state at the start of the clock:
+the normalisation word of the frame, ``run``, ``tripped``, the outer phase,
+T_HALF, the four active banks and the outer configuration words. At F every
+unit latches them, and the tick-crossing results move from their next to
+their current copy. imb_outer runs only in a tick whose outer phase is 1.
+The model then steps the engines together, one clock at a time from F, until
+the last CORDIC result of the tick (the limit scale of imb_mod at F+318). In
+every clock it evaluates, against the state at the start of the clock:
 
-#. the CORDIC result that becomes valid in that clock,
+#. the CORDIC result and the helper result that become valid in that clock,
 #. the operand read of step c-1 and the write-back of step c-3 of each
    engine, with the conditions and limit pairs of the write-back clock,
-#. the side logic of each unit (CORDIC requests, shadow request, exports).
+#. the side logic of each unit (CORDIC requests, supervisor evaluation,
+   helper starts, shadow request, exports).
 
 Only then do the writes of the clock land. A value written in clock c is
 therefore seen from clock c+1 on, in this unit and in the others, as the
 engine specification requires. The register file and flags of a unit are
 taken in the clock of its ``o_done``, and the shadow set in the clock of the
-shadow request.
+shadow request. The tick ends with the apex that follows it, at which a
+complete next copy of the outer references becomes the current copy.
 
 The output of a tick is every engine register file and its flags, the sync
-flags, the shadow set and ``cmp_sat``. The model starts from the reset
-values of the specifications, so a comparison must start at the first tick
-after reset.
+flags, the shadow set and ``cmp_sat``, the outer references that imb_cc read
+in the tick, and the supervisor state, its tick count and its two events.
+The model starts from the reset values of the specifications, so a
+comparison must start at the first tick after reset.
 
-Adding a unit
-~~~~~~~~~~~~~
+What the model covers
+~~~~~~~~~~~~~~~~~~~~~
 
-A unit is a subclass of ``Unit`` in ``ctrl.py`` that returns its table and
-register reset values and answers ``a_ext``, ``b_ext``, ``cond`` and
-``limit`` for its own engine. ``side`` runs once per clock for requests and
-exports. The negative-sequence controller of imb_cc fills reserved steps of
-the imb_cc table, so it needs only new engine inputs in ``CcUnit``. imb_outer
-joins as a fourth unit in ``CtrlModel.unit_list`` with its own log records.
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Covered
+     - Not covered
+   * - imb_sync, imb_cc, imb_mod, imb_outer
+     - Every engine step, condition, limit pair, flag and external operand,
+       the host or outer reference select of imb_cc, the limit scale and
+       backstop flag of imb_mod, the supervisor, envelope counters, helper
+       and reference copies of imb_outer
+     - Valid bits of the exports, ``o_norm``, ``o_obs`` and the assertions,
+       which the RTL checks itself
+   * - CORDIC
+     - Results and their clocks for every slot
+     - Requests outside a slot, which stop the model with an error
+   * - Inputs
+     - Values at F (``run``, banks, T_HALF, configuration), and ``tripped``
+       in the supervisor clock from its value at F and its logged changes
+     - A change of the configuration inside a tick. The model applies the
+       words logged at F to the whole tick, so a test changes them only at
+       the apex
+   * - Timing
+     - Clocks from F
+     - The apex position, which the model takes as after the last outer
+       write-back and before the next F
+   * - Other units
+     - None
+     - imb_sdm, imb_prot, imb_pwm, imb_seq, imb_regs and the recorder. Their
+       results enter as logged inputs, and the latency comes from the log
+   * - Reset
+     - The reset state at the first logged tick
+     - A reset inside a tick. The logger starts a new file after a reset
 
 Comparison
 ----------
@@ -88,40 +132,50 @@ You replay a tick log with::
    cd dv/model
    python3 -m imb_model.compare --bound PATH/tick.log
 
-The reader accepts the records of doc/interface.rst (``T``, ``F``, ``P``,
-``B``, ``R``, ``S``, ``L``) and one more, ``Y <sync flags>``, that the
-control datapath harness writes in the clock of the imb_sync ``o_done``. Any
-other line, a repeated record in one tick, or a record before the first
-``T`` is an error. The comparison fails on:
+The reader accepts the records of doc/testbench.rst (``T``, ``F``, ``P``,
+``B``, ``C``, ``X``, ``K``, ``R``, ``S``, ``L``, ``Y``, ``E``). Any other
+line, a repeated record in one tick, or a record before the first ``T`` is
+an error.
+The comparison fails on:
 
-* a tick without an ``R`` record for a unit, an ``S`` record, or a bank,
+* a tick without an ``R`` record for every unit that ran, an ``S`` record,
+  a bank or the configuration,
+* an ``R`` record of imb_outer in a tick that is not an outer tick, or an
+  ``R`` record whose length differs from the register file size,
 * any bit of difference in a register file, the flags, the shadow set,
-  ``cmp_sat`` or, where logged, the sync flags,
-* a tick other than the last without an ``L`` record, or a latency above 480
-  clocks.
+  ``cmp_sat``, the sync flags, the outer references or the supervisor
+  record,
+* a tick other than the last without an ``L`` or ``E`` record, or a latency
+  above 480 clocks.
 
-It stops at the first tick that differs and prints the tick number, the log
-line, and every differing register with its name and both values.
+The last tick of a file may lack its imb_outer record and its ``E`` record,
+because a reset or the end of the run can cut it after the other units. The
+comparison stops at the first tick that differs and prints the tick number,
+the log line, and every differing register with its name and both values.
 
 Error bounds
 ------------
 
 The exact twin of the integer model runs the same schedules with real
 numbers. Its engine skips every rounding and saturation, ``B_REG`` and the
-rounding of sin, cos and omega to 18 bits become plain divisions, and the
-CORDIC returns exact cosines, sines, magnitudes, angles and quotients. For
-every tick the twin is loaded with the state of the integer model at F and
-runs the tick. The difference between the two, taken on every register that
-a table writes, is the fixed-point error of one tick. It is reported and not
+rounding of sin, cos, omega and the ``q15`` operands of imb_outer to 18 bits
+become plain divisions, the CORDIC returns exact cosines, sines, magnitudes,
+angles and quotients, and the helper of imb_outer divides and takes roots
+exactly. For every tick
+the twin is loaded with the state of the integer model at F and runs the
+tick. The difference between the two, taken on every register that a table
+writes, is the fixed-point error of one tick. It is reported and not
 checked.
 
-A tick is left out of the bound when one of its raw words lies outside the
-modulator range, when the twin takes another branch (a flag, the angle wrap
-or the voltage condition of imb_sync), or when an exact value leaves the
-32-bit range. Those differences are behaviour, not rounding. Errors are in
-LSBs of each register's own format.
+A tick is left out of the bound when one of its raw words, or one in the
+300 ticks before it, lies outside the modulator range, when the twin takes
+another branch (a flag, the angle wrap or the voltage condition of
+imb_sync), or when an exact value leaves the 32-bit range. Those differences
+are behaviour, not rounding. The DDSRF filters and the DSOGI carry a frame
+outside the range for about 300 ticks and drive the registers to hundreds of
+per unit meanwhile. Errors are in LSBs of each register's own format.
 
-.. list-table:: Largest one-tick error over the three ctrl_random runs (4,367 of 4,500 ticks used)
+.. list-table:: Largest one-tick error over the three ctrl_random runs (1,971 of 4,500 ticks used)
    :header-rows: 1
 
    * - Registers
@@ -130,38 +184,150 @@ LSBs of each register's own format.
    * - Normalised raw words (all units)
      - Q12.20
      - 0.5 LSB
-   * - Calibrated voltages and currents, Clarke, Park, errors
-     - Q12.20
-     - 3.3 LSB
-   * - imb_cc damping term and voltage references
-     - Q12.20
-     - 9.6 LSB
-   * - imb_cc omega times current (omega rounded to 14 fraction bits)
-     - Q12.20
-     - 42 LSB
    * - imb_sync DSOGI states, sequences, v+dq and v-dq, magnitudes
      - Q12.20
-     - 23 LSB
+     - 2.7 LSB
    * - imb_sync omega, integrator, angles
      - Q12.20, Q4.28
-     - 6.3 LSB
+     - 4.9 LSB
    * - imb_sync sin and cos for the next tick
      - Q2.16
      - 0.9 LSB
+   * - imb_cc calibrated currents, Clarke, damping term
+     - Q12.20
+     - 8.0 LSB
+   * - imb_cc integrators and tracking differences of both sequences
+     - Q12.20
+     - 1.1 LSB
+   * - imb_cc DDSRF filter states
+     - Q12.20
+     - 1.2 LSB
+   * - imb_cc decoupled dq currents and errors
+     - Q12.20
+     - 41 LSB
+   * - imb_cc omega times current (omega rounded to 14 fraction bits)
+     - Q12.20
+     - 101 LSB
+   * - imb_cc voltage references
+     - Q12.20
+     - 48 LSB
    * - imb_mod reciprocals of Vp and Vn
      - Q3.28
-     - 3,800 LSB (1.4e-5)
-   * - imb_mod vectors, phases and zero sequence
+     - 1,900 LSB (7e-6)
+   * - imb_mod vectors, phases, zero sequence and duties
      - Q12.20
-     - 16 LSB
-   * - imb_mod duties
-     - Q12.20
-     - 31 LSB
+     - 56 LSB
    * - imb_mod compare values
      - clocks
      - 0.6
+   * - imb_outer link error, hinges, iq+ and negative-sequence references
+     - Q12.20
+     - 11 LSB
+   * - imb_outer factors and radicand of ``id_max``
+     - Q12.20
+     - 28 LSB
+   * - imb_outer integrator, id+ reference
+     - Q12.20
+     - 3,500 LSB
 
-The largest Q12.20 error, 42 LSBs, is 4e-5 pu.
+The largest Q12.20 error outside imb_outer, 101 LSBs, is 1e-4 pu. The errors
+of the decoupled currents come from the products with sin and cos of 2 theta,
+which ``B_REG`` rounds to Q2.16. The id+ reference and the integrator of
+imb_outer are clamped to ``id_max``, the root of the radicand. Where the
+radicand is close to zero, the root turns its error of a few LSBs into a step
+of up to 0.0034 pu.
+
+Current controller in real numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``current.py`` holds ``CcFloat``, one tick of imb_cc written from the
+Controller section of doc/cc.rst: calibration, Clarke, Park of both frames,
+DDSRF decoupling, errors, tracking differences, integrators, both outputs
+and the filters, with no rounding and without the schedule. ``CcCheck``
+replays every tick of a comparison through it. The float starts from the
+register words that the integer model left in the previous tick and reads
+the same inputs, and it takes the integrator conditions from the engine
+flags of the integer model, so a tie on a sign does not count as an error.
+Differences are taken relative to the value where it exceeds 1 pu, and the
+ticks after a raw word outside the modulator range are left out.
+ctrl_random fails when a difference exceeds 2e-4 (pu, or relative above
+1 pu) in the damping term, the decoupled currents, the integrators, the
+voltage references or the filters.
+
+Outer loop in real numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``outer.py`` holds ``OuterFloat``, the controller and supervisor of
+doc/outer.rst written from the equations of its Controller and Supervisor
+sections with no rounding and without the schedule. ``OuterCheck`` replays
+every outer tick of a comparison through it. The float starts each outer
+tick from the integer state of the previous one and reads the same inputs,
+so the differences are the error of one tick. The scale k has 16 fractional
+bits, so the reference errors are taken relative to the sum
+s = ``|iq_t| + in_mag`` wherever s exceeds 1 pu, and id+ is compared as its
+square.
+
+``model_outer`` runs the integer model on 2,400 synthetic ticks with a new
+outer bank, configuration and grid every 48 ticks (``IMAX`` over its whole
+range, large DC-link errors so that id+ meets its clamp) and applies the
+checks below. ctrl_random prints the same figures for its own runs.
+
+.. list-table:: Checks of ``OuterCheck``
+   :header-rows: 1
+
+   * - Check
+     - Bound
+   * - Supervisor state and tick count
+     - Equal on every outer tick
+   * - Square of id+
+     - 5e-4 pu^2
+   * - iq+, id- and iq-
+     - 2e-4 pu
+   * - Peak current ``hypot(id+, iq+) + hypot(id-, iq-)`` above ``IMAX``,
+       wherever d = ``IMAX - |I-|`` is at least 0.1 pu
+     - 1e-4 pu, the figure that doc/outer.rst gives
+
+Loop model
+~~~~~~~~~~
+
+``loop.py`` closes the positive-sequence current controller around the LCL
+plant and a Thevenin grid in alpha-beta, with the transport delay of the
+design, and ``tuning.py`` searches the gains. The controller follows the
+positive frame of doc/cc.rst, including the vector limit of imb_mod (the
+whole vector is scaled and keeps its angle) and the back-calculation of the
+integrators against the scale of the previous tick with ``k_track``. It has
+no negative-sequence controller, no DDSRF decoupling and no outer loop, so
+its figures hold for a balanced grid.
+
+``python3 -m imb_model.tuning`` also holds an iq reference of -0.8 pu at a
+vector limit of 1.05 pu for 100 ticks at SCR 6 and then removes the limit.
+
+.. list-table:: Recovery from the limit in the loop model, reset gains
+   :header-rows: 1
+
+   * - ``k_track``
+     - Ticks limited
+     - iq at the release
+     - Overshoot after the release
+     - Error within 20 % of the step
+   * - 0 (integrators free)
+     - 100
+     - -0.525 pu
+     - 28.2 %
+     - after 81 ticks
+   * - 0.5 (reset value)
+     - 88
+     - -0.561 pu
+     - 0 %
+     - not within 300 ticks
+
+With the reset value the tracking term pulls the q integrator to about
++0.24 pu while the limit acts, against the sign of the error. After the
+release the proportional term takes the current to about -0.56 pu, and the
+integrator, with ``ki_ts`` at 2^-10, needs about a thousand ticks to remove
+the rest. The limit model is simpler than imb_mod (no zero sequence, a
+fixed limit), so the figures are a guide for the top-level windup test and
+are not checked.
 
 Tests
 -----
@@ -178,86 +344,48 @@ Tests
      - CORDIC results against the accuracy table of doc/cordic.rst and the
        special cases of linear vectoring
    * - ``model_compare``
-     - A 60-tick log written by the model passes, and twelve copies with one
-       fault each (a flipped register, flag, compare value or sync flag bit,
-       a missing record, a late tick, an unknown or short line, an empty
-       file) fail with the expected message
+     - A 60-tick log written by the model passes, and eighteen copies with
+       one fault each fail with the expected message: a flipped register,
+       flag, compare value, sync flag, outer register, outer reference or
+       supervisor field, a missing or stray record, a late tick, an unknown
+       or short line, an empty file. A log in which the supervisor trips
+       and the trip falls inside a tick passes, and fails without its ``K``
+       record
    * - ``model_tuning``
      - The default gains against the 5 % overshoot limit at SCR 6, the
        resonant poles from SCR 2 to a stiff grid, and the bank reset values
    * - ``model_loop``
      - A 0.2 pu current step at SCR 6 with the integer model closing the loop
        around the plant of doc/tuning.rst, against the 5 % overshoot limit
+       on the grid current
+   * - ``model_outer``
+     - The outer loop of the integer model against ``OuterFloat`` on random
+       banks, configurations and grids (above)
    * - ``ctrl_random``
-     - Three runs of 1,500 random ticks of imb_ctrl and imb_seq replayed
-       through the integer model (below)
+     - Three runs of 1,500 random ticks of the control datapath replayed
+       through the integer model, ``CcCheck`` and ``OuterCheck``
+       (doc/testbench.rst)
 
-Control datapath harness
-------------------------
+``model_loop`` measures the grid current of the plant in the dq frame at
+each sample. The decoupled id+ of imb_cc is printed beside it. In a step it
+runs ahead of the grid current for a few dozen ticks, because the DDSRF
+cross terms use filtered currents of the other sequence, so it is not the
+figure that the requirement bounds.
 
-``dv/tests/ctrl_random`` instantiates imb_ctrl as ``u_ctrl`` and imb_seq,
-with the three banks driven directly and no imb_regs. An apex comes every
-400 clocks (plus or minus 4) and the frame strobe 12 clocks after it, so a
-run of 1,500 ticks takes 600,000 clocks instead of 7.5 million. The shared
-tick logger writes ``tick.log`` in each run folder, and ``test.py`` replays
-it through the integer model.
-
-The frames come from a grid that moves in plausible ways: frequency drift
-and steps between 45 and 55 Hz, phase jumps of up to a quarter turn, sags to
-0.1 pu with up to 0.3 pu of negative sequence, currents up to 1.2 pu,
-unbalanced and sagging half-links, channel offsets, OSR changes between 32
-and 256, and a few fully random raw words. ``run`` toggles and the banks
-change at random apexes. Bank words move by 5 % around their reset values,
-and now and then by 50 % or to a random value, except the PLL gains, limits
-and tick constants, which only take the small changes so that the PLL can
-lock. Every change is kept inside the ranges that the unit specifications
-allow. The harness sets ``lock_ticks`` to 40 and ``los_ticks`` to 200 so a
-run can reach both flags. T_HALF changes only the compare scaling, and the
-grid keeps the 62.5 us step, because the PLL bank is scaled for it.
-
-.. list-table::
+.. list-table:: Results of the model tests
    :header-rows: 1
 
-   * - Run
-     - Seed
-     - Disturbance rate
-   * - 1
-     - 1
-     - 30 %
-   * - 2
-     - 2
-     - 100 %
-   * - 3
-     - 3
-     - 300 %
-
-A run fails on a cycle watchdog, a unit that does not finish within 480
-clocks of F, a tick without exactly one done per unit and one shadow
-request, an overrun or watchdog event of imb_seq, or a latency above 480
-clocks.
-
-.. list-table:: Results of ``make test-ctrl_random``
-   :header-rows: 1
-
-   * - Run
-     - Ticks matching the model
-     - Worst latency
-     - Simulation speed
-   * - 1
-     - 1,500 of 1,500
-     - 261 clocks
-     - 339,000 clocks/s
-   * - 2
-     - 1,500 of 1,500
-     - 261 clocks
-     - 338,000 clocks/s
-   * - 3
-     - 1,500 of 1,500
-     - 261 clocks
-     - 316,000 clocks/s
-
-The speed was measured on a machine shared with other builds and reached
-540,000 clocks per second on a quieter one. A run takes under 2 s, and the
-replay of all three runs, with the exact twin, about 30 s. Each of the
-four sync flags (``locked``, ``loss_of_sync``, ``phase_jump`` and
-``freq_clamp``) was set in some ticks of the three runs.
+   * - Test
+     - Result
+   * - ``model_engine``, ``model_cordic``, ``model_compare``
+     - Pass
+   * - ``model_tuning``
+     - Pass, 2.85 % overshoot at SCR 6
+   * - ``model_loop``
+     - Pass, 3.72 % overshoot of the grid current, 90 % of the step after
+       25 ticks, no tick at the limit. The decoupled id+ of imb_cc peaks at
+       13.9 % above the reference
+   * - ``model_outer``
+     - Pass over 600 outer ticks: id+ squared within 2.5e-5, iq+ within
+       1.5e-5, id- and iq- within 4.6e-6, peak current at most 8.6e-6 pu
+       above ``IMAX``

@@ -17,12 +17,14 @@ class Mismatch(Exception):
 
 
 def tick_inputs(tick):
-    missing = [name for name in ("raw", "norm", "t_half") if getattr(tick, name) is None]
+    missing = [name for name in ("raw", "norm", "t_half", "outer_cfg")
+               if getattr(tick, name) is None]
     missing += [f"{unit} bank" for unit in UNITS if unit not in tick.banks]
     if missing:
         raise LogError(f"tick {tick.number} (line {tick.line}): no {', '.join(missing)}")
     return TickInputs(raw=tick.raw, norm=tick.norm, run=tick.run, outer_phase=tick.outer_phase,
-                      t_half=tick.t_half, banks=tick.banks)
+                      t_half=tick.t_half, banks=tick.banks, tripped=tick.tripped,
+                      outer_cfg=tick.outer_cfg, tripped_changes=tick.tripped_changes)
 
 
 def check_latency(ticks, limit=LATENCY_MAX):
@@ -42,21 +44,30 @@ def check_latency(ticks, limit=LATENCY_MAX):
 class ErrorBound:
     """Largest difference between the integer model and its exact twin, per register.
 
-    A tick counts only when its raw words lie inside the modulator range, the
-    twin took the same branches (flags, wrap and voltage conditions), and no
-    exact value left the 32-bit range, because a saturation or another branch
-    is a difference of behaviour and not of arithmetic.
+    A tick counts only when its raw words lie inside the modulator range and
+    no raw word outside it came in the ticks before, the twin took the same
+    branches (flags, wrap and voltage conditions), and no exact value left
+    the 32-bit range, because a saturation or another branch is a difference
+    of behaviour and not of arithmetic.
     """
+
+    # ticks that the filters of imb_sync and imb_cc need to forget a bad frame
+    SETTLE_TICKS = 300
 
     def __init__(self):
         self.worst = {}
         self.used = 0
         self.skipped = 0
+        self.settling = 0
 
     def usable(self, inputs, out, exact_out, model, exact):
         _, _, osr = norm_fields(inputs.norm)
         full = osr ** 3
         if any(abs(to_signed(raw, 26)) > full for raw in inputs.raw):
+            self.settling = self.SETTLE_TICKS
+            return False
+        if self.settling:
+            self.settling -= 1
             return False
         if out.flags != exact_out.flags or out.sync_flags != exact_out.sync_flags:
             return False
@@ -72,27 +83,35 @@ class ErrorBound:
             self.skipped += 1
             return
         self.used += 1
-        for unit in model.units:
+        for unit in out.regs:
             for index, name in model.reg_names(unit).items():
                 error = abs(exact_out.regs[unit][index] - to_signed(out.regs[unit][index], 32))
                 if error > self.worst.get((unit, index), (-1.0, name))[0]:
                     self.worst[(unit, index)] = (error, name)
 
     def report(self, model):
-        lines = [f"  {self.used} ticks used, {self.skipped} left out (saturation, other branch "
-                 f"or raw word outside the modulator range)"]
+        lines = [f"  {self.used} ticks used, {self.skipped} left out (saturation, other branch, "
+                 f"or a raw word outside the modulator range in the last {self.SETTLE_TICKS} "
+                 f"ticks)"]
         for (unit, index), (error, name) in sorted(self.worst.items()):
             lines.append(f"  {unit:4s} r{index:<2d} {name:36s} {error:10.1f} LSB")
         return lines
 
 
-def compare_ticks(ticks, model=None, bound=None, progress=None):
-    """Replay the logged inputs and return the number of ticks that matched."""
+def compare_ticks(ticks, model=None, bound=None, progress=None, observe=None):
+    """Replay the logged inputs and return the number of ticks that matched.
+
+    observe(tick, model, out) runs after every matching tick, for coverage and
+    the real-number checks.
+    """
     model = model or CtrlModel()
     exact = model.exact_twin() if bound is not None else None
     model.reset()
+    if bound is not None:
+        bound.settling = 0
 
     for count, tick in enumerate(ticks):
+        last = count == len(ticks) - 1
         inputs = tick_inputs(tick)
         if exact is not None:
             exact.load_state(model)
@@ -101,11 +120,21 @@ def compare_ticks(ticks, model=None, bound=None, progress=None):
         problems = []
 
         for unit in model.units:
+            if unit not in out.regs:
+                if unit in tick.regs:
+                    problems.append(f"{unit} registers logged in a tick in which the unit "
+                                    f"does not run")
+                continue
+            if unit not in tick.regs and last and unit == "outer":
+                continue
             if unit not in tick.regs:
                 raise Mismatch(f"tick {tick.number}: no R record for {unit}")
             seen = tick.regs[unit]
             expected = out.regs[unit]
-            for index in range(64):
+            if len(seen) != len(expected):
+                raise Mismatch(f"tick {tick.number}: {len(seen)} {unit} registers logged, "
+                               f"{len(expected)} in the model")
+            for index in range(len(expected)):
                 if seen[index] != expected[index]:
                     problems.append(f"{unit} r{index} ({model.reg_name(unit, index)}): "
                                     f"expected {expected[index]:08x} seen {seen[index]:08x}")
@@ -125,6 +154,22 @@ def compare_ticks(ticks, model=None, bound=None, progress=None):
                 and tick.sync_flags != out.sync_flags:
             problems.append(f"sync flags: expected {out.sync_flags:x} seen {tick.sync_flags:x}")
 
+        # outer references read in this tick and the supervisor at its end
+        if out.outer_exp is not None:
+            if tick.outer_exp is None:
+                raise Mismatch(f"tick {tick.number}: no X record")
+            names = ("id_p_ref", "iq_p_ref", "id_n_ref", "iq_n_ref", "ref_cur_valid")
+            for name, seen, expected in zip(names, tick.outer_exp, out.outer_exp):
+                if seen != expected:
+                    problems.append(f"outer {name}: expected {expected:x} seen {seen:x}")
+        if out.supervisor is not None:
+            if tick.supervisor is None and not last:
+                raise Mismatch(f"tick {tick.number}: no E record")
+            names = ("state", "state_ticks", "trip events", "change events")
+            for name, seen, expected in zip(names, tick.supervisor or (), out.supervisor):
+                if seen != expected:
+                    problems.append(f"supervisor {name}: expected {expected} seen {seen}")
+
         if exact is not None and not problems:
             bound.add_tick(inputs, out, exact_out, model, exact)
 
@@ -133,6 +178,8 @@ def compare_ticks(ticks, model=None, bound=None, progress=None):
             more = f"\n  ... {len(problems) - 12} more" if len(problems) > 12 else ""
             raise Mismatch(f"first mismatch in tick {tick.number} (log line {tick.line}):\n"
                            f"  {detail}{more}")
+        if observe is not None:
+            observe(tick, model, out)
         if progress and count % progress == 0:
             print(f"  tick {tick.number} matches")
     return len(ticks)

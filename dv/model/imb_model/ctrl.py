@@ -1,7 +1,8 @@
 """Bit-exact model of one control tick"""
+import math
 from dataclasses import dataclass, field
 
-from . import tables
+from . import pkg, tables
 from .cordic_port import OWN_MOD, OWN_SYNC, CordicPort
 from .engine import Engine, sat, to_signed, to_unsigned
 
@@ -19,6 +20,9 @@ class TickInputs:
     outer_phase: int
     t_half: int
     banks: dict
+    tripped: int = 0
+    outer_cfg: list = None
+    tripped_changes: list = field(default_factory=list)
 
 
 @dataclass
@@ -27,6 +31,13 @@ class TickOutputs:
     flags: dict = field(default_factory=dict)
     shadow: tuple = None
     sync_flags: int = None
+    outer_exp: tuple = None
+    supervisor: tuple = None
+
+
+def outer_mode(cfg):
+    """OUTER_MODE word of the configuration region, 0 when none is given."""
+    return cfg[0] if cfg else 0
 
 
 def norm_fields(norm):
@@ -106,11 +117,29 @@ class Unit:
 
 class CcUnit(Unit):
     name = "cc"
-    carried = ("run_r",)
+    carried = ("run_r", "host_ref_r")
+
+    # bank words of the host references id+, iq+, id-, iq-
+    HOST_REF_WORDS = (19, 20, 23, 24)
+    INT_MAX_WORD = 17
+    OUT_MAX_WORD = 18
 
     def __init__(self, ctrl, exact=False):
-        super().__init__(ctrl, tables.cc_table(), [0] * 64, exact)
+        super().__init__(ctrl, tables.cc_table(), [0] * ctrl.reg_counts["cc"], exact)
         self.reg_names = tables.cc_names()
+
+    def reset(self):
+        super().reset()
+        self.host_ref_r = 0
+
+    def start(self, inputs):
+        super().start(inputs)
+        self.host_ref_r = outer_mode(inputs.outer_cfg) & 1
+
+    def references(self):
+        if self.host_ref_r:
+            return [to_signed(self.coef(word), 32) for word in self.HOST_REF_WORDS]
+        return list(self.ctrl.outer.ref_cur)
 
     def a_ext(self, index, number):
         if index < 6:
@@ -120,7 +149,19 @@ class CcUnit(Unit):
             return sync.vp_d()
         if index == 7:
             return sync.vp_q()
+        if index == 8:
+            return sync.vn_d()
+        if index == 9:
+            return sync.vn_q()
+        if index == 10:
+            return sync.sin_cur * 16
+        if 11 <= index <= 14:
+            return self.references()[index - 11]
         return 0
+
+    def omega_b(self):
+        omega = self.ctrl.sync.omega_cur
+        return omega / 64 if self.exact else sat((omega + 32) >> 6, 18)
 
     def b_ext(self, index, number):
         sync = self.ctrl.sync
@@ -131,38 +172,47 @@ class CcUnit(Unit):
         if index == 2:
             return sync.sin_cur
         if index == 3:
-            omega = sync.omega_cur
-            return omega / 64 if self.exact else sat((omega + 32) >> 6, 18)
+            return self.omega_b()
+        if index == 4:
+            return -self.omega_b() if self.exact else sat(-self.omega_b(), 18)
+        if index == 5:
+            return self.ctrl.mod.scale_cur - 65536
         return 0
 
     def limit(self, pair):
         if pair in (1, 2):
-            high = to_signed(self.coef(16 + pair), 32)
+            high = to_signed(self.coef(self.INT_MAX_WORD if pair == 1 else self.OUT_MAX_WORD), 32)
             return ~high, high
         return 0, 0
 
     def cond(self, index, number):
         flags = self.engine.flags
-        limit = self.ctrl.mod.limit_cur
+        saturated = self.ctrl.mod.sat_cur
         if index == 0:
             return self.run_r
-        if index == 1:
-            return self.run_r and not (limit and flags[0] == flags[2])
-        if index == 2:
-            return self.run_r and not (limit and flags[1] == flags[3])
+        if 1 <= index <= 4:
+            error, output = ((0, 2), (1, 3), (4, 6), (5, 7))[index - 1]
+            return self.run_r and not (saturated and flags[error] == flags[output])
         return 0
+
+    def error_output_signs(self):
+        """Signs of the four errors of this tick and the four outputs (ed+, eq+, ed-, eq-)."""
+        flags = self.engine.flags
+        return (flags[0], flags[1], flags[4], flags[5]), (flags[2], flags[3], flags[6], flags[7])
 
 
 class ModUnit(Unit):
     name = "mod"
-    carried = ("run_r", "t_half", "limit_cur", "limit_next")
+    carried = ("run_r", "t_half", "limit_cur", "limit_next", "sat_cur", "sat_next", "scale_cur",
+               "scale_next")
+    SCALE_ONE = 65536
 
     # operands of the unit's CORDIC requests, in slot order
     DIVIDEND_P = 0x001FFF80
     DIVIDEND_N = to_signed(0xFFE00080, 32)
 
     def __init__(self, ctrl, exact=False):
-        super().__init__(ctrl, tables.mod_table(), [0] * 64, exact)
+        super().__init__(ctrl, tables.mod_table(), [0] * ctrl.reg_counts["mod"], exact)
         self.reg_names = tables.mod_names()
 
     def reset(self):
@@ -170,12 +220,20 @@ class ModUnit(Unit):
         self.t_half = 0
         self.limit_cur = 0
         self.limit_next = 0
+        self.sat_cur = 0
+        self.sat_next = 0
+        self.scale_cur = self.SCALE_ONE
+        self.scale_next = self.SCALE_ONE
+        self.scale_due = None
         self.shadow = None
 
     def start(self, inputs):
         super().start(inputs)
         self.t_half = inputs.t_half & 0xFFFF
         self.limit_cur = self.limit_next
+        self.sat_cur = self.sat_next
+        self.scale_cur = self.scale_next
+        self.scale_due = None
         self.shadow = None
 
     def a_ext(self, index, number):
@@ -252,6 +310,22 @@ class ModUnit(Unit):
                 cordic.request(clock, OWN_MOD, mode, regs[13], regs[14], 0)
             elif number == 3:
                 cordic.request(clock, OWN_MOD, mode, regs[6], 0, cordic.z)
+            elif number == 4:
+                cordic.request(clock, OWN_MOD, mode, regs[15], regs[6], 0)
+                self.scale_due = clock + cordic.latency
+
+        # take the limit scale in the valid clock of its quotient
+        if clock == self.scale_due and cordic.valid and cordic.owner == OWN_MOD:
+            flags = self.engine.flags
+            cmp_sat = int(flags[3] or flags[4] or flags[5])
+            if not flags[0]:
+                self.scale_next = self.SCALE_ONE
+            elif self.exact:
+                self.scale_next = cordic.z / 16
+            else:
+                self.scale_next = (cordic.z + 8) >> 4
+            self.limit_next = int(flags[0] or cmp_sat)
+            self.sat_next = cmp_sat
 
         # shadow request in the write-back clock of the last step
         if clock == self.engine.n_steps + 2:
@@ -260,7 +334,6 @@ class ModUnit(Unit):
             upper = sum(int(regs[27 + p] >= 0) << p for p in range(3))
             cmp_sat = int(flags[3] or flags[4] or flags[5])
             self.shadow = cmp + (upper, cmp_sat)
-            self.limit_next = int(flags[0] or cmp_sat)
 
 
 class SyncUnit(Unit):
@@ -272,7 +345,7 @@ class SyncUnit(Unit):
     COUNT_MAX = 0xFFFF
 
     def __init__(self, ctrl, exact=False):
-        reset = [self.RESET.get(index, 0) for index in range(64)]
+        reset = [self.RESET.get(index, 0) for index in range(ctrl.reg_counts["sync"])]
         super().__init__(ctrl, tables.sync_table(), reset, exact)
         self.reg_names = tables.sync_names()
 
@@ -313,6 +386,18 @@ class SyncUnit(Unit):
 
     def vp_q(self):
         return self.regs[28]
+
+    def vn_d(self):
+        return self.regs[29]
+
+    def vn_q(self):
+        return self.regs[30]
+
+    def vp_mag(self):
+        return self.regs[32]
+
+    def vn_mag(self):
+        return self.regs[33]
 
     def flag_word(self):
         return self.flags_r
@@ -438,16 +523,250 @@ class SyncUnit(Unit):
         self.flags_r = (locked << 3) | (phase_jump << 2) | (loss << 1) | int(clamp)
 
 
+SUP_NORMAL, SUP_SAG, SUP_RECOVERY, SUP_TRIP = range(4)
+COUNT_MAX = 0xFFFF
+
+
+def helper_divide(numerator, denominator, exact=False):
+    """Divide of the outer helper: 65536 when N >= D, else floor(N * 65536 / D), unsigned."""
+    if not exact:
+        numerator &= 0xFFFFFFFF
+        denominator &= 0xFFFFFFFF
+    if numerator >= denominator:
+        return 65536
+    return numerator * 65536 / denominator if exact else (numerator << 16) // denominator
+
+
+def helper_root(radicand, exact=False):
+    """Root of the outer helper: floor(sqrt(R * 2^20)), 0 for R < 0."""
+    if radicand < 0:
+        return 0
+    return math.sqrt(radicand * (1 << 20)) if exact else math.isqrt(int(radicand) << 20)
+
+
+def round_q(value, fraction, exact=False):
+    """Q12.20 to an 18-bit word with the given fraction bits, rounding half up, saturated."""
+    shift = 20 - fraction
+    if exact:
+        return value / (1 << shift)
+    return sat((value + (1 << (shift - 1))) >> shift, 18)
+
+
+class OuterUnit(Unit):
+    """imb_outer: engine, supervisor, helper and the reference copies."""
+
+    name = "outer"
+    carried = ("run_r", "state", "state_ticks", "env_count", "helper", "written", "ref_cur",
+               "droop_r")
+
+    NEXT_REFS = (3, 4, 5, 6)
+    OUTER_PHASE = 1
+    IMAX_WORD = 6
+    K_NEG_WORD = 15
+
+    def __init__(self, ctrl, exact=False):
+        super().__init__(ctrl, tables.outer_table(), [0] * ctrl.reg_counts["outer"], exact)
+        self.reg_names = tables.outer_names()
+        self.clocks = tables.outer_timing()
+        self.helper_length = tables.helper_clocks()
+        self.operands = tables.outer_operands()
+
+    def reset(self):
+        super().reset()
+        self.cfg = [0] * 12
+        self.tripped = 0
+        self.tripped_changes = []
+        self.reads = {}
+        self.active_tick = False
+        self.state = SUP_NORMAL
+        self.state_ticks = 0
+        self.env_count = [0] * 4
+        self.helper = 0
+        self.helper_due = None
+        self.written = 0
+        self.ref_cur = [0, 0, 0, 0]
+        self.droop_r = 0
+        self.events = [0, 0]
+
+    def start(self, inputs):
+        super().start(inputs)
+        self.cfg = list(inputs.outer_cfg) if inputs.outer_cfg else [0] * 12
+        self.tripped = inputs.tripped & 1
+        self.tripped_changes = list(inputs.tripped_changes)
+        self.active_tick = inputs.outer_phase == self.OUTER_PHASE
+        self.events = [0, 0]
+        self.reads = {}
+
+    # configuration fields
+    def cfg_signed(self, word):
+        return to_signed(self.cfg[word], 32)
+
+    @property
+    def sup_en(self):
+        return (self.cfg[0] >> 2) & 1
+
+    @property
+    def droop(self):
+        return (self.cfg[0] >> 1) & 1
+
+    @property
+    def ramp(self):
+        return self.cfg[3] & 0xFFFF
+
+    def exports(self):
+        return tuple(to_unsigned(int(value)) for value in self.ref_cur) + (1,)
+
+    def a_ext(self, index, number):
+        mod = self.ctrl.mod.regs
+        sync = self.ctrl.sync
+        value = 0
+        if index < 2:
+            value = mod[2 + index]
+        elif index == 2:
+            value = sync.vp_mag()
+        elif index == 3:
+            value = sync.vn_mag()
+        elif index == 4:
+            value = sync.vn_d()
+        elif index == 5:
+            value = sync.vn_q()
+        self.reads[index] = value
+        return value
+
+    def b_ext(self, index, number):
+        if index == 0:
+            return self.helper if self.exact else int(self.helper) & 0x3FFFF
+        if index == 1:
+            return 65536 - self.b_ext(0, number)
+        if index == 2:
+            gain = to_signed(self.coef(self.K_NEG_WORD), 18)
+            return min(abs(gain), (1 << 17) - 1)
+        if index in (3, 4):
+            negate, fraction, reg = self.operands[f"b{index}"]
+            value = round_q(self.regs[reg], fraction, self.exact)
+            if negate:
+                value = -value if self.exact else sat(-value, 18)
+            return value
+        return 0
+
+    def limit(self, pair):
+        if pair == 1:
+            return 0, 0x7FFFFFFF
+        if pair == 2:
+            high = self.helper if self.exact else int(self.helper) & 0xFFFFFFFF
+            return (-high - 1 if self.exact else ~high), high
+        return 0, 0
+
+    def cond(self, index, number):
+        if index == 0:
+            return self.run_r and self.state != SUP_TRIP
+        if index == 1:
+            return self.droop_r
+        if index == 2:
+            return self.state == SUP_SAG
+        return 0
+
+    def tripped_at(self, clock):
+        """i_tripped in a clock of the tick, from its value at F and its logged changes."""
+        value = self.tripped
+        for change, level in self.tripped_changes:
+            if change <= clock:
+                value = level
+        return value
+
+    def supervise(self, clock):
+        """The evaluation in clock S."""
+        vm = self.ctrl.sync.vp_mag()
+        tripped = self.tripped_at(clock)
+        self.reads["vm"] = vm
+        self.reads["tripped"] = tripped
+        state = self.state
+        active = self.sup_en and self.run_r and state != SUP_TRIP
+        runs_out = False
+        for index in range(4):
+            below = vm < self.cfg_signed(4 + index)
+            self.env_count[index] = min(self.env_count[index] + 1, COUNT_MAX) \
+                if active and below else 0
+            allowed = self.cfg[8 + index] & 0xFFFF
+            if active and allowed and self.env_count[index] >= allowed:
+                runs_out = True
+
+        if state == SUP_TRIP:
+            next_state = SUP_TRIP if tripped else SUP_NORMAL
+        elif not (self.sup_en and self.run_r):
+            next_state = SUP_NORMAL
+        elif runs_out:
+            next_state = SUP_TRIP
+        elif state == SUP_NORMAL and vm < self.cfg_signed(1):
+            next_state = SUP_SAG
+        elif state == SUP_SAG and vm > self.cfg_signed(2):
+            next_state = SUP_RECOVERY
+        elif state == SUP_RECOVERY and vm < self.cfg_signed(1):
+            next_state = SUP_SAG
+        elif state == SUP_RECOVERY and self.state_ticks + 1 >= self.ramp:
+            next_state = SUP_NORMAL
+        else:
+            next_state = state
+
+        changed = next_state != state
+        self.state_ticks = 0 if changed else min(self.state_ticks + 1, COUNT_MAX)
+        if next_state == SUP_TRIP:
+            self.env_count = [0] * 4
+        self.state = next_state
+        self.droop_r = self.droop
+        self.events = [int(changed and next_state == SUP_TRIP), int(changed)]
+
+    def start_helper(self, clock, operation, value):
+        self.helper_due = (clock + 1 + self.helper_length[operation], value)
+
+    def pre(self, clock):
+        """Load the helper result in its valid clock."""
+        if self.helper_due is not None and clock >= self.helper_due[0]:
+            self.helper = self.helper_due[1]
+            self.helper_due = None
+
+    def side(self, clock):
+        if not self.active_tick:
+            return
+        if clock == self.clocks["supervisor"]:
+            self.supervise(clock)
+        elif clock == self.clocks["ramp"]:
+            if self.state == SUP_RECOVERY:
+                numerator, denominator = self.state_ticks, self.ramp
+            elif self.state == SUP_SAG:
+                numerator, denominator = 0, 1
+            else:
+                numerator, denominator = 1, 1
+            self.start_helper(clock, "divide", helper_divide(numerator, denominator, self.exact))
+        elif clock == self.clocks["scale"]:
+            self.start_helper(clock, "divide",
+                              helper_divide(self.coef(self.IMAX_WORD),
+                                            self.regs[self.operands["divisor"]], self.exact))
+        elif clock == self.clocks["root"]:
+            self.start_helper(clock, "root",
+                              helper_root(self.regs[self.operands["root"]], self.exact))
+        elif clock == self.engine.n_steps + 2:
+            self.written = 1
+
+    def apex(self):
+        """Move a complete next copy of the references to the current copy."""
+        if self.written:
+            self.ref_cur = [self.regs[index] for index in self.NEXT_REFS]
+            self.written = 0
+
+
 class CtrlModel:
     """imb_ctrl: the three engine units and the shared CORDIC, clock by clock."""
 
     def __init__(self, exact=False):
         self.exact = exact
+        self.reg_counts = pkg.register_counts()
         self.cordic = CordicPort(exact=exact)
         self.sync = SyncUnit(self, exact)
         self.cc = CcUnit(self, exact)
         self.mod = ModUnit(self, exact)
-        self.unit_list = [self.sync, self.cc, self.mod]
+        self.outer = OuterUnit(self, exact)
+        self.unit_list = [self.sync, self.cc, self.mod, self.outer]
         self.units = [unit.name for unit in self.unit_list]
         self.has_shadow = True
 
@@ -472,27 +791,35 @@ class CtrlModel:
         return self.reg_names(unit).get(index, "")
 
     def run_tick(self, inputs):
+        """One tick from F to the apex that ends it."""
         out = TickOutputs()
         for unit in self.unit_list:
             unit.start(inputs)
-        done = {unit.name: unit.engine.done_clock() for unit in self.unit_list}
-        last = max(done.values()) + 1
+        out.outer_exp = self.outer.exports()
+        active = [unit for unit in self.unit_list
+                  if unit is not self.outer or self.outer.active_tick]
+        done = {unit.name: unit.engine.done_clock() for unit in active}
+        last = max(list(done.values()) + [offset + self.cordic.latency
+                                          for offset, _, _ in self.cordic.slots]) + 1
 
         for clock in range(last + 1):
             self.cordic.clock(clock)
-            for unit in self.unit_list:
+            self.outer.pre(clock)
+            for unit in active:
                 unit.engine.clock(clock, unit)
             for unit in self.unit_list:
                 unit.side(clock)
-            for unit in self.unit_list:
+            for unit in active:
                 unit.engine.commit_clock()
-            for unit in self.unit_list:
-                if clock + 1 == done[unit.name]:
+            for unit in active:
+                if clock + 1 == done.get(unit.name):
                     out.regs[unit.name] = self._words(unit.engine.regs)
                     out.flags[unit.name] = unit.engine.flag_word
 
         out.shadow = self.mod.shadow
         out.sync_flags = self.sync.flag_word()
+        self.outer.apex()
+        out.supervisor = (self.outer.state, self.outer.state_ticks) + tuple(self.outer.events)
         return out
 
     def _words(self, regs):

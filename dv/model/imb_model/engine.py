@@ -118,8 +118,13 @@ class Engine:
         if check:
             check_table(self.table)
         self.reg_reset = [to_signed(value, Q_W) for value in reg_reset]
-        if len(self.reg_reset) != N_REGS:
+        if not 0 < len(self.reg_reset) <= N_REGS:
             raise ScheduleError(f"{name}: {len(self.reg_reset)} reset values")
+        used = [index for step in self.table if step["mac"]
+                for index in step_reads(step) + ([step["wb_idx"]] if step["wb"] else [])]
+        if used and max(used) >= len(self.reg_reset):
+            raise ScheduleError(f"{name}: the table uses r{max(used)} of a register file of "
+                                f"{len(self.reg_reset)}")
         self.reset()
 
     @property

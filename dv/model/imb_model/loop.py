@@ -1,6 +1,6 @@
 """Floating-point current loop and LCL plant"""
 import math
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 from scipy import linalg, signal
@@ -55,6 +55,8 @@ class LoopGains:
     k_ff: float = 1.0
     feedforward: str = "dsogi"
     sogi_k: float = math.sqrt(2.0)
+    k_track: float = 0.5
+    v_limit: float = math.inf
 
 
 @dataclass
@@ -159,6 +161,8 @@ class ClosedLoop:
         self.state = np.zeros(3, dtype=complex)
         self.integ = 0j
         self.u_next = 0j
+        self.scale = 1.0
+        self.v_before = 0j
 
     # pack the whole loop state as one complex vector
     def pack(self):
@@ -187,10 +191,18 @@ class ClosedLoop:
         else:
             v_ff = 0j
         error = i_ref - i_dq
-        self.integ += gains.ki_ts * error
+
+        # integrate with back-calculation against the scale of the last tick
+        tracking = (self.scale - 1.0) * self.v_before
+        self.integ += gains.ki_ts * error + gains.k_track * tracking
         v_dq = gains.kp * error + self.integ + 1j * gains.l_dec * i_dq + gains.k_ff * v_ff
         angle = theta + self.mod_advance * OMEGA_BASE * self.ts
-        return v_dq * np.exp(1j * angle) - gains.kd * (i1 - i2)
+        v_ab = v_dq * np.exp(1j * angle) - gains.kd * (i1 - i2)
+
+        # limit the whole vector and keep its angle, as imb_mod does
+        self.v_before = v_dq
+        self.scale = min(1.0, gains.v_limit / abs(v_ab)) if abs(v_ab) > 0.0 else 1.0
+        return v_ab * self.scale
 
     def tick(self, tick, i_ref, amplitude=1.0, observe=None):
         theta = OMEGA_BASE * self.ts * tick
@@ -285,3 +297,44 @@ def simulate_sag(params, gains, retained=0.5, i_ref=0.5 + 0j, ticks=320, sag_tic
         loop.tick(tick, i_ref, amplitude=retained if tick >= sag_tick else 1.0,
                   observe=observe if tick >= sag_tick else None)
     return worst
+
+
+@dataclass
+class RecoveryResult:
+    limited_ticks: int
+    release_value: float
+    overshoot: float
+    settle_ticks: float
+
+
+def simulate_recovery(params, gains, i_ref=-0.8j, v_limit=1.05, hold=100, ticks=300,
+                      substeps=4):
+    """Reactive reference held at the vector limit, then the limit raised.
+
+    Returns the ticks at the limit, the q-axis grid current at the release,
+    the overshoot past the reference after the release as a fraction of the
+    step from the release value, and the ticks until the error stays within
+    20 % of that step (infinite when it is still outside at the end).
+    """
+    loop = ClosedLoop(params, replace(gains, v_limit=math.inf), substeps=substeps)
+    loop.settle(0j)
+    loop.gains = replace(gains, v_limit=v_limit)
+    limited = 0
+    for tick in range(hold):
+        loop.tick(tick, i_ref)
+        limited += loop.scale < 1.0
+    loop.gains = replace(gains, v_limit=math.inf)
+    start = (loop.state[2] * np.exp(-1j * OMEGA_BASE * TS * hold)).imag
+    step = i_ref.imag - start
+    seen = []
+    for tick in range(hold, hold + ticks):
+        loop.tick(tick, i_ref)
+        seen.append((loop.state[2] * np.exp(-1j * OMEGA_BASE * TS * (tick + 1))).imag)
+    seen = np.array(seen)
+    past = (seen - i_ref.imag) * np.sign(step)
+    overshoot = max(0.0, float(past.max())) / abs(step) if step else 0.0
+    outside = np.nonzero(np.abs(seen - i_ref.imag) > 0.2 * abs(step))[0]
+    settle = float(outside[-1] + 1) if len(outside) else 0.0
+    if len(outside) and outside[-1] == len(seen) - 1:
+        settle = math.inf
+    return RecoveryResult(int(limited), float(start), overshoot, settle)

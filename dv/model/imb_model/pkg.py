@@ -39,3 +39,30 @@ def cordic_slots(path=SCHED_PKG):
     if not rows:
         raise PackageError("CORDIC_SLOTS has no rows")
     return tuple((_number(o.strip()), OWNERS[w], MODES[m]) for o, w, m in rows)
+
+
+def _localparams(text):
+    """Integer localparams of a package text, evaluated in order."""
+    values = {}
+    for name, expr in re.findall(r"localparam\s+int(?:\s+unsigned)?\s+(\w+)\s*=\s*([^;]+);", text):
+        expr = re.sub(r"(?:\d+)?'s?[dhb][0-9a-fA-F_]+", lambda m: str(_number(m.group(0))), expr)
+        expr = re.sub(r"\b([A-Z_][A-Z0-9_]*)\b", lambda m: str(values.get(m.group(1), m.group(1))),
+                      expr)
+        if re.fullmatch(r"[\d\s+\-*()]+", expr):
+            values[name] = eval(expr)  # only digits and + - * ( ) remain
+    return values
+
+
+def register_counts(path=SCHED_PKG):
+    """Register file size of every engine unit, from the *_N_REGS localparams."""
+    folder = Path(path).parent
+    text = Path(path).read_text()
+    for include in re.findall(r'`include\s+"([^"]+)"', text):
+        text += "\n" + (folder / include).read_text()
+    values = _localparams(text)
+    counts = {}
+    for unit in ("sync", "cc", "mod", "outer"):
+        name = f"{unit.upper()}_N_REGS"
+        if name in values:
+            counts[unit] = values[name]
+    return counts

@@ -90,6 +90,15 @@ def sync_names(path=DOC / "sync.rst"):
     return _cc_parse(path)[1]
 
 
+def outer_table(path=DOC / "outer.rst"):
+    """The imb_outer schedule, in the same table layout as imb_cc."""
+    return _cc_parse(path)[0]
+
+
+def outer_names(path=DOC / "outer.rst"):
+    return _cc_parse(path)[1]
+
+
 def _cc_parse(path):
     header, rows = find_table(path, "Step", ("Op", "A", "B", "Shift", "Dest", "Clamp",
                                              "Predicate", "Flag"))
@@ -279,3 +288,51 @@ def _name(names, text, context):
     if key not in names:
         raise TableError(f"{context}: unknown name {text!r}")
     return names[key]
+
+
+def outer_timing(path=DOC / "outer.rst"):
+    """Clocks from F of the supervisor evaluation and the three helper starts."""
+    text = " ".join(Path(path).read_text().split())
+    events = {"supervisor": r"F\+(\d+) \(read clock of step \d+\), called S",
+              "ramp": r"F\+(\d+) \(read clock of step \d+\) - Helper starts the ramp",
+              "scale": r"F\+(\d+) \(read clock of step \d+\) - Helper starts the scale",
+              "root": r"F\+(\d+) \(read clock of step \d+\) - Helper starts the square root"}
+    clocks = {}
+    for name, pattern in events.items():
+        match = re.search(pattern, text)
+        if not match:
+            raise TableError(f"{path}: no clock for the {name} event")
+        clocks[name] = int(match.group(1))
+    return clocks
+
+
+def helper_clocks(path=DOC / "outer.rst"):
+    """Clock counts of the helper divide and root."""
+    text = " ".join(Path(path).read_text().split())
+    counts = {}
+    for name in ("Divide", "Root"):
+        match = re.search(name + r" - [^-]+ - .+? - (\d+) ", text)
+        if not match:
+            raise TableError(f"{path}: no clock count for the helper {name.lower()}")
+        counts[name.lower()] = int(match.group(1))
+    return counts
+
+
+def outer_operands(path=DOC / "outer.rst"):
+    """B_EXT 3 and 4 as (negated, fraction bits, register), and the divisor and root registers."""
+    text = " ".join(Path(path).read_text().split())
+    operands = {}
+    for index in (3, 4):
+        match = re.search(rf"``B_EXT`` - {index} - ``(-?)q(\d+)\(r(\d+)\)``", text)
+        if not match:
+            raise TableError(f"{path}: no rounded register operand for B_EXT {index}")
+        operands[f"b{index}"] = (match.group(1) == "-", int(match.group(2)), int(match.group(3)))
+    match = re.search(r"Divide - N = ``IMAX`` \(bank word 6\), D = r(\d+)", text)
+    if not match:
+        raise TableError(f"{path}: no divisor of the scale")
+    operands["divisor"] = int(match.group(1))
+    match = re.search(r"Root - R = r(\d+)", text)
+    if not match:
+        raise TableError(f"{path}: no operand of the root")
+    operands["root"] = int(match.group(1))
+    return operands

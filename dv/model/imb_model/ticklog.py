@@ -2,8 +2,8 @@
 from dataclasses import dataclass, field
 
 N_CH = 12
-N_REGS = 64
-UNITS = ("sync", "cc", "mod")
+UNITS = ("sync", "cc", "mod", "outer")
+N_CFG = 12
 
 
 class LogError(Exception):
@@ -25,6 +25,11 @@ class Tick:
     shadow: tuple = None
     latency: int = None
     sync_flags: int = None
+    tripped: int = 0
+    outer_cfg: list = None
+    outer_exp: tuple = None
+    supervisor: tuple = None
+    tripped_changes: list = field(default_factory=list)
 
 
 def _hex(text, line_number):
@@ -58,10 +63,12 @@ def read_log(path):
             kind, args = fields[0], fields[1:]
 
             if kind == "T":
-                if len(args) != 3:
-                    raise LogError(f"line {line_number}: T needs 3 fields")
+                if len(args) not in (3, 4):
+                    raise LogError(f"line {line_number}: T needs 3 or 4 fields")
                 tick = Tick(_dec(args[0], line_number), _dec(args[1], line_number),
                             _dec(args[2], line_number), line_number)
+                if len(args) == 4:
+                    tick.tripped = _dec(args[3], line_number)
                 ticks.append(tick)
                 continue
             if tick is None:
@@ -85,12 +92,32 @@ def read_log(path):
                     raise LogError(f"line {line_number}: second {args[0]} bank in tick {tick.number}")
                 tick.banks[args[0]] = [_hex(a, line_number) for a in args[1:]]
             elif kind == "R":
-                if len(args) != N_REGS + 2 or args[0] not in UNITS:
+                if len(args) < 3 or args[0] not in UNITS:
                     raise LogError(f"line {line_number}: bad R record")
                 if args[0] in tick.regs:
                     raise LogError(f"line {line_number}: second {args[0]} R in tick {tick.number}")
-                tick.regs[args[0]] = [_hex(a, line_number) for a in args[1:N_REGS + 1]]
-                tick.flags[args[0]] = _hex(args[N_REGS + 1], line_number)
+                tick.regs[args[0]] = [_hex(a, line_number) for a in args[1:-1]]
+                tick.flags[args[0]] = _hex(args[-1], line_number)
+            elif kind == "C":
+                if len(args) != N_CFG:
+                    raise LogError(f"line {line_number}: C needs {N_CFG} fields")
+                _once(tick, "outer_cfg", line_number)
+                tick.outer_cfg = [_hex(a, line_number) for a in args]
+            elif kind == "X":
+                if len(args) != 5:
+                    raise LogError(f"line {line_number}: X needs 5 fields")
+                _once(tick, "outer_exp", line_number)
+                tick.outer_exp = tuple(_hex(a, line_number) for a in args)
+            elif kind == "K":
+                if len(args) != 2:
+                    raise LogError(f"line {line_number}: K needs 2 fields")
+                change = (_dec(args[0], line_number), _dec(args[1], line_number))
+                tick.tripped_changes.append(change)
+            elif kind == "E":
+                if len(args) != 4:
+                    raise LogError(f"line {line_number}: E needs 4 fields")
+                _once(tick, "supervisor", line_number)
+                tick.supervisor = tuple(_dec(a, line_number) for a in args)
             elif kind == "S":
                 if len(args) != 5:
                     raise LogError(f"line {line_number}: S needs 5 fields")
@@ -115,11 +142,17 @@ def read_log(path):
 
 def format_tick(number, inputs, out, latency=None):
     """Log lines of one tick in the order a testbench writes them."""
-    lines = [f"T {number} {inputs.run} {inputs.outer_phase}",
+    lines = [f"T {number} {inputs.run} {inputs.outer_phase} {inputs.tripped}",
              "F " + " ".join(f"{raw & 0xFFFFFFFF:08x}" for raw in inputs.raw) + f" {inputs.norm:08x}",
              f"P {inputs.t_half:04x}"]
     for unit in UNITS:
         lines.append(f"B {unit} " + " ".join(f"{word:08x}" for word in inputs.banks[unit]))
+    lines.append("C " + " ".join(f"{word:08x}" for word in inputs.outer_cfg))
+    for clock, value in inputs.tripped_changes:
+        lines.append(f"K {clock} {value}")
+    if out.outer_exp is not None:
+        lines.append("X " + " ".join(f"{word:08x}" for word in out.outer_exp[:4])
+                     + f" {out.outer_exp[4]}")
     for unit in UNITS:
         if unit in out.regs:
             words = " ".join(f"{word:08x}" for word in out.regs[unit])
@@ -131,4 +164,6 @@ def format_tick(number, inputs, out, latency=None):
         lines.append(f"S {cmp0:04x} {cmp1:04x} {cmp2:04x} {upper:x} {cmp_sat:x}")
     if latency is not None:
         lines.append(f"L {latency}")
+    if out.supervisor is not None:
+        lines.append("E " + " ".join(str(value) for value in out.supervisor))
     return lines

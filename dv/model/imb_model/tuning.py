@@ -7,7 +7,8 @@ from dataclasses import replace
 
 import numpy as np
 
-from .loop import ClosedLoop, LoopGains, PlantParams, simulate_sag, simulate_step
+from .loop import (ClosedLoop, LoopGains, PlantParams, simulate_recovery, simulate_sag,
+                   simulate_step)
 
 TARGET_OVERSHOOT = 0.05
 MARGIN_OVERSHOOT = 0.03
@@ -115,6 +116,13 @@ def report(gains):
             print(f"{name}: {value:.3f} pu")
         else:
             print(f"{name}: overshoot {100 * value:.2f} %")
+
+    # hold iq -0.8 pu at a vector limit of 1.05 pu for 100 ticks, then release
+    for k_track in (0.0, gains.k_track):
+        result = simulate_recovery(PlantParams(scr=6.0), replace(gains, k_track=k_track))
+        print(f"limit recovery, k_track {k_track:g}: {result.limited_ticks} ticks limited, "
+              f"iq {result.release_value:.3f} pu at the release, overshoot "
+              f"{100 * result.overshoot:.1f} %, within 20 % after {result.settle_ticks:.0f} ticks")
     return nominal
 
 

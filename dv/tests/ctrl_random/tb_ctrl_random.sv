@@ -14,6 +14,7 @@ module tb_ctrl_random;
   localparam int unsigned T_HALF_DEFAULT = 5000;
   localparam int unsigned N_OSR = 6;
   localparam int OSR_LIST[N_OSR] = '{32, 64, 100, 128, 200, 256};
+  localparam int unsigned CC_WORD_K_LPF = 25;
 
   // clock and reset
   logic clk;
@@ -31,6 +32,9 @@ module tb_ctrl_random;
   logic [SYNC_BANK_WORDS-1:0][31:0] sync_bank;
   logic [CC_BANK_WORDS-1:0][31:0] cc_bank;
   logic [MOD_BANK_WORDS-1:0][31:0] mod_bank;
+  logic [OUTER_BANK_WORDS-1:0][31:0] outer_bank;
+  logic [OUTER_CFG_WORDS-1:0][31:0] outer_cfg;
+  logic tripped;
 
   // imb_ctrl outputs
   logic shadow_req;
@@ -38,8 +42,20 @@ module tb_ctrl_random;
   logic sync_done;
   logic cc_done;
   logic mod_done;
+  logic outer_done;
+  outer_stat_t outer_stat;
+  logic sup_trip_evt;
+  logic sup_change_evt;
+  obs_t obs;
+  logic norm_valid;
+  q_t [N_CH-1:0] norm;
   sync_flags_t sync_flags;
   logic cmp_sat;
+  sync_exp_t sync_exp;
+  cc_exp_t cc_exp;
+  mod_exp_t mod_exp;
+  dc_exp_t dc_exp;
+  outer_exp_t outer_exp;
 
   // imb_seq outputs
   logic shadow_wr;
@@ -57,23 +73,34 @@ module tb_ctrl_random;
       .i_start(start),
       .i_frame(frame),
       .i_run(run),
+      .i_apex(apex),
+      .i_tripped(tripped),
       .i_outer_phase(outer_phase),
       .i_t_half(t_half),
       .i_sync_coef(sync_coef_t'(sync_bank)),
       .i_cc_coef(cc_coef_t'(cc_bank)),
       .i_mod_coef(mod_coef_t'(mod_bank)),
+      .i_outer_cfg(outer_cfg_t'(outer_cfg)),
+      .i_outer_coef(outer_coef_t'(outer_bank)),
       .o_shadow_req(shadow_req),
       .o_shadow(shadow),
       .o_sync_done(sync_done),
       .o_cc_done(cc_done),
       .o_mod_done(mod_done),
-      .o_norm_valid(),
-      .o_norm(),
+      .o_outer_done(outer_done),
+      .o_outer_stat(outer_stat),
+      .o_sup_trip_evt(sup_trip_evt),
+      .o_sup_change_evt(sup_change_evt),
+      .o_obs(obs),
+      .o_norm_valid(norm_valid),
+      .o_norm(norm),
       .o_sync_flags(sync_flags),
       .o_cmp_sat(cmp_sat),
-      .o_sync_exp(),
-      .o_cc_exp(),
-      .o_mod_exp()
+      .o_sync_exp(sync_exp),
+      .o_cc_exp(cc_exp),
+      .o_mod_exp(mod_exp),
+      .o_dc_exp(dc_exp),
+      .o_outer_exp(outer_exp)
   );
 
   imb_seq u_seq (
@@ -105,21 +132,31 @@ module tb_ctrl_random;
       .i_start(start),
       .i_frame(frame),
       .i_run(run),
+      .i_tripped(tripped),
       .i_outer_phase(outer_phase),
       .i_t_half(t_half),
       .i_tick(tick_count),
       .i_sync_bank(sync_bank),
       .i_cc_bank(cc_bank),
       .i_mod_bank(mod_bank),
+      .i_outer_bank(outer_bank),
+      .i_outer_cfg(outer_cfg),
       .i_sync_done(sync_done),
       .i_cc_done(cc_done),
       .i_mod_done(mod_done),
+      .i_outer_done(outer_done),
       .i_sync_reg(u_ctrl.u_sync.u_eng.o_reg),
       .i_cc_reg(u_ctrl.u_cc.u_eng.o_reg),
       .i_mod_reg(u_ctrl.u_mod.u_eng.o_reg),
+      .i_outer_reg(u_ctrl.u_outer.u_eng.o_reg),
       .i_sync_flags(u_ctrl.u_sync.u_eng.o_flags),
       .i_cc_flags(u_ctrl.u_cc.u_eng.o_flags),
       .i_mod_flags(u_ctrl.u_mod.u_eng.o_flags),
+      .i_outer_flags(u_ctrl.u_outer.u_eng.o_flags),
+      .i_outer_exp(outer_exp),
+      .i_outer_stat(outer_stat),
+      .i_sup_trip_evt(sup_trip_evt),
+      .i_sup_change_evt(sup_change_evt),
       .i_shadow_req(shadow_req),
       .i_shadow(shadow),
       .i_cmp_sat(8'(cmp_sat)),
@@ -146,6 +183,8 @@ module tb_ctrl_random;
   real ofs_noise [N_CH];
   int  osr;
   bit  sagging;
+  real sag_end;
+  int  redip;
 
   function automatic real uniform(real low, real high);
     return low + (high - low) * (real'($urandom) / 4294967296.0);
@@ -203,6 +242,7 @@ module tb_ctrl_random;
     real ig[3];
     real ic[3];
     real angle;
+    outer_cfg_t cfg = outer_cfg_t'(outer_cfg);
 
     // move the operating point
     freq = clip(freq + uniform(-0.02, 0.02), 45.0, 55.0);
@@ -210,15 +250,31 @@ module tb_ctrl_random;
     theta = theta + freq * dt;
     if (disturb(0.001)) theta = theta + uniform(-0.25, 0.25);
     theta = theta - $floor(theta);
-    if (!sagging && disturb(0.001)) begin
-      sagging = 1;
-      v_pos = uniform(0.1, 0.95);
-      v_neg = uniform(0.0, 0.3);
-      neg_phase = uniform(0.0, 1.0);
-    end else if (sagging && chance(0.01)) begin
-      sagging = 0;
-      v_pos   = uniform(0.95, 1.1);
-      v_neg   = uniform(0.0, 0.02);
+
+    // Start sags at a rate that does not fall with the activity, so every
+    // supervisor transition is reached in the quiet run too. Sags last 100
+    // or 200 ticks on average, because |V+| of imb_sync follows the grid
+    // with a time constant of about 100 ticks. A third of the sags return
+    // for a second dip while the supervisor ramps.
+    if (redip > 0) redip--;
+    if (!in_episode) begin
+      if (!sagging && (redip == 1 || chance(0.004 + 0.001 * activity))) begin
+        sagging = 1;
+        v_pos = chance(0.3) ? uniform(0.02, 0.5) : uniform(0.5, 0.85);
+        v_neg = chance(0.5) ? uniform(0.0, 0.05) : uniform(0.05, 0.4);
+        neg_phase = uniform(0.0, 1.0);
+        sag_end = chance(0.5) ? 0.01 : 0.005;
+      end else if (sagging && chance(sag_end)) begin
+        sagging = 0;
+        v_neg   = uniform(0.0, 0.02);
+        v_pos   = uniform(0.96, 1.1);
+        if (chance(0.4)) v_pos = q_value(cfg.sag_exit) + uniform(0.005, 0.04);
+        if (chance(0.35)) redip = $urandom_range(40, 150);
+      end else if (sagging && chance(0.02)) begin
+        // move inside the sag, now and then into the hysteresis band
+        v_pos = chance(0.3) ? uniform(0.88, 0.97) : clip(v_pos + uniform(-0.2, 0.2), 0.02, 0.92);
+        v_neg = clip(v_neg + uniform(-0.1, 0.1), 0.0, 0.4);
+      end
     end
     i_mag = clip(i_mag + uniform(-0.05, 0.05), 0.0, 1.2);
     if (chance(0.01)) i_mag = uniform(0.0, 1.2);
@@ -290,6 +346,8 @@ module tb_ctrl_random;
     cc = cc_coef_t'(cc_bank);
     cc.int_max[31] = 1'b0;
     cc.out_max[31] = 1'b0;
+    if (cc.k_lpf[17] || cc.k_lpf == 32'd0) cc.k_lpf = CC_BANK_RESET[CC_WORD_K_LPF];
+    cc.k_lpf_keep = 32'(18'd131072 - cc.k_lpf[17:0]);
     cc_bank = cc;
 
     sync = sync_coef_t'(sync_bank);
@@ -333,6 +391,248 @@ module tb_ctrl_random;
     endcase
     legalize_banks();
   endtask
+
+  function automatic real q_value(logic [31:0] word);
+    return real'(signed'(word)) / 1048576.0;
+  endfunction
+
+  function automatic logic [31:0] q_word(real pu);
+    return 32'($rtoi(pu * 1048576.0));
+  endfunction
+
+  function automatic logic [31:0] coef_word(real value, real scale);
+    return 32'($rtoi(value * scale)) & 32'h0003_FFFF;
+  endfunction
+
+  // Draw a supervisor configuration. The ramp is short enough that a sag of
+  // a few dozen ticks reaches every state, the envelope is strict in some
+  // draws and lenient in the others, and now and then a breakpoint sits
+  // above the SAG exit so that the envelope can also run out in NORMAL and
+  // RECOVERY.
+  task automatic change_outer_cfg();
+    outer_cfg_t cfg = outer_cfg_t'(OUTER_CFG_RESET);
+    real enter = uniform(0.8, 0.92);
+    real leave = enter + uniform(0.02, 0.08);
+    bit strict = chance(0.4);
+
+    cfg.host_ref = chance(0.25);
+    cfg.droop = chance(0.5);
+    cfg.sup_en = !chance(0.1);
+    cfg.sag_enter = q_word(enter);
+    cfg.sag_exit = q_word(leave);
+    cfg.ramp = chance(0.1) ? 16'($urandom_range(0, 1)) : 16'($urandom_range(2, 40));
+    for (int i = 0; i < 4; i++) begin
+      cfg.env_v[i] = q_word(uniform(0.05, 0.8));
+      if (chance(0.2)) cfg.env_t[i] = 32'd0;
+      else if (strict) cfg.env_t[i] = 32'($urandom_range(1, 40));
+      else cfg.env_t[i] = 32'($urandom_range(60, 400));
+    end
+    if (chance(0.3)) begin
+      cfg.env_v[3] = q_word(leave + uniform(0.04, 0.1));
+      cfg.env_t[3] = 32'($urandom_range(1, 60));
+    end
+    outer_cfg = cfg;
+  endtask
+
+  // Draw an outer bank inside the ranges of its page (IMAX up to 1.9 pu)
+  task automatic change_outer_bank();
+    outer_coef_t coef = outer_coef_t'(OUTER_BANK_RESET);
+    outer_coef_t reset = outer_coef_t'(OUTER_BANK_RESET);
+
+    if (chance(0.2)) begin
+      outer_bank = OUTER_BANK_RESET;
+      return;
+    end
+    coef.vdc_ref = q_word(uniform(1.6, 2.4));
+    coef.kp_dc = perturb(reset.kp_dc, 32'h0003_FFFF);
+    coef.ki_ts_dc = perturb(reset.ki_ts_dc, 32'h0003_FFFF);
+    coef.q_ref = q_word(uniform(-0.6, 0.6));
+    coef.k_droop = perturb(reset.k_droop, 32'h0003_FFFF);
+    coef.v_ref = q_word(uniform(0.95, 1.05));
+    coef.imax = q_word(chance(0.05) ? 0.0 : uniform(0.2, 1.9));
+    for (int i = 0; i < 4; i++) begin
+      coef.curve_v[i] = q_word(uniform(0.0, 1.0));
+      coef.curve_s[i] = coef_word(uniform(-4.0, 4.0), 16384.0);
+    end
+    coef.k_neg = chance(0.3) ? 32'd0 : coef_word(uniform(-2.0, 2.0), 16384.0);
+    outer_bank = coef;
+  endtask
+
+  // Ride-through episodes. Between the random sags the harness runs one
+  // episode at a time, each aimed at supervisor transitions that random
+  // sags reach only rarely, because |V+| of imb_sync follows a sag over
+  // about a hundred ticks. An episode watches the supervisor state and
+  // moves the grid or rewrites the configuration, as a host would, when
+  // the state it waits for has come.
+  typedef enum int {
+    EP_RIDE,
+    EP_REDIP,
+    EP_TRIP_SAG,
+    EP_TRIP_RECOVERY,
+    EP_TRIP_NORMAL,
+    EP_KINDS
+  } episode_e;
+
+  localparam int unsigned EPISODE_TIMEOUT = 700;
+
+  bit in_episode;
+  episode_e episode;
+  int unsigned episode_stage;
+  int unsigned episode_ticks;
+  int unsigned episodes[EP_KINDS];
+  int unsigned episode_timeouts;
+  int unsigned episode_next;
+
+  function automatic string episode_name(episode_e kind);
+    case (kind)
+      EP_RIDE: return "ride-through";
+      EP_REDIP: return "second dip in RECOVERY";
+      EP_TRIP_SAG: return "envelope out in SAG";
+      EP_TRIP_RECOVERY: return "envelope out in RECOVERY";
+      default: return "envelope out in NORMAL";
+    endcase
+  endfunction
+
+  task automatic sag_grid();
+    sagging = 1;
+    v_pos = uniform(0.4, 0.7);
+    v_neg = uniform(0.0, 0.3);
+    neg_phase = uniform(0.0, 1.0);
+  endtask
+
+  task automatic clear_grid();
+    sagging = 0;
+    v_pos   = uniform(0.98, 1.08);
+    v_neg   = uniform(0.0, 0.02);
+  endtask
+
+  // arm a breakpoint above any grid voltage, so the envelope runs out soon
+  task automatic arm_envelope();
+    outer_cfg_t cfg = outer_cfg_t'(outer_cfg);
+    cfg.env_v[3] = q_word(1.5);
+    cfg.env_t[3] = 32'($urandom_range(1, 4));
+    outer_cfg = cfg;
+  endtask
+
+  task automatic start_episode(episode_e kind);
+    outer_cfg_t cfg = outer_cfg_t'(outer_cfg);
+    in_episode = 1;
+    episode = kind;
+    episode_stage = 0;
+    episode_ticks = 0;
+    cfg.sup_en = 1'b1;
+    cfg.sag_enter = q_word(uniform(0.85, 0.9));
+    cfg.sag_exit = q_word(q_value(cfg.sag_enter) + uniform(0.03, 0.05));
+    cfg.ramp = 16'($urandom_range(30, 45));
+    for (int i = 0; i < 4; i++) cfg.env_t[i] = 32'd0;
+    if (kind == EP_TRIP_SAG) begin
+      cfg.env_v[0] = q_word(0.8);
+      cfg.env_t[0] = 32'($urandom_range(3, 10));
+    end
+    outer_cfg = cfg;
+    if (kind != EP_TRIP_NORMAL) sag_grid();
+  endtask
+
+  task automatic end_episode();
+    if (episode_ticks > EPISODE_TIMEOUT) episode_timeouts++;
+    else episodes[episode]++;
+    in_episode = 0;
+    clear_grid();
+    change_outer_cfg();
+  endtask
+
+  // Step the episode once per tick, at the apex
+  task automatic step_episode();
+    sup_state_e state = outer_stat.state;
+    episode_ticks++;
+    case (episode_stage)
+      0: begin
+        // wait for SAG, or arm the envelope in NORMAL
+        if (episode == EP_TRIP_NORMAL) begin
+          arm_envelope();
+          episode_stage = 3;
+        end else if (state == SUP_SAG) begin
+          if (episode == EP_TRIP_SAG) episode_stage = 3;
+          else begin
+            clear_grid();
+            episode_stage = 1;
+          end
+        end
+      end
+      1: begin
+        // wait for RECOVERY
+        if (state == SUP_RECOVERY) begin
+          if (episode == EP_REDIP) sag_grid();
+          if (episode == EP_TRIP_RECOVERY) arm_envelope();
+          episode_stage = episode == EP_RIDE ? 2 : (episode == EP_REDIP ? 4 : 3);
+        end
+      end
+      2: if (state == SUP_NORMAL) end_episode();
+      3: if (state == SUP_TRIP) end_episode();
+      default: if (state == SUP_SAG) end_episode();
+    endcase
+    if (in_episode && episode_ticks > EPISODE_TIMEOUT) end_episode();
+  endtask
+
+  // imb_prot stand-in. The supervisor trip event trips the stage at the
+  // next apex, other faults come at random, and a host clear follows after
+  // a random number of ticks.
+  bit trip_pending;
+  int unsigned trip_left;
+  int unsigned trip_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) trip_pending <= 1'b0;
+    else if (sup_trip_evt) trip_pending <= 1'b1;
+    else if (apex && trip_pending) trip_pending <= 1'b0;
+  end
+
+  task automatic step_prot();
+    if (!tripped && (trip_pending || (!in_episode && disturb(0.001)))) begin
+      tripped <= 1'b1;
+      trip_left = $urandom_range(8, 60);
+      trip_count++;
+    end else if (tripped) begin
+      if (trip_left == 0) tripped <= 1'b0;
+      else trip_left--;
+    end
+  endtask
+
+  // count supervisor transitions and outer runs per phase
+  int unsigned transitions[4] [4];
+  int unsigned outer_runs [4];
+  sup_state_e  state_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_last <= SUP_NORMAL;
+    end else begin
+      if (outer_stat.state != state_last) transitions[state_last][outer_stat.state]++;
+      state_last <= outer_stat.state;
+      if (outer_done) outer_runs[outer_phase]++;
+    end
+  end
+
+  function automatic string transition_counts();
+    string text = "";
+    for (int old_state = 0; old_state < 4; old_state++) begin
+      for (int new_state = 0; new_state < 4; new_state++) begin
+        string name = {state_name(old_state), ">", state_name(new_state)};
+        if (old_state == new_state) continue;
+        text = {text, $sformatf(" %s %0d", name, transitions[old_state][new_state])};
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic string state_name(int state);
+    case (state)
+      0: return "NORMAL";
+      1: return "SAG";
+      2: return "RECOVERY";
+      default: return "TRIP";
+    endcase
+  endfunction
 
   // Check that imb_seq passes the compare set of the request to imb_pwm and
   // counts one tick per apex.
@@ -428,10 +728,12 @@ module tb_ctrl_random;
   end
 
   initial begin
-    int  seed;
-    int  ticks;
-    int  percent;
-    int  length;
+    int seed;
+    int ticks;
+    int percent;
+    int length;
+    bit gates_on;
+    string line;
     real wall_start;
     real wall;
 
@@ -461,6 +763,16 @@ module tb_ctrl_random;
     shorten_sync_counts();
     cc_bank = CC_BANK_RESET;
     mod_bank = MOD_BANK_RESET;
+    outer_bank = OUTER_BANK_RESET;
+    change_outer_cfg();
+    tripped = 1'b0;
+    trip_left = 0;
+    trip_count = 0;
+    in_episode = 0;
+    episode_timeouts = 0;
+    episode_next = $urandom_range(EP_KINDS - 1);
+    redip = 0;
+    gates_on = 1'b0;
     t_half = cnt_t'(T_HALF_DEFAULT);
     run = 1'b0;
     start = 1'b0;
@@ -483,7 +795,13 @@ module tb_ctrl_random;
       // apex: banks and half period change here, as at a commit
       apex <= 1'b1;
       if (k > 0 && disturb(0.01)) change_banks();
+      if (k > 0 && (chance(0.005) || disturb(0.003))) change_outer_bank();
+      if (k > 0 && !in_episode && (chance(0.002) || disturb(0.002))) change_outer_cfg();
+      if (in_episode) step_episode();
+      else if (k > 40 && !tripped && run && outer_stat.state == SUP_NORMAL && chance(0.04))
+        start_episode(episode_e'(episode_next++ % EP_KINDS));
       if (disturb(0.005)) t_half <= cnt_t'($urandom_range(6000, 3200));
+      step_prot();
       @(posedge clk);
       apex <= 1'b0;
       repeat (APEX_TO_FRAME - 1) @(posedge clk);
@@ -491,7 +809,11 @@ module tb_ctrl_random;
       // frame strobe with the run state of this tick
       start <= 1'b1;
       frame <= next_frame();
-      if (k == 8 || (k > 8 && disturb(0.015))) run <= ~run;
+      // keep the gates off for short spells, so the supervisor runs most of the time
+      if (in_episode) gates_on = 1'b1;
+      else if (k == 8 || (k > 8 && (gates_on ? disturb(0.005) : chance(0.03))))
+        gates_on = ~gates_on;
+      run <= gates_on && !tripped;
       tick_count <= 32'(k);
       @(posedge clk);
       start <= 1'b0;
@@ -514,6 +836,13 @@ module tb_ctrl_random;
         "imb_seq: overruns %0d, causes late %b sync %b cc %b mod %b, frame lost %b, apex lost %b",
         seq_stat.overrun_count, seq_stat.cause_late, seq_stat.cause_sync, seq_stat.cause_cc,
         seq_stat.cause_mod, seq_stat.frame_lost, seq_stat.apex_lost);
+    $display("outer runs per phase: %0d %0d %0d %0d, stage trips %0d", outer_runs[0],
+             outer_runs[1], outer_runs[2], outer_runs[3], trip_count);
+    line = "episodes completed:";
+    for (int i = 0; i < EP_KINDS; i++)
+    line = {line, $sformatf(" %s %0d,", episode_name(episode_e'(i)), episodes[i])};
+    $display("%s timed out %0d", line, episode_timeouts);
+    $display("supervisor transitions:%s", transition_counts());
     if (seq_fault) error("imb_seq fault set at the end of the run");
     if (u_log.loads != u_log.ticks)
       error($sformatf("%0d of %0d ticks had no shadow load", u_log.ticks - u_log.loads, u_log.ticks

@@ -1,0 +1,174 @@
+"""Dual-sequence current controller in real numbers"""
+import math
+
+Q_ONE = float(1 << 20)
+COEF_ONE = float(1 << 14)
+TRIG_ONE = float(1 << 16)
+KI_ONE = float(1 << 18)
+LPF_ONE = float(1 << 17)
+SQRT3 = math.sqrt(3.0)
+
+# registers of the integer model that the check reads, from doc/cc.rst
+DECOUPLED = (17, 18, 35, 36)
+INTEGRATORS = (28, 29, 41, 42)
+OUTPUTS = (30, 31, 32, 33)
+FILTERS = (37, 38, 39, 40)
+DAMPING = (21, 22)
+
+
+def signed(word, width=32):
+    word &= (1 << width) - 1
+    return word - (1 << width) if word >> (width - 1) else word
+
+
+def q_value(word):
+    return signed(word) / Q_ONE
+
+
+def coef(word, scale=COEF_ONE):
+    return signed(word, 18) / scale
+
+
+def clamp(value, limit):
+    return max(-limit, min(limit, value))
+
+
+class CcFloat:
+    """One tick of imb_cc from the equations of its Controller section."""
+
+    def tick(self, raw, norm, bank, trig, omega, vp_dq, vn_dq, refs, scale, saturated, run,
+             before, flags, flags_before):
+        """Returns the damping term, decoupled currents, integrators, outputs and filters.
+
+        before holds the register words of the previous tick, flags the engine
+        flags of this tick and flags_before those of the previous tick.
+        """
+        shift, mant = (norm >> 27) & 0x1F, (norm >> 9) & 0x3FFFF
+        currents = []
+        for channel in range(6):
+            normalised = signed(raw[3 + channel], 26) * mant / 2.0 ** shift / Q_ONE
+            currents.append((normalised - q_value(bank[2 * channel]))
+                            * coef(bank[2 * channel + 1]))
+
+        # Clarke, damping and Park of both frames
+        def clarke(a, b, c):
+            return (2 * a - b - c) / 3, (b - c) / SQRT3
+
+        grid = clarke(*currents[:3])
+        converter = clarke(*currents[3:])
+        damping = tuple(coef(bank[16]) * (g - c) for g, c in zip(grid, converter))
+        cos, sin = trig[0] / TRIG_ONE, trig[1] / TRIG_ONE
+        alpha, beta = grid
+        id_p, iq_p = alpha * cos + beta * sin, beta * cos - alpha * sin
+        id_n, iq_n = alpha * cos - beta * sin, alpha * sin + beta * cos
+
+        # DDSRF decoupling with the filters of the previous tick
+        s2, c2 = 2 * sin * cos, 1 - 2 * sin * sin
+        fd_p, fq_p, fd_n, fq_n = (q_value(before[index]) for index in FILTERS)
+        id_p, iq_p = id_p - c2 * fd_n - s2 * fq_n, iq_p + s2 * fd_n - c2 * fq_n
+        id_n, iq_n = id_n - c2 * fd_p + s2 * fq_p, iq_n - s2 * fd_p - c2 * fq_p
+        decoupled = (id_p, iq_p, id_n, iq_n)
+
+        # errors, tracking differences and integrators
+        errors = [ref - value for ref, value in zip(refs, decoupled)]
+        tracking = [(scale / TRIG_ONE - 1) * q_value(before[index]) for index in OUTPUTS]
+        gains = (coef(bank[13], KI_ONE),) * 2 + (coef(bank[22], KI_ONE),) * 2
+        int_max = q_value(bank[17])
+        integrators = []
+        for axis in range(4):
+            error_flag, output_flag = ((0, 2), (1, 3), (4, 6), (5, 7))[axis]
+            held = saturated and flags[error_flag] == flags_before[output_flag]
+            previous = q_value(before[INTEGRATORS[axis]])
+            if not run:
+                integrators.append(0.0)
+            elif held:
+                integrators.append(previous)
+            else:
+                integrators.append(clamp(previous + gains[axis] * errors[axis]
+                                         + coef(bank[27]) * tracking[axis], int_max))
+
+        # outputs of both frames
+        kp, kp_n, k_ff, x_dec = (coef(bank[index]) for index in (12, 21, 15, 14))
+        out_max = q_value(bank[18])
+        w = omega / Q_ONE
+        outputs = (
+            clamp(kp * errors[0] + integrators[0] + k_ff * vp_dq[0] - x_dec * w * iq_p, out_max),
+            clamp(kp * errors[1] + integrators[1] + k_ff * vp_dq[1] + x_dec * w * id_p, out_max),
+            clamp(kp_n * (refs[2] - fd_n) + integrators[2] + k_ff * vn_dq[0] + x_dec * w * fq_n,
+                  out_max),
+            clamp(kp_n * (refs[3] - fq_n) + integrators[3] + k_ff * vn_dq[1] - x_dec * w * fd_n,
+                  out_max),
+        )
+
+        # DDSRF filters
+        keep, gain = coef(bank[26], LPF_ONE), coef(bank[25], LPF_ONE)
+        filters = tuple(keep * q_value(before[index]) + gain * value
+                        for index, value in zip(FILTERS, decoupled))
+        return {DAMPING: damping, DECOUPLED: decoupled, INTEGRATORS: tuple(integrators),
+                OUTPUTS: outputs, FILTERS: filters}
+
+
+class CcCheck:
+    """Replays every tick of the integer model through CcFloat.
+
+    The float starts from the register words that the integer model left in
+    the previous tick and reads the same inputs, so each difference is the
+    fixed-point error of one tick, taken relative to the value where it
+    exceeds 1 pu. The ticks after a raw word outside the modulator range are
+    left out, as in ErrorBound.
+    """
+
+    GROUPS = {DAMPING: "damping term", DECOUPLED: "decoupled currents",
+              INTEGRATORS: "integrators", OUTPUTS: "voltage references", FILTERS: "DDSRF filters"}
+
+    def __init__(self):
+        self.cc = CcFloat()
+        self.worst = dict.fromkeys(self.GROUPS, 0.0)
+        self.where = dict.fromkeys(self.GROUPS, "")
+        self.ticks = 0
+        self.new_run()
+
+    SETTLE_TICKS = 300
+
+    def new_run(self):
+        self.before = None
+        self.flags_before = None
+        self.settling = 0
+
+    def __call__(self, tick, model, out):
+        words = out.regs["cc"]
+        flag_word = out.flags["cc"]
+        flags = [(flag_word >> bit) & 1 for bit in range(8)]
+
+        # leave out the ticks after a raw word outside the modulator range
+        cube = (tick.norm & 0x1FF) ** 3
+        if any(abs(signed(raw, 26)) > cube for raw in tick.raw):
+            self.settling = self.SETTLE_TICKS
+        elif self.settling:
+            self.settling -= 1
+        elif self.before is not None:
+            self.compare(tick, model, out, words, flags)
+        self.before = words
+        self.flags_before = flags
+
+    def compare(self, tick, model, out, words, flags):
+        cc = model.cc
+        sync = model.sync
+        if cc.host_ref_r:
+            refs = [q_value(tick.banks["cc"][word]) for word in cc.HOST_REF_WORDS]
+        else:
+            refs = [q_value(word) for word in out.outer_exp[:4]]
+        expected = self.cc.tick(
+            raw=tick.raw, norm=tick.norm, bank=tick.banks["cc"],
+            trig=(sync.cos_cur, sync.sin_cur), omega=sync.omega_cur,
+            vp_dq=(q_value(sync.regs[27]), q_value(sync.regs[28])),
+            vn_dq=(q_value(sync.regs[29]), q_value(sync.regs[30])), refs=refs,
+            scale=model.mod.scale_cur, saturated=model.mod.sat_cur, run=cc.run_r,
+            before=self.before, flags=flags, flags_before=self.flags_before)
+        for group, values in expected.items():
+            for index, value in zip(group, values):
+                error = abs(value - q_value(words[index])) / max(1.0, abs(value))
+                if error > self.worst[group]:
+                    self.worst[group] = error
+                    self.where[group] = f"tick {tick.number} r{index}"
+        self.ticks += 1

@@ -1,0 +1,210 @@
+"""Outer loop and ride-through supervisor in real numbers"""
+import math
+from dataclasses import dataclass, field
+
+Q_ONE = float(1 << 20)
+COEF_ONE = float(1 << 14)
+KI_ONE = float(1 << 20)
+COUNT_MAX = 0xFFFF
+NORMAL, SAG, RECOVERY, TRIP = range(4)
+
+
+def q_value(word):
+    """Q12.20 word to a real number."""
+    word &= 0xFFFFFFFF
+    return (word - (1 << 32) if word >> 31 else word) / Q_ONE
+
+
+def coef_value(word, scale=COEF_ONE):
+    """Bits 17:0 of a bank word as a signed number over its scale."""
+    word &= 0x3FFFF
+    return (word - (1 << 18) if word >> 17 else word) / scale
+
+
+@dataclass
+class OuterInputs:
+    """What one outer tick reads, in per unit."""
+
+    vp: float
+    vn: float
+    vp_mag: float
+    vn_mag: float
+    vn_d: float
+    vn_q: float
+    run: int
+    tripped: int
+    cfg: list
+    bank: list
+
+
+@dataclass
+class OuterState:
+    state: int = NORMAL
+    ticks: int = 0
+    env_count: list = field(default_factory=lambda: [0, 0, 0, 0])
+    integrator: float = 0.0
+    iq_hold: float = 0.0
+
+
+class OuterFloat:
+    """The controller and supervisor of imb_outer from their equations, with no rounding."""
+
+    def __init__(self):
+        self.s = OuterState()
+
+    def supervise(self, inputs):
+        s = self.s
+        cfg = inputs.cfg
+        mode = cfg[0]
+        sup_en = (mode >> 2) & 1
+        vm = inputs.vp_mag
+        active = sup_en and inputs.run and s.state != TRIP
+
+        # count the time below every breakpoint of the envelope
+        runs_out = False
+        for index in range(4):
+            below = vm < q_value(cfg[4 + index])
+            s.env_count[index] = min(s.env_count[index] + 1, COUNT_MAX) if active and below else 0
+            allowed = cfg[8 + index] & 0xFFFF
+            runs_out |= bool(active and allowed and s.env_count[index] >= allowed)
+
+        # take the first transition that applies
+        enter, leave, ramp = q_value(cfg[1]), q_value(cfg[2]), cfg[3] & 0xFFFF
+        if s.state == TRIP:
+            following = TRIP if inputs.tripped else NORMAL
+        elif not (sup_en and inputs.run):
+            following = NORMAL
+        elif runs_out:
+            following = TRIP
+        elif s.state == NORMAL and vm < enter:
+            following = SAG
+        elif s.state == SAG and vm > leave:
+            following = RECOVERY
+        elif s.state == RECOVERY and vm < enter:
+            following = SAG
+        elif s.state == RECOVERY and s.ticks + 1 >= ramp:
+            following = NORMAL
+        else:
+            following = s.state
+
+        s.ticks = 0 if following != s.state else min(s.ticks + 1, COUNT_MAX)
+        if following == TRIP:
+            s.env_count = [0, 0, 0, 0]
+        s.state = following
+        if s.state == RECOVERY:
+            return min(1.0, s.ticks / ramp) if ramp else 1.0
+        return 0.0 if s.state == SAG else 1.0
+
+    def tick(self, inputs):
+        """One outer tick. Returns (id+, iq+, id-, iq-) and |I-|."""
+        s = self.s
+        bank = inputs.bank
+        weight = self.supervise(inputs)
+        droop = (inputs.cfg[0] >> 1) & 1
+        vm = inputs.vp_mag
+
+        # link error and normal reactive reference
+        error = inputs.vp + inputs.vn - q_value(bank[0])
+        if droop:
+            iq_normal = coef_value(bank[4]) * (vm - q_value(bank[5]))
+        else:
+            iq_normal = q_value(bank[3])
+
+        # curve of four hinges, held outside SAG
+        if s.state == SAG:
+            s.iq_hold = sum(coef_value(bank[11 + i]) * max(0.0, q_value(bank[7 + i]) - vm)
+                            for i in range(4))
+
+        # ramp between the sag and the normal references
+        k_neg = coef_value(bank[15])
+        iq_total = (1 - weight) * s.iq_hold + weight * iq_normal
+        in_d = (1 - weight) * k_neg * inputs.vn_d
+        in_q = (1 - weight) * k_neg * inputs.vn_q
+        in_mag = (1 - weight) * abs(k_neg) * inputs.vn_mag
+
+        # reactive priority under IMAX
+        imax = q_value(bank[6])
+        total = abs(iq_total) + in_mag
+        scale = 1.0 if total <= imax else imax / total
+        iq_p, id_n, iq_n, i_neg = (scale * value for value in (iq_total, in_d, in_q, in_mag))
+        available = imax - i_neg
+        id_max = math.sqrt(max(0.0, available * available - iq_p * iq_p))
+
+        # DC-link PI held at zero while stopped or in TRIP
+        if inputs.run and s.state != TRIP:
+            s.integrator = min(id_max, max(-id_max, s.integrator
+                                           + coef_value(bank[2], KI_ONE) * error))
+        else:
+            s.integrator = 0.0
+        id_p = min(id_max, max(-id_max, coef_value(bank[1]) * error + s.integrator))
+        return (id_p, iq_p, id_n, iq_n), i_neg
+
+
+class OuterCheck:
+    """Replays every outer tick of the integer model through OuterFloat.
+
+    The float takes the integer state of the previous outer tick and the
+    values the integer engine read, so each difference is the fixed-point
+    error of one tick. The scale k has 16 fractional bits, so the errors are
+    taken relative to the sum s = |iq_t| + in_mag wherever s exceeds 1 pu.
+    id+ is compared as its square, because near the limit the root turns a
+    rounding of the radicand into a large step of id+. The
+    peak current of the references is checked against IMAX wherever the
+    available current d is at least 0.1 pu. A different supervisor decision
+    is a fault.
+    """
+
+    NAMES = ("id+ squared", "iq+", "id-", "iq-")
+    D_MIN = 0.1
+
+    def __init__(self):
+        self.float = OuterFloat()
+        self.worst = [0.0, 0.0, 0.0, 0.0]
+        self.excess = -math.inf
+        self.worst_case = "none"
+        self.ticks = 0
+        self.faults = []
+
+    def new_run(self):
+        self.float = OuterFloat()
+
+    def __call__(self, tick, model, out):
+        if "outer" not in out.regs:
+            return
+        unit = model.outer
+        reads = unit.reads
+        inputs = OuterInputs(vp=q_value(reads[0]), vn=q_value(reads[1]),
+                             vp_mag=q_value(reads["vm"]), vn_mag=q_value(reads[3]),
+                             vn_d=q_value(reads[4]), vn_q=q_value(reads[5]), run=tick.run,
+                             tripped=reads["tripped"], cfg=tick.outer_cfg,
+                             bank=tick.banks["outer"])
+        expected, _ = self.float.tick(inputs)
+        regs = out.regs["outer"]
+        seen = [q_value(regs[3 + index]) for index in range(4)]
+        if self.float.s.state != unit.state or self.float.s.ticks != unit.state_ticks:
+            self.faults.append(f"tick {tick.number}: float supervisor {self.float.s.state}/"
+                               f"{self.float.s.ticks}, integer {unit.state}/{unit.state_ticks}")
+
+        # compare one tick of arithmetic, relative to the sum s when it exceeds 1 pu
+        scale = max(1.0, q_value(regs[9]))
+        errors = [abs(expected[0] ** 2 - seen[0] ** 2) / scale ** 2]
+        errors += [abs(e - v) / scale for e, v in zip(expected[1:], seen[1:])]
+        if errors[0] > self.worst[0]:
+            self.worst_case = (f"tick {tick.number}: IMAX {q_value(tick.banks['outer'][6]):.4f}, "
+                               f"|I-| {q_value(regs[7]):.4f}, iq+ {seen[1]:.4f}, id+ {seen[0]:.4f} "
+                               f"where the equations give {expected[0]:.4f}")
+        self.worst = [max(w, e) for w, e in zip(self.worst, errors)]
+
+        # check the peak current where the page bounds it
+        imax = q_value(tick.banks["outer"][6])
+        if imax - q_value(regs[7]) >= self.D_MIN:
+            peak = math.hypot(seen[0], seen[1]) + math.hypot(seen[2], seen[3])
+            self.excess = max(self.excess, peak - imax)
+        self.ticks += 1
+
+        # continue from the integer state, so errors do not add up
+        self.float.s.integrator = q_value(regs[1])
+        self.float.s.iq_hold = q_value(regs[2])
+        self.float.s.state = unit.state
+        self.float.s.ticks = unit.state_ticks
+        self.float.s.env_count = list(unit.env_count)
