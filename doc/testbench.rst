@@ -23,6 +23,11 @@ Structure
    * - ``imb_tb_top``
      - Test top: the chip, the models below, the test cases and the run
        watchdog. File list ``imb_tb_top.f``.
+   * - ``imb_tb_cases_prot.svh``
+     - Protection, trip-bus and recorder cases, included in ``imb_tb_top``.
+   * - ``imb_tb_dual``
+     - Two chips with their own models on one trip bus. File list
+       ``imb_tb_dual.f``.
    * - ``imb_tb_apb_host``
      - APB4 host with the tasks ``write``, ``write_strb``, ``read`` and
        ``read_expect``.
@@ -63,6 +68,12 @@ loop therefore settle the integrators first: they raise ``ki_ts`` sixteen
 times for 250 ticks, then write the reset value back and commit. Every
 commit is followed by polling ``GLB_COMMIT.PENDING`` until it clears, because
 the pending banks refuse writes until the commit has been applied.
+
+After reset ``OUTER_MODE.HOST_REF`` is 0, so imb_cc follows the references of
+imb_outer. The cases that step the references of the cc bank set
+``HOST_REF`` before the gates are enabled, and again before the first
+reference write after any later reset. The outer-loop cases below leave it
+clear.
 
 Plant
 -----
@@ -160,7 +171,12 @@ voltages give a balanced sag. A breaker (``breaker_closed``) can separate the
 filter from the grid, so that the current channels read zero during the auto
 offset. ``set_grid_angle`` restarts the source at a chosen angle with the
 filter in its no-load steady state, which is only valid while the gates are
-off.
+off. ``start_sag(retained, jump_deg, duration)`` starts a sag at the present
+plant time.
+
+The plant also keeps the peak of the grid-side and converter-side phase
+currents (``i2_peak``, ``i1_peak``, in amperes) and the range of the whole
+link (``vdc_min``, ``vdc_max``, in volts). ``reset_meters`` restarts them.
 
 Modulators
 ----------
@@ -255,9 +271,12 @@ and 240 clocks, unless a test changes them).
      - An outer pulse that ends in O lasts at least the minimum pulse less the
        dead time, or less twice the dead time plus one when the leg passed O
        for one clock on its way from the other level. The off time between
-       two pulses of one outer switch is at least the minimum pulse. One clock
-       of slack is allowed. Pulses cut by a reset or by 0000, and the first
-       pulse after 0000, are not checked.
+       two pulses of one outer switch is at least the minimum pulse. The O
+       state between a P and an N pulse of one leg lasts exactly one clock
+       (the request went straight from one level to the other) or at least
+       the minimum pulse less the dead time. No slack is allowed. Pulses cut
+       by a reset or by 0000, and the first pulse after 0000, are not
+       checked.
    * - ``E_RESET``
      - With the pin reset seen in clock r, the outer gates are low from clock
        r + 3 and every gate from r + 259. No gate rises from r + 3 until 258
@@ -272,10 +291,12 @@ Tick log
 
 The logger writes one text file per reset, ``tick<N>.log`` in the run folder,
 opened just before the reset so that every file starts with the first tick
-after a reset. The lines of a tick are held back until the next frame strobe,
-and a tick that a reset or the end of the run cuts off before all three
-register records is left out, so every file holds whole ticks. One record per
-line, numbers in hex without prefix unless noted:
+after a reset. The lines of a tick are held back until the next frame strobe.
+A tick that a reset or the end of the run cuts off before the register
+records of imb_sync, imb_cc and imb_mod is left out, so every file holds
+whole ticks. Only the last tick of a file may lack the imb_outer register
+record and the ``E`` record. One record per line, numbers in hex without
+prefix unless noted:
 
 .. list-table::
    :header-rows: 1
@@ -284,9 +305,10 @@ line, numbers in hex without prefix unless noted:
    * - Record
      - When
      - Source
-   * - ``T <tick dec> <run> <outer_phase>``
+   * - ``T <tick dec> <run> <outer_phase> <tripped>``
      - at F
-     - ``u_seq.o_tick``, ``u_ctrl.i_run``, ``u_ctrl.i_outer_phase``
+     - ``u_seq.o_tick``, ``u_ctrl.i_run``, ``u_ctrl.i_outer_phase``,
+       ``u_ctrl.i_tripped``
    * - ``F <raw0> .. <raw11> <norm>``
      - at F
      - ``u_ctrl.i_frame``, raw words sign-extended to 32 bits, 8 digits each
@@ -295,11 +317,22 @@ line, numbers in hex without prefix unless noted:
      - ``u_ctrl.i_t_half``, 4 digits
    * - ``B <unit> <w0> .. <wN-1>``
      - at F
-     - active banks ``u_ctrl.i_sync_coef``, ``i_cc_coef``, ``i_mod_coef``
-   * - ``R <unit> <r0> .. <r63> <flags>``
+     - active banks ``u_ctrl.i_sync_coef``, ``i_cc_coef``, ``i_mod_coef``,
+       ``i_outer_coef``
+   * - ``C <w0> .. <w11>``
+     - at F
+     - ``u_ctrl.i_outer_cfg``
+   * - ``X <id_p> <iq_p> <id_n> <iq_n> <valid>``
+     - at F
+     - ``u_ctrl.o_outer_exp``, the references that imb_cc reads in the tick
+   * - ``K <clock dec> <tripped>``
+     - every clock from F in which ``u_ctrl.i_tripped`` changes
+     - the clock counted from F and the new value
+   * - ``R <unit> <r0> .. <rN-1> <flags>``
      - clock of the unit's done
      - ``u_ctrl.u_<unit>.u_eng.o_reg`` and ``.o_flags``, done from
-       ``u_ctrl.o_<unit>_done``
+       ``u_ctrl.o_<unit>_done``. N is the register count of the unit
+       (``SYNC_N_REGS``, ``CC_N_REGS``, ``MOD_N_REGS``, ``OUTER_N_REGS``)
    * - ``S <cmp0> <cmp1> <cmp2> <upper> <cmp_sat>``
      - clock of ``u_ctrl.o_shadow_req``
      - ``u_ctrl.o_shadow``, ``u_ctrl.o_cmp_sat``
@@ -310,10 +343,209 @@ line, numbers in hex without prefix unless noted:
      - clock of ``u_ctrl.o_sync_done``
      - ``u_ctrl.o_sync_flags`` (locked, phase jump, loss of sync, frequency
        clamp), 1 digit
+   * - ``E <state> <ticks> <trips> <changes>``, all decimal
+     - at the next F
+     - ``u_ctrl.o_outer_stat`` at the end of the tick, and the number of
+       clocks from F to the next F with ``o_sup_trip_evt`` and with
+       ``o_sup_change_evt`` high
 
 The logger fails the run when a latency exceeds 480 clocks, whether or not a
 log is open. ``+verbose`` also prints the done clock of every unit, counted
 from F.
+
+Control datapath harness
+------------------------
+
+``dv/tests/ctrl_random`` runs the control datapath without the rest of the
+chip: imb_ctrl as ``u_ctrl`` (so the observation points of doc/interface.rst
+apply), imb_seq, and the shared tick logger. The banks and the outer
+configuration are driven directly, and a small stand-in takes the place of
+imb_prot. An apex comes every 400 clocks (plus or minus 4) and the frame
+strobe 12 clocks after it, so a run of 1,500 ticks takes 600,000 clocks
+instead of 7.5 million. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
+and imb_seq supplies the tick count and the outer phase, as in the chip, so
+every fourth tick is an outer tick. ``test.py`` replays ``tick.log`` of each
+run through the integer model (doc/model.rst).
+
+Stimulus
+~~~~~~~~
+
+The frames come from a grid that moves in plausible ways: frequency drift and
+steps between 45 and 55 Hz, phase jumps of up to a quarter turn, currents up
+to 1.2 pu with up to 0.2 pu of negative sequence, unbalanced and sagging
+half-links that drive imb_mod into its vector limit, channel offsets, OSR
+changes between 32 and 256, and now and then fully random raw words. T_HALF
+changes only the compare scaling, and the grid keeps the 62.5 us step,
+because the PLL bank is scaled for it.
+
+Sags start at 0.4 % of the ticks plus 0.1 % times the activity, so the quiet
+run has them too. A sag keeps 0.02 to 0.85 pu of positive sequence and up to
+0.4 pu of negative sequence, moves within itself, and lasts 100 or 200 ticks
+on average, because ``|V+|`` of imb_sync follows the grid with a time constant
+of about 100 ticks. After a sag the grid returns to 0.96 to 1.1 pu or to just
+above the SAG exit threshold, and a third of the sags come back for a second
+dip 40 to 150 ticks later.
+
+Between the random sags the harness runs ride-through episodes, one at a
+time and in turn, each aimed at supervisor transitions that random sags
+reach only rarely. An episode enables the supervisor, sets the thresholds
+and a ramp of 30 to 45 outer ticks, and then watches ``o_outer_stat``. It
+acts in the way a host would, by moving the grid or rewriting the
+configuration when the state it waits for has come, and it ends at its
+target state or after 700 ticks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Episode
+     - Sequence
+     - Target
+   * - Ride-through
+     - Sag, the grid returns once the state is SAG
+     - RECOVERY to NORMAL
+   * - Second dip
+     - As above, a new sag once the state is RECOVERY
+     - RECOVERY to SAG
+   * - Envelope out in SAG
+     - Sag below a breakpoint of 0.8 pu allowed for 3 to 10 outer ticks
+     - SAG to TRIP
+   * - Envelope out in RECOVERY
+     - As the ride-through, and a breakpoint of 1.5 pu allowed for 1 to 4
+       outer ticks is written once the state is RECOVERY
+     - RECOVERY to TRIP
+   * - Envelope out in NORMAL
+     - The same breakpoint written in NORMAL, no sag
+     - NORMAL to TRIP
+
+The gates toggle at random outside episodes, with short spells off, and
+stay on during an episode. Bank words move by 5 % around their reset values,
+and now and then by 50 % or to a random value, except the PLL gains, limits
+and tick constants, which only take the small changes so that the PLL can
+lock. The harness keeps ``k_lpf_keep`` at 1.0 minus ``k_lpf`` and the limit
+words non-negative, as doc/regs_cc.rst requires, and sets ``lock_ticks`` to
+40 and ``los_ticks`` to 200 so that a run can reach both flags. The outer bank
+is drawn inside the ranges of doc/regs_outer.rst (``IMAX`` from 0 to 1.9 pu,
+slopes and ``K_NEG`` over their signed range), and the outer configuration
+sets ``HOST_REF`` in a quarter of the draws, ``DROOP`` in half and clears
+``SUP_EN`` in a tenth, with a strict or a lenient envelope and now and then a
+breakpoint above the SAG exit. Banks, configuration and T_HALF change only in
+the apex clock, as at a commit.
+
+The imb_prot stand-in sets ``i_tripped`` at the apex after
+``o_sup_trip_evt``, and at random apexes outside episodes, and a clear
+follows 8 to 60 ticks later at an apex. ``i_run`` is low while tripped. Note
+that imb_prot itself raises ``o_tripped`` in the clock after the event. The
+stand-in waits for the apex, so the harness never changes ``i_tripped``
+between F and the supervisor evaluation. The ``K`` records cover such a
+change at the top level.
+
+Checks
+~~~~~~
+
+The simulation fails on a cycle watchdog, a unit that does not finish within
+480 clocks of F, a tick without exactly one done of each engine that runs
+every tick and one shadow request, an overrun or watchdog event of imb_seq, a
+compare set that imb_seq passes on changed, or a latency above 480 clocks.
+At the end it prints the outer runs per phase, the episodes completed and
+the count of every supervisor transition. ``test.py`` then fails on:
+
+* any tick that differs from the integer model, a log that is not 1,500
+  ticks long, or a latency above 480 clocks,
+* a supervisor transition of doc/outer.rst that none of the three runs
+  reaches, or a transition that the page does not allow,
+* a condition below that no matched tick reaches,
+* a difference above 2e-4 between imb_cc of the integer model and its
+  real-number equations (doc/model.rst),
+* a run that takes more than 240 s of CPU time for simulation and replay
+  together.
+
+The conditions are a change of the outer configuration and of the outer
+bank in each of the four outer phases, outer ticks, ``|V+|`` below 0.9 pu,
+``|V-|`` above 0.05 pu, an unbalanced grid while imb_mod limits the vector,
+the vector limit itself, a tick right after the limit released in which an
+error of imb_cc opposes its output of the tick before, and ticks with the
+host and with the outer references. ``test.py`` also prints the one-tick
+error bound of every register and the outer references against the
+real-number model (doc/model.rst). Those figures are reported here and
+checked elsewhere (``model_outer``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Disturbance rate
+   * - 1
+     - 1
+     - 30 %
+   * - 2
+     - 2
+     - 100 %
+   * - 3
+     - 3
+     - 300 %
+
+Results
+~~~~~~~
+
+.. list-table:: Results of ``dv/scripts/run_test ctrl_random``
+   :header-rows: 1
+
+   * - Run
+     - Ticks matching the model
+     - Worst latency
+     - Simulation speed
+     - CPU time, simulation and replay
+   * - 1
+     - 1,500 of 1,500
+     - 261 clocks
+     - 380,000 clocks/s
+     - 13.9 s
+   * - 2
+     - 1,500 of 1,500
+     - 261 clocks
+     - 334,000 clocks/s
+     - 14.5 s
+   * - 3
+     - 1,500 of 1,500
+     - 261 clocks
+     - 323,000 clocks/s
+     - 16.4 s
+
+.. list-table:: Supervisor transitions over the three runs
+   :header-rows: 1
+
+   * - From
+     - To NORMAL
+     - To SAG
+     - To RECOVERY
+     - To TRIP
+   * - NORMAL
+     -
+     - 25
+     - 0 (not allowed)
+     - 2
+   * - SAG
+     - 7
+     -
+     - 12
+     - 9
+   * - RECOVERY
+     - 5
+     - 4
+     -
+     - 2
+   * - TRIP
+     - 13
+     - 0 (not allowed)
+     - 0 (not allowed)
+     -
+
+The replay takes 12 to 15 s per run with the exact twin and the two
+real-number checks, and the whole test with its build about a minute and a
+half on a machine shared with other builds. The largest differences from the
+real-number models were 4.6e-5 for imb_cc (a voltage reference) and 3.0e-5
+pu^2 for the square of id+ of imb_outer.
 
 Tests
 -----
@@ -332,8 +564,9 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
      - Stimulus and checks
      - Design-review row
    * - ``top_startup``
-     - PSLVERR on an unmapped and an unbuilt region, a write to the read-only
-       ID ignored. Sensor offsets on the six current channels with the
+     - PSLVERR on a write to the unmapped region at 0xC00 and a read of an
+       unmapped word of the outer bank (0x640), a write to the read-only ID
+       ignored. Sensor offsets on the six current channels with the
        breaker open, an auto-offset run per channel (offset word within 0.001
        of full scale of the plant offset), breaker closed, PLL lock, gate
        enable, grid current within 0.05 pu of zero once the integrators have
@@ -404,15 +637,100 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        link is lowered to 2 x 540 V and a reactive reference of -0.8 pu is
        held at the vector limit for 100 ticks. The limit is released by
        raising the link to 2 x 600 V, taken again at 2 x 540 V for 100 ticks
-       and released by a zero reference. On every tick under
-       the applied limit an integrator whose error has the sign of its
-       previous output must not move, and no integrator may move towards
-       the limit. After each release the grid current must pass the step
-       from its value at the release to the reference by at most 5 %, come
-       within 20 % of the step in 40 ticks (a linear step at SCR 6 takes 27
-       ticks to 90 %) and leave the limit within 120 ticks. Compared with
-       the model. The recovery bounds are not met at present.
+       and released by a zero reference. On every tick with the gates on,
+       each of the four integrators must equal
+       ``clamp(x + ki e + k_track (s - 1) v(k-1), int_max)`` within 2e-5 pu
+       (doc/cc.rst), or keep its value while the compare backstop is set and
+       its error has the sign of its previous output. This rule is checked
+       in the windup cases only. After each release the
+       grid current must pass the step from its value at the release to the
+       reference by at most 5 %, come within 20 % of the step in 40 ticks (a
+       linear step at SCR 6 takes 27 ticks to 90 %) and leave the limit
+       within 120 ticks. Compared with the model.
+     - 3, 17
+   * - ``top_sag_scr3``, ``top_sag_scr6``, ``top_sag_scr12``
+     - Balanced-sag matrix under the outer loop, one SCR per test, below.
+     -
+   * - ``top_outer_windup``
+     - Outer loop at SCR 6. ``IMAX`` is lowered to 0.3 pu for 400 ticks, so
+       the PV source lifts the link while the DC loop asks for more current.
+       The fundamental of the peak phase current stays within 1.05 ``IMAX``
+       and the link must rise at least 2 % above its reference. After
+       ``IMAX`` returns to 1.0 pu the link must not fall below 98 % of its
+       reference and must stay within 2 % of it from 990 ticks on, six time
+       constants of the 97 rad/s crossover of doc/outer.rst. Compared with
+       the model.
+     -
+   * - ``top_outer_overmod``
+     - Outer loop at SCR 6 with the halves started at 560 V and 480 V.
+       ``Q_REF`` of -1.0 pu takes the whole of ``IMAX``, so no active
+       current is left, while a 10 ohm load and a PV open-circuit voltage
+       falling from 1,200 V to 1,000 V over 300 ticks work to pull the link
+       down. The vector limit must act, with no compare
+       saturation, integrators within ``int_max`` and a falling
+       neutral-point difference. With ``Q_REF`` back at 0 the link must come
+       at least 10 V closer to its reference (or within 1 % of it) in 400
+       ticks. No trip. Compared with the model.
      - 3
+   * - ``top_outer_precharge``
+     - Gates off for 1,600 ticks under the outer loop while the PV source
+       charges the link from 600 V to about 1,200 V, 70 V above its
+       reference. The cc integrators must read 0 at every check and within
+       0.01 pu on the first enabled tick, and the first DC-link reference
+       must not exceed ``(KP_DC + KI_TS_DC)`` times the link error (plus 10 %
+       and 0.02 pu). No trip and a grid-current peak below 1.2 pu in the 40
+       ticks after the start. Compared with the model.
+     - 14
+   * - ``top_sup_trip``
+     - Outer loop at SCR 6 with envelope breakpoint 0 set to 10 ms below
+       0.5 pu, and a balanced sag to 0.2 pu for 60 ms. The supervisor trip
+       event must come, the outer gates must be low 16 clocks and every gate
+       16 clocks plus the dead time after it, ``GLB_STAT`` must show
+       ``TRIPPED``, ``FIRST_FAULT`` 13 (supervisor) and ``SUP_STATE`` TRIP,
+       and the supervisor must stay in TRIP after the sag has ended. A clear
+       must be accepted, the supervisor must be back in NORMAL, the gates
+       must run, and in the next 400 ticks the link must come at least
+       10 V closer to its reference (or within 1 % of it) without a new
+       trip. The reset DC gains need about half a second to bring the link
+       down from the PV open-circuit voltage. Compared with the model.
+     - 8
+   * - ``top_nseq_limit``
+     - Outer loop at SCR 6 with ``K_NEG`` 2.5 and a sag of phase a to 0.1 pu
+       with a 25 degree jump for 120 ms. The supervisor must enter SAG, the
+       negative-sequence current must exceed 0.2 pu, and the fundamental of
+       the peak phase current, measured over two cycles from 40 ms into the
+       sag, must stay within 1.05 ``IMAX``. No trip and no loss of sync.
+       Compared with the model.
+     - 7
+   * - ``top_nseq_step``
+     - Host references at SCR 6 on a stiff link, id+ at 0.3 pu. Steps of the
+       negative-sequence reference to iq- = 0.2 pu and then to
+       id- = -0.2 pu. With the bounds of doc/cc.rst, the error must be
+       within 35 % of the step 25 ticks after it (tick value) and within
+       25 % over the grid cycle that starts 320 ticks after it. Compared
+       with the model.
+     -
+   * - ``top_nseq_zero``
+     - Outer loop at SCR 6 with ``K_NEG`` 0 and a sag of phase a to 0.3 pu
+       and phase b to 0.7 pu with a 30 degree jump for 160 ms. ``|V-|`` at
+       the filter must exceed 0.1 pu, and ``|I-|`` of the grid current must
+       be within 0.08 pu over the two cycles from 40 ms after the onset and
+       within 0.04 pu over the two cycles from 100 ms (doc/cc.rst). No trip
+       and no loss of sync. Compared with the model.
+     -
+   * - ``top_nseq_windup``
+     - Host references at SCR 6, iq+ at -0.5 pu, link lowered to 2 x 540 V
+       and iq- = 0.5 pu held for 300 ticks, released by raising the link to
+       2 x 600 V. Held again at 2 x 540 V, then released by an iq-
+       reference of 0.4 times the current that the limit left, so the error
+       has reversed before the limit lets go. The limit must act in at least
+       half the ticks of each hold, because the negative sequence builds up
+       through the DDSRF filters. Each release must meet the cycle-mean
+       bound of ``top_nseq_step`` and end with the limit clear, and every
+       tick meets the integrator rule of ``top_windup``. The 25-tick bound
+       is not applied, because the positive sequence moves as well and
+       spoils the tick value. Compared with the model.
+     - 17
    * - ``tb_selftest``
      - The models alone, below.
      -
@@ -439,6 +757,398 @@ the chip:
 * APB host: writes, byte strobes, reads, wait states, PSLVERR and an access
   right after a reset against a small slave.
 
+Outer loop and ride-through
+---------------------------
+
+The outer-loop cases run the stage as it would run in the field. They leave
+``HOST_REF`` clear, release the stiff source and feed the link from the PV
+source with ``pv_isc`` = 500 A, about 0.5 pu of power at the link reference
+of 2.0 pu (1,127 V). The link starts at the open-circuit voltage of 1,200 V
+with the gates off. After lock, gate enable and the settling of the current
+integrators described under Start-up, each case waits until the link is
+within 1 % of its reference. The supervisor, the reactive curve and the
+envelope keep their reset values (doc/regs_outer.rst), so a sag enters SAG
+below 0.9 pu of ``|V+|``, injects -2 pu of iq+ per pu of depth and leaves
+through 200 outer ticks of RECOVERY.
+
+Sequence meter
+~~~~~~~~~~~~~~
+
+``measure_sequences(cycles)`` samples the plant eight times a tick over whole
+grid cycles and forms the positive and negative sequence of the filter
+voltage and of the grid current by a Fourier sum on the angle of the grid
+source. The results are turned into the frame of V+, and the negative
+sequence by the opposite angle, as imb_cc sees them. The peak phase current
+is the largest fundamental amplitude of the three phases,
+``|I+ a^-p + conj(I- a^-p)|``, which can never exceed ``|I+| + |I-|``.
+``measure_negative_tick`` gives the negative-sequence current of a single
+tick, with the positive sequence of the last full-cycle measurement removed
+sample by sample, so that a step response can be followed tick by tick.
+
+Balanced-sag matrix
+~~~~~~~~~~~~~~~~~~~
+
+Each of ``top_sag_scr3``, ``top_sag_scr6`` and ``top_sag_scr12`` brings the
+stage up once at its SCR and then runs the sags of ``+retained`` in turn,
+from the shallowest. A case sags all three phases of the source to the
+retained voltage for ``+sag_ms`` (110 ms), follows the recovery until the
+supervisor is back in NORMAL (at most 200 outer ticks plus 25 ms) and waits
+another 40 ticks. The case rides through when, from the start of the sag to
+its end:
+
+* ``u_ctrl.i_tripped`` was never high,
+* ``LOSS_OF_SYNC`` was never flagged and the supervisor never reached TRIP,
+* the supervisor entered SAG and ended in NORMAL, and
+* ``GLB_STAT`` shows ``RUN`` and ``LOCKED`` at the end.
+
+A case that misses is followed by a new bring-up. Every case at SCR 6 or
+higher with 0.5 pu or more retained must ride through, or its test fails.
+The other cases are reported. Each case writes one line to ``sag.txt`` in
+its run folder, and the ``test.py`` of each folder prints the table of every
+group found in the build folder with the list of misses. You can print the
+whole table after a run with
+``python3 dv/tests/top_sag_scr6/test.py build/top_sag_scr6``.
+
+The sag lasts 110 ms because imb_sync flags loss of sync only after 1,600
+bad ticks in a row (100 ms with the reset ``los_ticks``). A shorter sag
+could hide a PLL that never regains its window. Three grid cycles would
+cover the transients of the current loop and the PLL, and the link reaches
+the open-circuit voltage of the PV source within a few milliseconds, so a
+longer sag adds only steady state. The envelope of the reset bank allows
+150 ms below 0.15 pu and 1 s below 0.45 pu, so no case of the matrix runs it
+out.
+
+Each run brings the stage up in about 1,650 ticks (800 to PLL lock, 250 of
+settling and about 560 until the link is within 1 %), and each case takes
+about 2,700 ticks (1,760 of sag, 800 of RECOVERY and the margins), so a run
+simulates 49 M clocks. The last matrix took 817 to 833 CPU-seconds per run,
+41 CPU-minutes in all, at 59,000 to 60,000 clocks per second with four to
+eight runs on the eight cores, and a run before it with eight runs took 735
+CPU-seconds at 65,000 clocks per second. This is more than the 25
+CPU-minutes that the matrix may cost. With imb_prot, imb_outer and the
+recorder the whole chip simulates at about 60,000 clocks per second, so the
+run lengths above were set for a speed that the chip no longer reaches. On
+two cores the three runs need two rounds, about 28 minutes of wall time.
+
+.. list-table:: Results of the last matrix
+   :header-rows: 1
+
+   * - SCR
+     - Retained
+     - Ride-through
+     - Peak current
+     - Lowest link
+     - States seen
+   * - 3
+     - 0.8 pu
+     - yes
+     - 0.680 pu
+     - 1,097.0 V
+     - NORMAL, SAG, RECOVERY
+   * - 3
+     - 0.5 pu
+     - yes
+     - 0.900 pu
+     - 1,000.2 V
+     - NORMAL, SAG, RECOVERY
+   * - 3
+     - 0.2 pu
+     - yes
+     - 1.146 pu
+     - 968.9 V
+     - NORMAL, SAG, RECOVERY
+   * - 6
+     - 0.8 pu
+     - yes
+     - 0.682 pu
+     - 1,100.9 V
+     - NORMAL, SAG, RECOVERY
+   * - 6
+     - 0.5 pu
+     - yes
+     - 0.979 pu
+     - 1,015.4 V
+     - NORMAL, SAG, RECOVERY
+   * - 6
+     - 0.2 pu
+     - yes
+     - 1.156 pu
+     - 988.3 V
+     - NORMAL, SAG, RECOVERY
+   * - 12
+     - 0.8 pu
+     - yes
+     - 0.704 pu
+     - 1,100.4 V
+     - NORMAL, SAG, RECOVERY
+   * - 12
+     - 0.5 pu
+     - yes
+     - 1.037 pu
+     - 1,027.1 V
+     - NORMAL, SAG, RECOVERY
+   * - 12
+     - 0.2 pu
+     - yes
+     - 1.195 pu
+     - 1,001.2 V
+     - NORMAL, SAG, RECOVERY
+
+The peak current is the largest instantaneous grid-side phase current from
+the start of the sag to the end of the case, switching ripple and the
+transients at both edges of the sag included. The link dips lowest in
+RECOVERY, when the ramp hands the current back to the DC loop.
+
+Other outer-loop and control results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Results of the last runs
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_overshoot``
+     - pass
+     - -0.73 % above the reference, 0.67 % above the final value
+   * - ``top_outer_precharge``
+     - pass
+     - cc integrators 3e-5 pu on the first enabled tick, first DC-link
+       reference 0.040 pu (bound 0.063 pu). The start imports up to 0.42 pu
+       of active current and lifts the link from 1,200 V to 1,315 V in 40
+       ticks.
+   * - ``top_outer_overmod``
+     - pass
+     - limit in 180 of 300 ticks, no compare saturation, integrators within
+       0.52 pu, Vp - Vn from 80 V to 47 V. The link rises to 1,346 V under
+       the limit instead of sagging, and returns to 1,192 V in 400 ticks.
+   * - ``top_nseq_step``
+     - pass
+     - error 25.4 % after 25 ticks and 5.5 % over the next cycle (iq- step),
+       24.4 % and 1.3 % (id- step)
+   * - ``top_outer_windup``
+     - fail
+     - peak phase current 0.299 pu at ``IMAX`` 0.3 pu, lowest link after the
+       release 1,178 V, but only 1,180 V after 1,000 ticks
+   * - ``top_sup_trip``
+     - fail
+     - trip event 16.2 ms into the sag, outer gates low after 3 clocks and
+       every gate after 163, first fault 13, clear accepted, but the link
+       rises from 1,573 V to 1,665 V after the restart
+   * - ``top_nseq_limit``
+     - fail
+     - modulator saturation trip 8.4 ms into the sag, grid current up to
+       4.3 pu
+   * - ``top_nseq_zero``
+     - fail
+     - modulator saturation trip 10.9 ms into the sag, grid current up to
+       3.5 pu
+   * - ``top_windup``
+     - fail
+     - integrator rule met on every tick (worst 9.4e-7 pu), recovery bounds
+       missed
+   * - ``top_nseq_windup``
+     - fail
+     - integrator rule met on every tick (worst 9.5e-7 pu), release errors
+       16 % and 10 % over the cycle from 320 ticks, but id+ drifts to
+       -0.6 pu at the limit and the limit stays applied after the reversed
+       error
+
+``dv/known_issues.txt`` gives the reason of each failure.
+
+Protection and trip bus
+-----------------------
+
+The protection cases live in ``imb_tb_cases_prot.svh`` and run against
+imb_prot as doc/prot.rst specifies it. Each case brings the stage up without
+waiting for PLL lock, on a stiff link, at a d-axis reference of 0.3 pu. A
+trip is then caused from outside the chip wherever the pins allow it, and the
+testbench follows the unit clock by clock.
+
+Trip measurement
+~~~~~~~~~~~~~~~~
+
+The source clock s is the first clock in which the bit of the source is set
+in ``u_prot.o_stat.active`` (``PROT_ACTIVE``). The testbench also predicts s
+on its own and reports a difference as an error:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Source
+     - Predicted source clock
+   * - Desat input
+     - Pin clock c plus 2 + ``DESAT_GLITCH``. The prediction runs the
+       deglitch count on the pin delayed by two clocks and restarts it in
+       every clock that the blanking after a turn-on of the switch pair
+       (seen on ``o_gate``) covers.
+   * - Trip input
+     - Pin clock plus 2 + ``TRIP_GLITCH``.
+   * - Host trip
+     - The clock of the ``GLB_CTRL.HOST_TRIP`` pulse, two clocks after the
+       write starts.
+   * - Modulator clock, stuck channel, saturation
+     - The clock in which ``o_clk_missing``, ``o_stuck`` or ``o_sat`` of
+       imb_sdm rises.
+   * - Overrun, watchdog
+     - The clock of ``o_overrun_evt`` or ``o_watchdog_evt`` of imb_seq.
+   * - Over-current, DC limits
+     - One clock after the last bit capture (``u_prot.i_bit_push``) for
+       channels 3 to 6, two clocks for channels 7 to 10.
+
+After every trip the testbench waits 16 clocks plus the maximum dead time and
+checks that:
+
+* every outer gate is low within 16 clocks of s and every gate within 16
+  clocks plus the dead time, and no gate rises from s + 3 on,
+* ``PROT_FAULT`` shows ``FIRST`` and ``TRIPPED``, ``PROT_LATCHED`` has the
+  source bit, and ``GLB_STAT`` shows ``TRIPPED``, ``GATES_OFF``,
+  ``FIRST_FAULT`` and no ``RUN``,
+* ``GLB_STATUS`` has ``FAULT`` and ``TRIP``,
+* ``o_trip`` is high exactly when a source other than the trip input is
+  latched.
+
+A source that refuses a clear is then cleared while it is still active. The
+clear must be refused, with ``CLEAR_REFUSED`` and its status bit set and the
+latch unchanged. After the stimulus is removed the clear must be accepted in
+the clock of the ``i_clear`` pulse of imb_prot, ``o_trip`` must fall in the
+next clock and the stage must run again after the settling time. At the end
+of a case the worst latency of every source is printed. A trip in which no
+outer gate was high at s is marked, because it measures nothing.
+
+Cases
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test (``+case``)
+     - Stimulus and checks
+   * - ``top_prot_sources`` (``prot_sources``)
+     - Every desat input. Desat pulses of ``DESAT_GLITCH`` and one more
+       clocks (only the second trips), and a trip-input pulse of
+       ``TRIP_GLITCH`` clocks (ignored). The trip input, with a clear while it
+       is held, which must latch it again in clock t + ``SETTLE`` + 1 after
+       the clear pulse t. Desat and trip input in one clock, and desat and
+       host trip in one clock (``FIRST`` is desat), a host trip followed by a
+       desat (``FIRST`` stays host trip), a host trip with ``o_irq`` enabled
+       for ``FAULT``, and a clear with a host trip in one write. Over-current on channels 3 to 8, high and low,
+       with sensor offsets of 0.6 of full scale against a window of 1 pu,
+       and from the plant current of 0.3 pu against a window of 0.15 pu.
+       Over-voltage on channels 9 and 10. Under-voltage with the gates off
+       (comparator set, nothing latched), at gate enable and while running,
+       with a clear while it is present, which a stopped stage accepts before
+       it trips again. A stopped modulator clock, with ``SD_CLK_MISSING`` and
+       the refused clear. Channel 0 forced high until it is stuck (saturation
+       disabled meanwhile). Channel 1 saturated. An overrun from a latency
+       limit of 100 and a watchdog from a frame timeout of 100. A disabled
+       desat and host trip, which must neither latch nor show in
+       ``PROT_ACTIVE``. Loss of sync from ``V_MIN`` = 2 pu and
+       ``LOS_TICKS`` = 2, then a clear and a restart with the reset values.
+   * - ``top_prot_commit`` (``prot_commit``)
+     - A new ``kp`` and ``id_ref`` are committed after an apex, and a desat
+       trip is placed 1,500 and 1 clocks before, in and 1 clock after the
+       apex that applies them, then an over-current trip before it. The
+       commit must reach the active bank in the clock after the apex and
+       the first frame after it, as in ``top_commit_trip``, and the clear
+       restarts the stage on the new bank.
+   * - ``top_prot_loop`` (``prot_loop +trip_loop``)
+     - ``o_trip`` drives ``i_trip_n``. A desat trip also latches the trip
+       input. The clear is refused while the desat is active and accepted
+       after it, the settling time runs, the bus is idle at its end and the
+       stage restarts. With ``SETTLE`` = 2 the echo of the own ``o_trip``
+       latches the trip input three clocks after the clear, with
+       ``SETTLE`` = 3 it does not. A bus held by another stage trips the
+       stage, and a clear while it is held latches again after the settling
+       time. A reset under a desat trip leaves ``PROT_FAULT`` at 0x400
+       (settling) in the first clock after the reset and no echo. A desat
+       held through a reset latches again. A reset during a settling time of
+       3,000 clocks starts the 64 clocks afresh. A bus held through a reset
+       latches after those 64 clocks. The stage restarts at the end.
+   * - ``top_dual``
+     - Two chips, each with its own host, modulators, plant and gate
+       monitor, on one bus: ``i_trip_n`` of both is low while either
+       ``o_trip`` is high. A desat on stage 0 trips stage 1 through the bus
+       2 + ``TRIP_GLITCH`` clocks after ``o_trip`` of stage 0 rises. Stage 1
+       is cleared while stage 0 holds the bus and latches again after the
+       settling time, then both are released and restart. Local faults on
+       both stages are cleared in one clock, and then one after the other,
+       where the first one cleared trips again on the bus. A reset of stage 0
+       while stage 1 holds the bus latches the trip input after the settling
+       time of the reset.
+   * - ``top_rec`` (``rec``)
+     - Recorder registers after reset, ``TRIGGER`` with ``ARM`` from IDLE
+       (ignored) and ``ARM`` = 0. A host trigger after 600 ticks, so after
+       the ring wrapped, with ``PRE`` = 100. A fault trigger (host trip)
+       60 ticks after arming with ``PRE`` = 200, so before ``PRE`` records.
+       Each ring is read back through ``REC_INDEX`` and both data words and
+       compared record by record with the testbench log of ``u_ctrl.o_obs``
+       in every apex clock (``u_pwm.o_apex``), with the compare values taken
+       from the shadow set that the apex loads and the state word from the
+       supervisor state and the trip. ``TRIG_INDEX``, the states, the
+       ``REC_TRIGGER`` and ``REC_DONE`` status bits and the stop after the
+       last record are checked. A data read with its setup clock on an apex
+       must take exactly one wait state and return the record written in
+       that apex. A reset while recording returns the state, the index and
+       the configuration to their reset values from the first access after
+       it.
+
+Protection results
+~~~~~~~~~~~~~~~~~~
+
+The last runs passed with these figures, each on one core.
+Every source that met a high outer gate turned it off 3 clocks after the
+source asserted, against the bound of 16, and every gate was low 163 clocks
+after it (3 plus the dead time of 160).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 16 12 38
+
+   * - Test
+     - Ticks
+     - Simulated clocks
+     - Wall time
+     - Figures
+   * - ``top_prot_sources``
+     - 133
+     - 0.68 M
+     - 14 s
+     - 36 trips from 12 sources. Desat and trip pin to outer gates low 13
+       clocks at a deglitch count of 8. Comparator source 1 clock after the
+       capture on channels 3 to 6 and 2 clocks on channels 7 to 10, outer
+       gates low 4 and 5 clocks after the capture.
+   * - ``top_prot_commit``
+     - 43
+     - 0.22 M
+     - 3 s
+     - Every commit active in the clock after its apex.
+   * - ``top_prot_loop``, two runs
+     - 22
+     - 0.11 M
+     - 2 s
+     - Echo at ``SETTLE`` = 2 only. Held desat latched 13 clocks and a held
+       bus 66 clocks after the reset pin rose.
+   * - ``top_dual``, two runs
+     - 32 per stage
+     - 0.16 M
+     - 2 s
+     - The second stage trips 10 clocks after the first raises ``o_trip``.
+   * - ``top_rec``
+     - 1,549
+     - 7.75 M
+     - 100 s
+     - Two full rings of 512 records equal to the apex log, one wait state
+       for a read on an apex.
+
+The interlock source cannot be reached from the pins, because the sequencer
+of imb_pwm never asks for a forbidden state. It is covered by the unit
+tests of imb_pwm and imb_prot. The supervisor source is tripped by
+``top_sup_trip``.
+
 Running
 -------
 
@@ -453,7 +1163,8 @@ and the tick logs. Plusargs of ``imb_tb_top``:
      - Meaning
    * - ``+case=NAME``
      - startup, profile, overshoot, reset, osr, overmod, dclink, watchdog,
-       commit_trip or windup
+       commit_trip, windup, sag_matrix, outer_windup, outer_overmod,
+       precharge, sup_trip, nseq_limit, nseq_zero, nseq_step or nseq_windup
    * - ``+seed=N``
      - seed of ``$urandom``
    * - ``+ticks=N``
@@ -465,6 +1176,14 @@ and the tick logs. Plusargs of ``imb_tb_top``:
    * - ``+settle_gain=N``, ``+settle_ticks=N``
      - integral gain factor and ticks of the settling phase of the
        overshoot and overmod cases (16 and 250)
+   * - ``+scr=X``, ``+retained=A,B,..``, ``+sag_ms=T``
+     - SCR, retained voltages in pu and sag length of a sag_matrix run (6,
+       0.8,0.5,0.2 and 110)
+   * - ``+case=NAME`` of the protection cases
+     - prot_sources, prot_commit, prot_loop or rec
+   * - ``+trip_loop``
+     - ``o_trip`` drives ``i_trip_n`` together with the ``trip_n`` variable
+       of the case
 
 Run lengths and speed
 ---------------------
@@ -542,13 +1261,12 @@ records of a tick that began before its log was opened.
 Not covered yet
 ---------------
 
-* The trip input, the desaturation inputs, carrier sync and the supervisor
-  are not exercised, because imb_prot and imb_outer are not built. Design
-  review rows 5, 7 and 8 wait for them. Rows 2 and 11 are covered by the unit
-  tests of imb_pwm and imb_eng, and row 10 by the ``make test`` wall time.
-* The PV source is used only where the neutral-point drift matters, because
-  no loop holds the link voltage until imb_outer exists.
-* The O gap between a P and an N pulse of one leg is not checked, and the
-  minimum-pulse bounds carry one clock of slack.
-* The sag matrix, the three random runs of 1,500 ticks and the trip bound
-  from a fault source are not part of this testbench yet.
+* Carrier sync is not exercised. Rows 2 and 11 of the design review are
+  covered by the unit tests of imb_pwm and imb_eng, and row 10 by the
+  ``make test`` wall time.
+* The interlock source of imb_prot cannot be reached from the pins, and the
+  recorder trigger by the supervisor is not tested.
+* The three random runs of 1,500 ticks run in the control-datapath harness
+  (``ctrl_random``), not in this testbench.
+* The sag matrix is not compared with the model, and the voltage droop
+  (``OUTER_MODE.DROOP``) is not run at the top level.

@@ -70,11 +70,13 @@ module imb_tb_gate_mon (
     return rel_at > rst_at && cycle - rel_at <= RELEASE + 1;
   endfunction
 
-  // A P or N request lasts at least min_pulse clocks. At the pins the outer
-  // switch loses the dead time when the leg comes from a settled O, and
-  // 2 DT + 1 when it passes O for one clock on its way from the other level.
-  // One clock of slack is allowed on each bound. A pulse that ends in 0000
-  // or meets a reset was cut and is not checked.
+  // A P or N request lasts at least min_pulse clocks, and so does an O gap
+  // between two of them. At the pins the outer switch loses the dead time
+  // when the leg comes from a settled O, and 2 DT + 1 when it passes O for
+  // one clock on its way from the other level. The O state between a P and
+  // an N pulse loses the dead time of the outer switch that fell, so it
+  // lasts one clock (no O request) or at least min_pulse - DT. A pulse that
+  // ends in 0000 or meets a reset was cut and is not checked.
   function automatic void check_pulse(int p);
     logic [3:0] prev = gate_r[4*p+:4];
     logic [3:0] now = i_gate[4*p+:4];
@@ -91,9 +93,16 @@ module imb_tb_gate_mon (
       int g = bit_of(p, 3 * k);
       if (i_gate[g] && !gate_r[g]) begin
         allow[p] = from_off[p] ? 1 << 20 : (o_dwell[p] <= 1 ? 2 * dead_time + 1 : dead_time);
-        if (gap_valid[p] && k == last_outer[p] && cycle - fall_at[g] + 1 < min_pulse)
+        if (gap_valid[p] && k == last_outer[p] && cycle - fall_at[g] < min_pulse)
           report(E_PULSE, p, $sformatf("S%0d off for %0d clocks between pulses, minimum %0d",
                                        3 * k + 1, cycle - fall_at[g], min_pulse));
+
+        // check the O state between pulses of the two levels
+        if (gap_valid[p] && k != last_outer[p] && o_dwell[p] > 1 &&
+            o_dwell[p] + dead_time < min_pulse)
+          report(E_PULSE, p, $sformatf(
+                 "O for %0d clocks between S%0d and S%0d pulses, minimum 1 or %0d less %0d",
+                 o_dwell[p], 3 * last_outer[p] + 1, 3 * k + 1, min_pulse, dead_time));
       end
       if (!i_gate[g] && gate_r[g]) begin
         pending[p] = 1;
@@ -107,7 +116,7 @@ module imb_tb_gate_mon (
       pending[p] = 0;
       gap_valid[p] = 1;
       len = pending_len[p];
-      if (len + pending_allow[p] + 1 < min_pulse)
+      if (len + pending_allow[p] < min_pulse)
         report(E_PULSE, p, $sformatf("S%0d on for %0d clocks, minimum %0d less %0d",
                                      pending_switch[p], len, min_pulse, pending_allow[p]));
     end

@@ -53,6 +53,11 @@ package imb_tb_pkg;
     return x < lo ? lo : (x > hi ? hi : x);
   endfunction
 
+  // read a Q12.20 word
+  function automatic real q_real(logic [31:0] word);
+    return real'(signed'(word)) / 1048576.0;
+  endfunction
+
   function automatic real abs_real(real x);
     return x < 0.0 ? -x : x;
   endfunction

@@ -61,6 +61,12 @@ module imb_tb_plant (
   longint unsigned steps = 0;
   bit in_sag = 0;
 
+  // track peaks and the link range between meter resets
+  real i2_peak = 0.0;
+  real i1_peak = 0.0;
+  real vdc_min = 1.0e9;
+  real vdc_max = 0.0;
+
   logic [1:0] sub = '0;
   logic [11:0] gate_hist[CLK_PER_BIT];
   real l1, l2, r1, r2, cf, lg, rg;
@@ -94,6 +100,22 @@ module imb_tb_plant (
       i2[p] = breaker_closed ? W_BASE * cf * grid_pu * V_BASE * $sin(angle - TWO_PI_3 * p) : 0.0;
     end
     update_outputs();
+  endtask
+
+  // start a sag now, per phase retained voltage in pu
+  task automatic start_sag(real retained[3], real jump_deg, real duration);
+    sag_enable = 1;
+    sag_start = t;
+    sag_duration = duration;
+    sag_retained = retained;
+    sag_jump_deg = jump_deg;
+  endtask
+
+  task automatic reset_meters();
+    i2_peak = 0.0;
+    i1_peak = 0.0;
+    vdc_min = vp + vn;
+    vdc_max = vp + vn;
   endtask
 
   // open the breaker with the filter discharged
@@ -274,6 +296,14 @@ module imb_tb_plant (
       vp += dt / c_half * (i_pv - i_load - from_p);
       vn += dt / c_half * (i_pv - i_load + from_n);
     end
+
+    // update the meters
+    for (int p = 0; p < 3; p++) begin
+      if (abs_real(i2[p]) > i2_peak) i2_peak = abs_real(i2[p]);
+      if (abs_real(i1[p]) > i1_peak) i1_peak = abs_real(i1[p]);
+    end
+    if (vp + vn < vdc_min) vdc_min = vp + vn;
+    if (vp + vn > vdc_max) vdc_max = vp + vn;
 
     t += dt;
     theta += 2.0 * PI * grid_freq * dt;

@@ -26,6 +26,12 @@ module imb_tb_top;
   logic trip, sync_out;
   logic [5:0] desat = '0;
   logic trip_n = 1'b1;
+
+  // loop o_trip back to the trip input with +trip_loop
+  bit trip_loop = 0;
+  logic trip_bus_n;
+  assign trip_bus_n = trip_n && !(trip_loop && trip);
+  initial trip_loop = $test$plusargs("trip_loop");
   logic sync_in = 1'b0;
 
   imb_top u_dut (
@@ -47,7 +53,7 @@ module imb_tb_top;
       .i_sd_data(sd_data),
       .o_gate   (gate),
       .i_desat  (desat),
-      .i_trip_n (trip_n),
+      .i_trip_n (trip_bus_n),
       .o_trip   (trip),
       .i_sync   (sync_in),
       .o_sync   (sync_out)
@@ -106,21 +112,31 @@ module imb_tb_top;
       .i_start      (u_dut.u_ctrl.i_start),
       .i_frame      (u_dut.u_ctrl.i_frame),
       .i_run        (u_dut.u_ctrl.i_run),
+      .i_tripped    (u_dut.u_ctrl.i_tripped),
       .i_outer_phase(u_dut.u_ctrl.i_outer_phase),
       .i_t_half     (u_dut.u_ctrl.i_t_half),
       .i_tick       (u_dut.u_seq.o_tick),
       .i_sync_bank  (u_dut.u_ctrl.i_sync_coef),
       .i_cc_bank    (u_dut.u_ctrl.i_cc_coef),
       .i_mod_bank   (u_dut.u_ctrl.i_mod_coef),
+      .i_outer_bank (u_dut.u_ctrl.i_outer_coef),
+      .i_outer_cfg  (u_dut.u_ctrl.i_outer_cfg),
       .i_sync_done  (u_dut.u_ctrl.o_sync_done),
       .i_cc_done    (u_dut.u_ctrl.o_cc_done),
       .i_mod_done   (u_dut.u_ctrl.o_mod_done),
+      .i_outer_done (u_dut.u_ctrl.o_outer_done),
       .i_sync_reg   (u_dut.u_ctrl.u_sync.u_eng.o_reg),
       .i_cc_reg     (u_dut.u_ctrl.u_cc.u_eng.o_reg),
       .i_mod_reg    (u_dut.u_ctrl.u_mod.u_eng.o_reg),
+      .i_outer_reg  (u_dut.u_ctrl.u_outer.u_eng.o_reg),
       .i_sync_flags (u_dut.u_ctrl.u_sync.u_eng.o_flags),
       .i_cc_flags   (u_dut.u_ctrl.u_cc.u_eng.o_flags),
       .i_mod_flags  (u_dut.u_ctrl.u_mod.u_eng.o_flags),
+      .i_outer_flags(u_dut.u_ctrl.u_outer.u_eng.o_flags),
+      .i_outer_exp  (u_dut.u_ctrl.o_outer_exp),
+      .i_outer_stat (u_dut.u_ctrl.o_outer_stat),
+      .i_sup_trip_evt(u_dut.u_ctrl.o_sup_trip_evt),
+      .i_sup_change_evt(u_dut.u_ctrl.o_sup_change_evt),
       .i_shadow_req (u_dut.u_ctrl.o_shadow_req),
       .i_shadow     (u_dut.u_ctrl.o_shadow),
       .i_cmp_sat    (8'(u_dut.u_ctrl.o_cmp_sat)),
@@ -161,6 +177,10 @@ module imb_tb_top;
   bit expect_frames = 1;
   longint max_cycles = 0;
   longint last_frame = 0;
+
+  // cc bank references in control unless a case runs the outer loop
+  bit host_ref_mode = 1;
+  bit outer_mode_set = 0;
 
   // form register addresses
   function automatic logic [11:0] glb_addr(int word);
@@ -235,6 +255,7 @@ module imb_tb_top;
   endtask
 
   task automatic set_current_ref(real id_ref, real iq_ref);
+    if (host_ref_mode && !outer_mode_set) select_host_ref();
     u_apb.write(cc_addr(CC_K_ID_REF), q_of(id_ref));
     u_apb.write(cc_addr(CC_K_IQ_REF), q_of(iq_ref));
     commit();
@@ -281,7 +302,10 @@ module imb_tb_top;
       $display("  PLL locked after %0d frames", n);
     end
 
-    // clear any fault latched while the units started, then enable
+    // select the reference source, clear any fault latched while the units
+    // started, then enable
+    if (host_ref_mode) select_host_ref();
+    else configure_outer();
     glb_read_stat(st);
     if (st.tripped) $display("  tripped before the gates ran (sequencer %0s)", seq_causes());
     u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
@@ -344,10 +368,10 @@ module imb_tb_top;
     pulse_reset(20);
     u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
     u_apb.write(12'hC00, 32'h1, 1);
-    u_apb.read(12'h600, word, 1);
+    u_apb.read(12'h640, word, 1);
     u_apb.write(glb_addr(GLB_ID_WORD), 32'h0);
     u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
-    $display("  unmapped and unbuilt regions answer PSLVERR, a read-only write is ignored");
+    $display("  unmapped addresses answer PSLVERR, a read-only write is ignored");
 
     $display("auto offset of the six current channels");
     for (int i = 0; i < 6; i++) u_plant.offset[CH_IGA+i] = offsets[i];
@@ -1021,64 +1045,78 @@ module imb_tb_top;
     $fclose(notes_fd);
   endtask
 
-  // Anti-windup rule of imb_cc, checked on every tick: under the applied
-  // limit an integrator moves only when its error and its previous output
-  // differ in sign, and then towards the linear range.
+  // Anti-windup rule of imb_cc, checked on every tick on the four axes:
+  // x = clamp(x + ki e + k_track (s - 1) v(k-1), int_max), with s the vector
+  // scale that imb_mod applied to v(k-1). Under the compare backstop an axis
+  // whose error has the sign of its previous output keeps its integrator.
+  localparam real AW_TOLERANCE = 2.0e-5;
+  localparam int AW_X[4] = '{CC_R_XD_P, CC_R_XQ_P, CC_R_XD_N, CC_R_XQ_N};
+  localparam int AW_V[4] = '{CC_R_VREF_PD, CC_R_VREF_PQ, CC_R_VREF_ND, CC_R_VREF_NQ};
+  localparam int AW_E[4] = '{CC_R_ED_P, CC_R_EQ_P, CC_R_ED_N, CC_R_EQ_N};
+  localparam string AW_AXIS[4] = '{"d+", "q+", "d-", "q-"};
+
+  bit aw_check = 0;
+  real aw_hold_share = 0.9;
   bit aw_hold = 0;
   bit aw_have_prev = 0;
   bit aw_run_at_frame = 0;
   int aw_ticks = 0;
   int aw_limited = 0;
-  int aw_frozen = 0;
   int aw_hold_ticks = 0;
   int aw_hold_limited = 0;
-  q_t aw_x_prev[2];
-  q_t aw_v_prev[2];
-  q_t aw_x_start[2];
-  real aw_drift[2];
+  q_t aw_x_prev[4];
+  q_t aw_v_prev[4];
+  q_t aw_x_start[4];
+  real aw_drift[4];
   real aw_x_max = 0.0;
+  real aw_worst = 0.0;
 
   always @(posedge clk) begin
     if (frame_strobe) aw_run_at_frame = run;
-    if (u_dut.u_ctrl.o_cc_done) check_anti_windup();
+    if (u_dut.u_ctrl.o_cc_done && aw_check) check_anti_windup();
   end
 
   function automatic void check_anti_windup();
-    q_t x[2], v[2], e[2];
-    bit limited, rising;
-    real drift, size;
-    string axis;
-    x = '{u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P], u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P]};
-    v = '{u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_VREF_PD], u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_VREF_PQ]};
-    e = '{u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_ED_P], u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_EQ_P]};
-    limited = u_dut.u_ctrl.o_mod_exp.limit_cur;
+    q_t x[4], v[4], e[4];
+    logic [31:0] bank[CC_BANK_WORDS];
+    mod_exp_t mod;
+    real ki, k_track, scale, want, int_max, miss, drift, size;
+    mod = u_dut.u_ctrl.o_mod_exp;
+    for (int w = 0; w < CC_BANK_WORDS; w++) bank[w] = cc_bank_tap[w];
+    for (int a = 0; a < 4; a++) begin
+      x[a] = u_dut.u_ctrl.u_cc.u_eng.o_reg[AW_X[a]];
+      v[a] = u_dut.u_ctrl.u_cc.u_eng.o_reg[AW_V[a]];
+      e[a] = u_dut.u_ctrl.u_cc.u_eng.o_reg[AW_E[a]];
+    end
     if (!aw_run_at_frame) begin
       aw_have_prev = 0;
       return;
     end
     if (aw_have_prev) begin
       aw_ticks++;
-      if (limited) aw_limited++;
+      if (mod.limit_cur) aw_limited++;
       if (aw_hold) begin
         aw_hold_ticks++;
-        if (limited) aw_hold_limited++;
+        if (mod.limit_cur) aw_hold_limited++;
       end
-      for (int a = 0; a < 2; a++) begin
-        axis = a == 0 ? "d" : "q";
-        if (limited && e[a][31] == aw_v_prev[a][31]) begin
-          aw_frozen++;
-          if (x[a] != aw_x_prev[a])
-            fail($sformatf("tick %0d: integrator %0s moved from %08x to %08x under the limit",
-                           u_dut.u_seq.o_tick, axis, aw_x_prev[a], x[a]));
-        end
-        rising = signed'(x[a]) > signed'(aw_x_prev[a]);
-        if (limited && x[a] != aw_x_prev[a] && rising != aw_v_prev[a][31])
-          fail($sformatf("tick %0d: integrator %0s grew against the limit", u_dut.u_seq.o_tick, axis));
+      scale = real'(signed'(mod.scale_cur)) / 65536.0;
+      k_track = real'(signed'(bank[CC_K_TRACK][17:0])) / 16384.0;
+      int_max = q_real(bank[CC_K_INT_MAX]);
+      for (int a = 0; a < 4; a++) begin
+        ki = real'(signed'(bank[a < 2 ? CC_K_KI_TS : CC_K_KI_TS_N][17:0])) / 262144.0;
+        if (mod.sat_cur && e[a][31] == aw_v_prev[a][31]) want = q_real(aw_x_prev[a]);
+        else want = clip(q_real(aw_x_prev[a]) + ki * q_real(e[a]) +
+                         k_track * (scale - 1.0) * q_real(aw_v_prev[a]), -int_max, int_max);
+        miss = abs_real(q_real(x[a]) - want);
+        if (miss > aw_worst) aw_worst = miss;
+        if (miss > AW_TOLERANCE)
+          fail($sformatf("tick %0d: integrator %0s %f pu, back-calculation gives %f pu (scale %f)",
+                         u_dut.u_seq.o_tick, AW_AXIS[a], q_real(x[a]), want, scale));
         if (aw_hold) begin
-          drift = abs_real(real'(signed'(x[a]) - signed'(aw_x_start[a])) / 1048576.0);
+          drift = abs_real(q_real(x[a]) - q_real(aw_x_start[a]));
           if (drift > aw_drift[a]) aw_drift[a] = drift;
         end
-        size = abs_real(real'(signed'(x[a])) / 1048576.0);
+        size = abs_real(q_real(x[a]));
         if (size > aw_x_max) aw_x_max = size;
       end
     end
@@ -1090,7 +1128,7 @@ module imb_tb_top;
   // hold the loop at the limit and report how far the integrators moved
   task automatic hold_at_limit(string label);
     aw_x_start = aw_x_prev;
-    aw_drift = '{0.0, 0.0};
+    aw_drift = '{0.0, 0.0, 0.0, 0.0};
     aw_hold_ticks = 0;
     aw_hold_limited = 0;
     aw_hold = 1;
@@ -1104,9 +1142,9 @@ module imb_tb_top;
       end
     end
     aw_hold = 0;
-    $display("  %s: limit applied in %0d of %0d ticks, integrator drift d %f q %f pu", label,
-             aw_hold_limited, aw_hold_ticks, aw_drift[0], aw_drift[1]);
-    if (aw_hold_limited < aw_hold_ticks * 9 / 10)
+    $display("  %s: limit applied in %0d of %0d ticks, integrator drift d+ %f q+ %f d- %f q- %f pu",
+             label, aw_hold_limited, aw_hold_ticks, aw_drift[0], aw_drift[1], aw_drift[2], aw_drift[3]);
+    if (real'(aw_hold_limited) < aw_hold_share * aw_hold_ticks)
       fail($sformatf("%s: limit applied in only %0d of %0d ticks", label, aw_hold_limited,
                      aw_hold_ticks));
   endtask
@@ -1170,6 +1208,7 @@ module imb_tb_top;
   task automatic case_windup();
     real iq_ref = -0.8;
     real id_start, iq_start;
+    aw_check = 1;
     u_plant.dc_stiff = 1;
     new_log();
     bring_up(1);
@@ -1205,14 +1244,17 @@ module imb_tb_top;
     set_current_ref(0.0, 0.0);
     check_recovery(0.0, 0.0, id_start, iq_start, "reference lowered");
 
-    $display("anti-windup: %0d ticks checked, %0d under the limit, %0d axis updates frozen",
-             aw_ticks, aw_limited, aw_frozen);
+    $display("anti-windup: %0d ticks checked, %0d under the limit, worst difference %0.2e pu", aw_ticks,
+             aw_limited, aw_worst);
     $display("integrators within %f pu", aw_x_max);
-    if (aw_frozen == 0) fail("no integrator was frozen by the limit");
+    if (aw_limited == 0) fail("the limit never acted");
     if (aw_x_max > real'(CC_BANK_RESET[CC_K_INT_MAX]) / 1048576.0 + 1.0e-6)
       fail("integrator beyond int_max");
     if (error_count > 0) fail($sformatf("%0d recovery checks failed", error_count));
   endtask
+
+  `include "dv/tb/imb_tb_cases_ctrl.svh"
+  `include "dv/tb/imb_tb_cases_prot.svh"
 
   // Check every raw frame against the reference decimator. The window ends a
   // few bits before F, and the pin-to-capture delay is not fixed to the
@@ -1296,6 +1338,16 @@ module imb_tb_top;
       "watchdog": case_watchdog();
       "commit_trip": case_commit_trip();
       "windup": case_windup();
+      "sag_matrix": case_sag_matrix();
+      "outer_windup": case_outer_windup();
+      "nseq_limit": case_nseq_limit();
+      "nseq_zero": case_nseq_zero();
+      "outer_overmod": case_outer_overmod();
+      "precharge": case_precharge();
+      "sup_trip": case_sup_trip();
+      "nseq_step": case_nseq_step();
+      "nseq_windup": case_nseq_windup();
+      "prot_sources", "prot_commit", "prot_loop", "rec": case_prot(test_case);
       default: fail($sformatf("unknown case %s", test_case));
     endcase
 

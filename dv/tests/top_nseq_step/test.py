@@ -1,0 +1,21 @@
+#!/usr/bin/env python3
+"""Tick logs against the integer model"""
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+build = Path(sys.argv[1])
+logs = sorted(build.glob("run*/tick*.log"))
+print(f"{len(logs)} tick logs in {build}")
+if not logs:
+    print("no tick logs")
+    sys.exit(1)
+
+started = time.time()
+from imb_model import compare  # noqa: E402
+
+status = compare.main([str(path) for path in logs])
+print(f"model comparison {'passed' if status == 0 else 'failed'} in {time.time() - started:.1f} s")
+sys.exit(status)
