@@ -2,10 +2,14 @@ Design review
 =============
 
 The plan was reviewed before design work started (rows 1 to 11), and a second
-set of cases was raised against the plan later (rows 12 to 16). Each row gives the failing case, its
-severity, the fix that is now part of the specification, and the test or run
-that covers it. A row whose unit is not built yet names the test that the
-test plan holds for it.
+set of cases was raised against the plan later (rows 12 to 16). Rows 17 to 19
+came from a code review of the landed design, and rows from 20 on from a review
+of the specification of imb_outer, imb_prot, the negative-sequence controller
+and the recorder. Each row gives the failing case, its severity, the fix and
+the test or run that covers it. The fixes of rows 1 to 19 are part of the
+specification, and those from row 20 on are proposed. A row whose unit or case
+is not built yet names the test that the test plan holds for it, marked as
+planned.
 
 .. list-table::
    :header-rows: 1
@@ -69,8 +73,9 @@ test plan holds for it.
      - medium
      - ``o_trip`` is driven by local faults only. The trip input does not block
        a clear and is sampled again after it.
-     - Not built yet (imb_prot). Test plan: ``o_trip`` looped to ``i_trip_n``,
-       trip, clear and restart.
+     - ``make test-top_prot_loop`` (``o_trip`` looped to ``i_trip_n``: trip,
+       clear and restart), ``make test-top_dual`` (two stages on one bus),
+       ``make test-prot`` (``+case=trip_bus``)
    * - 6
      - Values carried over from tick k-1 have their valid bits cleared at F(k),
        so every read check fails. Decoupling read omega before imb_sync wrote
@@ -88,17 +93,20 @@ test plan holds for it.
      - high
      - The limit bounds the sum of the sequence magnitudes. Reactive parts are
        scaled together first and the active part gets the remainder.
-     - Not built yet (imb_outer). Test plan: unbalanced sag with a phase jump
-       and a non-zero negative-sequence gain, peak current within Imax.
+     - ``make test-outer`` (``+case=limit``), ``make test-model_outer``, and
+       ``make test-top_nseq_limit`` (unbalanced sag with a phase jump and a
+       negative-sequence gain of 2.5), which fails and is listed as a known
+       issue
    * - 8
      - The supervisor enters TRIP and has no exit, and the overrun latch
        likewise, so a host clear is refused for ever.
      - medium
      - Internal state sources reach imb_prot as events. The supervisor leaves
        TRIP when imb_prot is cleared.
-     - Partly built: the overrun latch clears on a host clear
-       (``make test-seq``, ``+case=clear``). imb_prot and the supervisor are
-       not built yet.
+     - ``make test-seq`` (``+case=clear``), ``make test-prot``
+       (``+case=sources``), ``make test-outer`` (``+case=supervisor``),
+       ``make test-top_sup_trip`` (supervisor trip, clear and restart), which
+       fails after the restart and is listed as a known issue
    * - 9
      - The 1/Vp CORDIC slot starts at F, before the calibrated Vp is written,
        so it divides by the previous tick's link voltage.
@@ -132,8 +140,8 @@ test plan holds for it.
      - The trip input never blocks a clear. After a clear the gates stay off
        for a bus settling time, then the input is sampled again and trips the
        stage if the bus is still held (doc/prot.rst).
-     - Not built yet (imb_prot). The test plan in doc/prot.rst holds the
-       looped-bus and two-stage cases.
+     - ``make test-top_prot_loop``, ``make test-top_dual``, ``make test-prot``
+       (``+case=trip_bus``)
    * - 13
      - The isolator delay puts the returned modulator clock edge next to a
        system clock edge. With jitter, one bit is seen a clock late and the
@@ -153,10 +161,11 @@ test plan holds for it.
      - high
      - Every imb_cc integrator is held at its reset value while ``run`` is
        low (gates disabled or tripped) and released on the first enabled
-       tick. The integer model does the same. imb_outer must follow the same
-       rule for the DC-link integrator (doc/prot.rst).
-     - ``make test-cc`` (``+case=hold``), ``make test-ctrl_random`` (random
-       run changes against the model). imb_outer is not built yet.
+       tick. The integer model does the same, and imb_outer follows the same
+       rule for the DC-link integrator (doc/outer.rst).
+     - ``make test-cc`` (``+case=hold``), ``make test-outer``
+       (``+case=hold``), ``make test-ctrl_random`` (random run changes against
+       the model), ``make test-top_outer_precharge``
    * - 15
      - The host writes Kp and Ki and requests a commit, then writes the next
        Kp before the apex. The apex copies the whole pending bank, so a pair
@@ -176,3 +185,114 @@ test plan holds for it.
      - Only the vector limit and the compare backstop are reported to imb_cc
        as the applied limit.
      - ``make test-mod`` (zero-sequence clamp vectors)
+   * - 17
+     - At the vector limit with both current integrators frozen, the d-axis
+       current drifts to -0.5 pu and recovery takes 85 ticks, so the
+       top-level windup test fails.
+     - high
+     - Back-calculation anti-windup against the applied voltage on every axis
+       of both sequences, with the vector scale fed back by imb_mod.
+     - ``make test-top_windup`` with its bounds unchanged
+   * - 18
+     - The APB read multiplexer is combinational from ``i_paddr`` to
+       ``o_prdata``. After global routing this path misses 80 MHz by 1.5 ns.
+     - high
+     - Read data is selected in the setup phase and registered, so the access
+       phase drives ``o_prdata`` from a flop.
+     - ``make synth`` and ``make pnr`` (port-to-port timing), ``make
+       test-regs``
+   * - 19
+     - Every engine holds a 64 x 32 flop register file. These are 6,144 of the
+       chip's 10,741 flops, although the schedules use 36 to 48 registers.
+     - medium
+     - Each engine instance sizes its register file to its own schedule.
+     - ``make synth`` (area per unit)
+   * - 20
+     - The testbench logs ``i_tripped`` and the outer-loop configuration at F,
+       but imb_outer reads them in its evaluation clock S (F+159, and
+       ``OUTER_RAMP`` also in F+160). With the supervisor in TRIP, a host
+       clear accepted at F+40 of an outer tick makes the unit see
+       ``i_tripped`` low and return to NORMAL, while the model replays the
+       logged 1 and stays in TRIP. A write at F+100 that raises
+       ``OUTER_SAG_ENTER`` above ``|V+|`` gives SAG in the unit and NORMAL in
+       the model in the same way.
+     - medium
+     - imb_outer latches ``i_tripped`` and its configuration words at F
+       together with ``run_r``, as imb_cc and imb_mod latch their own
+       inputs, so the logged values are the ones the unit uses.
+     - ``make test-outer`` (``+case=supervisor``, planned clear and
+       configuration write between F and S), ``make test-ctrl_random``
+       (planned random clears and writes inside outer ticks), ``make
+       test-top_sup_trip``
+   * - 21
+     - With ``OUTER_RAMP`` = 0 the ramp divide gets N = D = 0 in the single
+       RECOVERY tick and returns 65536. That tick has w = 1 and takes the
+       normal reactive reference with no negative sequence. With
+       ``OUTER_RAMP`` = 1 the same tick has w = 0 and keeps ``iq_hold`` and
+       ``K_NEG`` times v-dq, although the page says that 0 behaves like 1.
+     - low
+     - In RECOVERY the helper divides by the larger of ``OUTER_RAMP`` and 1.
+     - ``make test-outer`` (``+case=supervisor``, ``OUTER_RAMP`` of 0 and 1
+       compared tick by tick with the model)
+   * - 22
+     - The shadow load is checked only against F, never against the next
+       apex. With T_HALF 512 and OSR 42, whose 504-clock window fits in the
+       half period, F trails the apex by 252 clocks plus a few. The load at
+       F+261 then comes at least one clock after the next apex, so every duty
+       is applied one tick late while imb_seq reports a latency of 261 and no
+       overrun. When F trails the apex by more than 264 clocks, the next copy
+       of imb_outer (complete at F+247) misses its apex too.
+     - medium
+     - imb_seq counts an apex between F and the load as a late overrun. The
+       measurement page states which pairs of T_HALF and OSR keep the load
+       before the next apex (T_HALF at least the delay of F plus the latency
+       limit and one clock).
+     - ``make test-seq`` (planned case with an apex before the request),
+       ``make test-top_osr`` (planned case at T_HALF 512 and OSR 42)
+   * - 23
+     - After a reset the trip input is ignored for the reset value of
+       ``SETTLE`` (64 clocks), whatever the host had set. On a board whose
+       trip-bus loop takes 80 clocks, with ``SETTLE`` set to 200, a
+       three-clock reset while ``o_trip`` is high lowers ``o_trip`` in its
+       first clock. The trip input counts again about 67 clocks later, while
+       the echo holds the bus low until about clock 83, so the stage latches
+       ``FLT_TRIP_IN`` on its own echo.
+     - low
+     - After a reset the trip input is ignored for 65,535 clocks (0.8 ms),
+       the longest ``SETTLE``. This costs nothing, because ``GATE_EN`` is 0
+       after a reset.
+     - ``make test-prot`` (planned case with an 80-clock looped bus and a
+       reset while tripped), ``make test-top_prot_loop``
+   * - 24
+     - After a fault the recorder is in DONE and ``REC_CTRL`` still reads
+       ``ARM`` = 1. A driver that clears ``TRIG_SUPERVISOR`` by a
+       read-modify-write of the whole word writes ``ARM`` = 1 with byte 0
+       strobed, which arms the recorder again. ``NEXT``, ``WRAPPED`` and
+       ``TRIG_INDEX`` return to 0 and the next apex overwrites position 0, so
+       the captured fault can no longer be read in order.
+     - low
+     - ``ARM`` clears itself when the recorder enters DONE. A read-modify-write
+       then writes ``ARM`` = 0, which only moves DONE to IDLE and keeps the
+       ring, and arming again takes a deliberate write of ``ARM`` = 1.
+     - ``make test-rec`` (planned case), ``make test-regs`` (``map``)
+   * - 25
+     - The recorder is ARMED with ``TRIG_FAULT`` set and sees an ``ARM`` = 0
+       write in an apex clock that also carries a fault event. The apex is
+       handled in the old state, so that record is the trigger record and the
+       state would become TRIGGERED, while the write takes it to IDLE. The
+       final state, ``TRIG_INDEX`` and the ``REC_TRIGGER`` event are not
+       defined for this clock.
+     - low
+     - The record and the trigger of that clock are handled in the old state
+       (``TRIG_INDEX`` stored, ``REC_TRIGGER`` raised), then ``ARM`` = 0 takes
+       the state to IDLE. The collision tables get this row.
+     - ``make test-rec`` (planned case), ``make test-regs`` (``random``)
+   * - 26
+     - The modulator page says that r36 to r63 are unused and stay zero, which
+       describes a 64-entry register file, although the schedule uses only r0
+       to r35. The 28 extra entries cost 896 flops against the sizing rule of
+       row 19, and the width of the logged ``u_mod.u_eng.o_reg`` is left open.
+     - low
+     - ``MOD_N_REGS`` = 36, stated on the page like ``CC_N_REGS`` and
+       ``OUTER_N_REGS``.
+     - ``make synth`` (area per unit), ``make test-mod``
