@@ -106,10 +106,12 @@ Timing
 
 At F the unit latches ``run_r`` from ``i_run``. When ``i_outer_phase`` is 1
 at F, the tick is an outer tick and the engine starts with the other engines.
-The first tick after reset has phase 1, so it is an outer tick, and so is
-every fourth tick after it. Step k reads its operands in clock F+1+k and
-writes back in clock F+3+k, so step numbers compare directly with those of
-imb_sync, imb_cc and imb_mod. Steps 0 to 149 are bubbles, because
+This happens in every fourth tick. The phase is the apex count of imb_seq,
+and in the chip the first frame comes with the second apex after reset
+(doc/sdm.rst). The first tick after reset therefore has phase 2, and the
+fourth tick is the first outer tick. Step k reads its operands in clock
+F+1+k and writes back in clock F+3+k, so step numbers compare directly with
+those of imb_sync, imb_cc and imb_mod. Steps 0 to 149 are bubbles, because
 everything the unit needs comes from the other units later in the tick.
 ``o_done`` is high in clock F+253. In the other ticks the engine does not
 run and nothing in the unit changes.
@@ -526,10 +528,9 @@ Reset and the first tick
 
 After reset every register, flag, counter and the helper are 0, the state is
 NORMAL, the written bit is clear and the current copy holds zero references
-with ``ref_cur_valid`` set. The first tick after reset is an outer tick. A
-reset in the middle of a tick abandons it: the engine and the helper stop,
-and no event is raised for it. An ``i_start`` in the first clock after the
-reset ends is accepted.
+with ``ref_cur_valid`` set. A reset in the middle of a tick abandons it:
+the engine and the helper stop, and no event is raised for it. An
+``i_start`` in the first clock after the reset ends is accepted.
 
 Tuning
 ------

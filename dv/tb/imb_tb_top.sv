@@ -531,6 +531,7 @@ module imb_tb_top;
       foreach (states[j]) begin
         wait_leg_state(states[j], found);
         if (!found) fail($sformatf("leg state %4b never seen", states[j]));
+        new_log();
         @(negedge clk);
         rst_n = 1'b0;
         repeat (lengths[i]) @(posedge clk);
@@ -538,7 +539,6 @@ module imb_tb_top;
         glb_ctrl = '0;
 
         // access right after the reset
-        new_log();
         u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
         wait_clocks(2 * DT_MAX);
         if (gate != '0) fail("gates not off after reset");
@@ -568,10 +568,10 @@ module imb_tb_top;
       begin
         wait_clocks(57);
         stop = 1;
+        new_log();
         pulse_reset(5);
       end
     join
-    new_log();
     u_apb.read_expect(cc_addr(CC_K_ID_REF), CC_BANK_RESET[CC_K_ID_REF]);
     u_apb.read(cc_addr(CC_K_KP), data);
 
