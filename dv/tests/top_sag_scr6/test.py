@@ -34,7 +34,7 @@ def required(case):
 
 def main():
     build = Path(sys.argv[1])
-    test_dir = Path(__file__).resolve().parent
+    test_dir = Path(__file__).resolve().parents[1] / build.name
     own = build.name
 
     # gather every group of the matrix present in the build
