@@ -2,12 +2,13 @@ Control datapath
 ================
 
 imb_ctrl holds the three engine units that run every tick (imb_sync, imb_cc
-and imb_mod) and the one shared CORDIC. It adds no arithmetic of its own. It
-starts every unit on the same frame strobe, passes each unit's exports to the
-units that read them, merges the two CORDIC clients and collects the
-normalised channels for the auto offset. The instances are ``u_sync``,
-``u_cc``, ``u_mod`` and ``u_cordic``, and each unit's engine is ``u_eng``
-inside it.
+and imb_mod), imb_outer, which runs every fourth tick, and the one shared
+CORDIC. It adds no arithmetic of its own. It starts every unit on the same
+frame strobe, passes each unit's exports to the units that read them, merges
+the two CORDIC clients, collects the normalised channels for the auto offset
+and gathers the observation points of the recorder. The instances are
+``u_sync``, ``u_cc``, ``u_mod``, ``u_outer`` and ``u_cordic``, and each
+unit's engine is ``u_eng`` inside it.
 
 Connections
 -----------
@@ -42,12 +43,27 @@ Connections
    * - ``o_sync_flags``
      - imb_sync
      - port
-   * - ``o_sync_done``, ``o_cc_done``, ``o_mod_done``
+   * - ``o_sync_done``, ``o_cc_done``, ``o_mod_done``, ``o_outer_done``
      - each unit
      - port
+   * - ``i_apex``, ``i_tripped``, ``i_outer_phase``, ``i_outer_cfg``,
+       ``i_outer_coef``
+     - port
+     - imb_outer, and ``host_ref`` of ``i_outer_cfg`` to imb_cc
+   * - ``o_dc_exp``
+     - imb_mod
+     - imb_outer and the port
+   * - ``o_outer_exp``
+     - imb_outer
+     - imb_cc and the port
+   * - ``o_outer_stat``, ``o_sup_trip_evt``, ``o_sup_change_evt``
+     - imb_outer
+     - port
+   * - ``o_obs``
+     - every unit
+     - port (recorder observation points, codes ``OBS_*`` of imb_pkg)
 
-``i_outer_phase`` has no reader until imb_outer is added to the wrapper. The
-run input goes to every unit unchanged, and each unit samples it at F.
+The run input goes to every unit unchanged, and each unit samples it at F.
 
 CORDIC
 ------

@@ -375,7 +375,7 @@ before the valley, and the falling half takes c2 = (w - c1) limited to
 [-M, M], with M sampled two clocks before the peak. A half period therefore
 never changes by more than M clocks, and the carrier never jumps in time. The
 next valley measures the lag again, so a follower with an initial lag e
-locks within about |e| / 2M periods and then holds the same valley clock as
+locks within about ``|e| / 2M`` periods and then holds the same valley clock as
 the master. M = 0 disables the correction. Master and follower must use the
 same T_HALF.
 
@@ -467,7 +467,7 @@ register contents.
        direct check of the write before and in the apex clock.
    * - sync
      - Follower released at a random phase. It must lock within
-       |e| / 2M + 3 periods, keep the master valley clock afterwards, and
+       ``|e| / 2M + 3`` periods, keep the master valley clock afterwards, and
        never change a half period by more than M.
    * - fault
      - Forbidden values forced into the sequencer output, each of which must
@@ -495,7 +495,7 @@ instances, 29 s of simulation on one core) passed with these measured figures:
      - all
    * - Periods for a follower to lock
      - 10 to 12
-     - within |e| / 2M + 3
+     - within ``|e| / 2M + 3``
    * - Model mismatches and monitor errors
      - 0
      - 0

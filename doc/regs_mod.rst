@@ -1,5 +1,5 @@
 imb_mod coefficient bank
-~~~~~~~~~~~~~~~~~~~~~~~~
+------------------------
 
 You write the pending copy at 0x700. The active copy, which the modulator
 reads, is at 0xB00 and changes only at the apex after a commit. A

@@ -594,7 +594,7 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
      - 1, 6
    * - ``top_osr``
      - OSR 128 to 32, 256, 32 and 128 while running. In the four frames after
-       each change the normalised Vp of the frame and |V+| of imb_sync stay
+       each change the normalised Vp of the frame and ``|V+|`` of imb_sync stay
        within 1 % of the value before. Compared with the model.
      - 4
    * - ``top_overmod``
