@@ -6,10 +6,12 @@ out=${2:-build/netlist_x}
 cells=${PDK_ROOT:?PDK_ROOT is not set}/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 mkdir -p "$out"
 
-# Compile the netlist with the cell models, timing checks off
+# Compile the netlist with the cell models, timing checks off. SYNTHESIS
+# leaves out the concurrent assertion of the SRAM model, which Icarus cannot read.
 echo "[netlist_x] compiling $netlist"
-iverilog -g2012 -gno-specify -o "$out/sim.vvp" -s tb_netlist_x \
-  syn/netlist_x/tb_netlist_x.sv "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" "$netlist" \
+iverilog -g2012 -gno-specify -DSYNTHESIS -o "$out/sim.vvp" -s tb_netlist_x \
+  syn/netlist_x/tb_netlist_x.sv "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" \
+  rtl/common/sim/RM_IHPSG13_1P_512x64_c2_bm_bist.sv "$netlist" \
   >"$out/compile.log" 2>&1 || {
   tail -20 "$out/compile.log" >&2
   exit 1
