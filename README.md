@@ -8,25 +8,30 @@ arithmetic runs on time-multiplexed 32x18 multiply-accumulate engines and one
 iterative CORDIC, each on a fixed schedule.
 
 ```
- i_sd_clk, i_sd_data[11:0]         APB4 host port, o_irq
-        |                                  |
-   +----v-----+  frame F   +---------------v-----------------+
-   | imb_sdm  |----------->| imb_regs  (banks, commit at apex) |
-   | 12 sinc3 |            +---------------+-----------------+
-   +----+-----+                            | active banks
-        |  F            +------------------v-------------------------+
-        +-------------->| imb_ctrl                                    |
-        |               |  imb_sync --> imb_cc --> imb_mod            |
-   +----v-----+         |  (engine)     (engine)   (engine)           |
-   | imb_seq  |<--done--|        \_____ imb_cordic (slots) _____/      |
-   | latency, |         +------------------+-------------------------+
-   | watchdog |  shadow request           |
-   +----+-----+<--------------------------+
-        | shadow load (suppressed on overrun)
-   +----v-----------------------------------+
+ i_sd_clk, i_sd_data[11:0]                 APB4 host port, o_irq
+        |                                          |
+   +----v-----+  frame F   +-----------------------v------------------+
+   | imb_sdm  |----------->| imb_regs  banks, commit at apex, status   |
+   | 12 sinc3 |            | imb_rec   recorder ring in the SRAM macro |
+   +--+----+--+            +-----------------------+------------------+
+      |    | bits                                  | active banks
+      |  +-v----------------+  +-------------------v------------------------+
+      |  | imb_prot         |  | imb_ctrl                                    |
+      |  | 8 sinc2, window  |  |  imb_sync -> imb_cc -> imb_mod   imb_outer  |
+      |  | comparators, DC, |  |  (engine)   (engine)  (engine)   (engine)   |
+      |  | desat, trip bus, |  |       \_____ imb_cordic (slots) _____/       |
+      |  | fault latch      |  +-------------------+------------------------+
+      |  +--+-----------^---+                      | shadow request
+   +--v-----+-+         | sequencer, supervisor,   |
+   | imb_seq  |---------+ interlock and sdm faults |
+   | latency, |<-------------------------------------+
+   | watchdog |  shadow load (suppressed on overrun)
+   +----+-----+     |  gate block from imb_prot
+   +----v-----------v-----------------------+
    | imb_pwm  carrier, NPC sequencer,        |---> o_gate[11:0], o_sync
    | dead time, interlock, trip order        |<--- i_sync
    +-----------------------------------------+
+   i_desat[5:0], i_trip_n ---> imb_prot ---> o_trip
 ```
 
 ## Features
@@ -35,13 +40,24 @@ iterative CORDIC, each on a fixed schedule.
   window centred on the carrier apex, the 1/R^3 normalisation carried with
   every frame, auto offset, saturation, stuck-channel and missing-clock flags,
   and a jitter-tolerant bit queue.
+- Protection: eight time-multiplexed sinc2 filters on the current and
+  half-link channels, window comparators with hysteresis and blanking, DC
+  over- and undervoltage, six deglitched desat inputs, a trip input and a
+  trip output for a shared trip bus with a settling time after a clear, and a
+  fault latch with fixed priority. The outer gates are off three clocks after
+  a source asserts.
 - Grid synchronisation: DSOGI sequence separation, SRF-PLL with frequency
   clamp, anti-windup, phase-jump and loss-of-sync flags, and sin/cos
   prediction one tick ahead.
-- Positive-sequence dq current control with omega L decoupling, grid-voltage
-  feedforward, capacitor-current active damping and anti-windup against the
-  limit that the modulator applied. The integrators are held while the gates
-  are off.
+- Dual-sequence dq current control with DDSRF decoupling, omega L
+  decoupling, grid-voltage feedforward, capacitor-current active damping and
+  back-calculation anti-windup against the vector that the modulator applied.
+  Every integrator is held while the gates are off.
+- Outer loop every fourth tick: DC-link voltage PI, reactive current by
+  set-point or voltage droop, a ride-through supervisor (NORMAL, SAG,
+  RECOVERY, TRIP) with a reactive-current curve, negative-sequence injection
+  and a voltage-time envelope, and a current limit on |I+| + |I-| with
+  reactive priority, using a shift-subtract divide and square-root helper.
 - Modulation: inverse Park of both sequences, vector limit against the whole
   DC link, min-max zero sequence, neutral-point balancing and a zero-sequence
   clamp that keeps every phase inside its half-link.
@@ -50,8 +66,11 @@ iterative CORDIC, each on a fixed schedule.
   interlock and a reset that keeps the turn-off order.
 - Tick sequencer with a latency check on every tick (limit 480 clocks),
   overrun suppression and a watchdog.
-- APB4 register block with double-buffered coefficient banks committed at an
-  apex, sticky status and an interrupt. The C header is `sw/imb_regs.h`.
+- APB4 register block with registered read data, double-buffered
+  coefficient banks committed at an apex, sticky status with an interrupt
+  enable per bit, and a fault recorder that keeps 512 ticks of four
+  selectable 16-bit signals in the SRAM macro with a pre-trigger window. The
+  C header is `sw/imb_regs.h`, generated by `sw/gen_header.py`.
 
 The documents in `doc/` are the specification. Start with
 `doc/interface.rst`.
@@ -84,107 +103,171 @@ make lint elab test formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/imb_top.f` |
 | `make elab` | Yosys elaboration of `imb_top`, fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Every test under `dv/tests/` in parallel, with the known-issues list applied |
+| `make test` | Every test under `dv/tests/` in parallel, with the known-issues list applied. Tests with the same file list share one simulator build |
 | `make test-NAME` | One test |
 | `make formal` | SymbiYosys proofs under `formal/` |
 | `make mutants` | The mutant table against the enabled unit tests |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
-| `make synth` | Synthesis of the whole chip, timing at the slow corner, multiplier count (needs `$PDK_ROOT`) |
-| `make pnr` | Full-size layout with the OpenROAD flow scripts (`$FLOW_HOME`), then the router, timing and netlist-from-X checks. Outside CI, it takes more than two hours on four cores |
+| `make synth` | Synthesis of the whole chip, timing at the slow corner, area per unit and multiplier count (needs `$PDK_ROOT`) |
+| `make pnr` | Full-size layout with the OpenROAD flow scripts (`$FLOW_HOME`), then the router, timing and netlist-from-X checks. Outside CI, it takes more than two hours on four cores, and its configuration does not carry the recorder macro yet |
 
 ## Measured results
 
 Each figure names the make target that measured it. Targets are the
-requirements' figures.
+requirements' figures. The figures were measured on the tree as landed, on an
+8-core machine, unless a row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness | 0 | 0 | `make test-ctrl_random` |
+| Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness with imb_outer, random sags, unbalanced and limited frames, and every supervisor transition | 0 | 0 | `make test-ctrl_random` |
 | Mismatches against the integer model, 400-tick profile run of the whole chip (1,453 ticks logged, including PLL lock and an unbalanced sag with a 20 degree phase jump) | 0 | 0 | `make test-top_profile` |
-| Frame strobe to shadow load latency, every tick | at most 480 clocks | 261 clocks | `make test-ctrl_random`, `make test-top_profile` |
-| Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.59 % above the final value | `make test-top_overshoot` |
-| Current-step overshoot at SCR 6, floating-point loop model with the reset gains | at most 5 % | 2.85 % | `make test-model_tuning` |
-| Balanced-sag ride-through matrix | every case at SCR 6 or higher and 0.5 pu or more | not measured (imb_outer is not built) | none |
-| Mutants killed or proved equivalent | 30, at most two waived | 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
-| Formal proofs: gate interlock, no forbidden state at the pins, trip bound, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
-| imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells) | `make synth-eng` |
-| imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells) | `make synth-eng` |
-| Whole chip, worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.228 ns (75,189 cells, 1.13 mm2) | `make synth` |
-| 32x18 multipliers in the whole chip | four, one per engine | three, one per engine built (imb_sync, imb_cc, imb_mod), none elsewhere | `make synth` |
-| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets) | `syn/netlist_x/run.sh` after `make synth` |
-| Full-size layout, worst setup slack after global route, slow corner | 0 ns or more | -1.496 ns (APB read path), hold +0.200 ns at the fast corner | `make pnr` (stopped in detailed routing) |
-| `make test` wall time on an 8-core machine, 28 tests | under 10 minutes | about 11 min 30 s beside a layout run on four of the cores (4 min 29 s for the first 26 tests) | `make test` |
-| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | 19 min 57 s beside a layout run on four of the cores | `.ci/run` |
-| Whole-chip simulation speed, one Verilator run | | 100,000 to 147,000 clocks/s | `make test-top_profile` |
-| Control-datapath harness speed | | 224,000 clocks/s | `make test-ctrl_random` |
+| Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 261 clocks | `make test-ctrl_random`, `make test-top_profile` |
+| Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.67 % above the final value | `make test-top_overshoot` |
+| Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
+| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
+| Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
+| Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
+| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
+| imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells), measured before this release | `make synth-eng` |
+| imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells), measured before this release | `make synth-eng` |
+| Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +0.288 ns (imb_mod engine, `pc_r` to `mul_b_r`), no path from an input port to an output port | `make synth` |
+| Whole chip size | least area | 112,523 cells, 1.787 mm2 with the recorder macro (area per unit below) | `make synth` |
+| 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
+| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `syn/netlist_x/run.sh` after `make synth` |
+| Full-size layout | every net routed, no DRC, no negative slack | not run in this release | `make pnr` |
+| `make test` wall time, 47 tests | under 10 minutes | 24 min 39 s beside a synthesis run (the three sag groups take about 14 minutes each) | `make test` |
+| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | 36 min 53 s (lint and elab under a minute, test 24 min, formal about a minute, mutants about 11 min); that run ended in the mutant step, before the survivor rows were marked, and `make mutants` was then run again alone | `.ci/run` |
+| Whole-chip simulation speed, one Verilator run | | about 60,000 clocks/s in the sag runs | `make test-top_sag_scr6` |
+| Control-datapath harness speed | | 323,000 to 380,000 clocks/s | `make test-ctrl_random` |
+
+Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag_scr3`,
+`make test-top_sag_scr6`, `make test-top_sag_scr12`):
+
+| SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states |
+| --- | --- | --- | --- | --- | --- |
+| 3 | 0.8 pu | yes | 0.680 pu | 1,097 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.5 pu | yes | 0.900 pu | 1,000 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.2 pu | yes | 1.146 pu | 969 V | NORMAL, SAG, RECOVERY |
+| 6 | 0.8 pu | yes | 0.682 pu | 1,101 V | NORMAL, SAG, RECOVERY |
+| 6 | 0.5 pu | yes | 0.979 pu | 1,015 V | NORMAL, SAG, RECOVERY |
+| 6 | 0.2 pu | yes | 1.156 pu | 988 V | NORMAL, SAG, RECOVERY |
+| 12 | 0.8 pu | yes | 0.704 pu | 1,100 V | NORMAL, SAG, RECOVERY |
+| 12 | 0.5 pu | yes | 1.037 pu | 1,027 V | NORMAL, SAG, RECOVERY |
+| 12 | 0.2 pu | yes | 1.195 pu | 1,001 V | NORMAL, SAG, RECOVERY |
+
+No case of the matrix misses, so the list of misses is empty. The peak
+current is the instantaneous peak of the grid current, which passes the
+fundamental limit `IMAX` of 1.0 pu by up to 0.2 pu in the deep sags.
+
+Area per unit, slow-corner library (`make synth`):
+
+| Unit | Cells | Area (um2) |
+| --- | --- | --- |
+| imb_sdm | 7,352 | 122,251 |
+| imb_prot | 4,993 | 64,830 |
+| imb_pwm | 3,980 | 53,455 |
+| imb_eng in imb_sync | 14,681 | 220,227 |
+| imb_eng in imb_cc | 15,410 | 228,578 |
+| imb_eng in imb_outer | 9,622 | 132,080 |
+| imb_eng in imb_mod | 12,350 | 192,866 |
+| imb_cordic | 7,216 | 85,283 |
+| imb_sync | 3,033 | 41,919 |
+| imb_cc | 943 | 9,610 |
+| imb_outer | 3,883 | 47,318 |
+| imb_mod | 1,570 | 17,490 |
+| imb_seq | 1,101 | 17,108 |
+| imb_regs | 24,258 | 377,939 |
+| imb_rec without the macro | 1,893 | 20,414 |
+| RM_IHPSG13_1P_512x64_c2_bm_bist | 1 | 150,102 |
+| imb_top glue | 237 | 5,109 |
+| Total | 112,523 | 1,786,577 |
+
+The engine register files are sized to their schedules (44, 43, 14 and 36
+registers). imb_regs is the largest unit because every coefficient bank is
+held twice, as pending and active copy.
 
 ## Known issues
 
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
-which `make test` reads. The list below holds the failing test, what is not
-built yet, what is not measured and the weaknesses found so far.
+which `make test` reads. The list below holds the failing tests, the targets
+that are missed, what is not measured and the weaknesses found so far.
 
-- `top_windup` fails. After 100 ticks at the vector limit of imb_mod the
-  d-axis grid current drifts to -0.5 pu while both current integrators are
-  frozen as doc/cc.rst specifies, because the limit keeps the angle of the
-  reference and nothing acts on the d-axis error. When the link is raised
-  the limit stays applied for 120 ticks, and a zero reference needs 85 ticks
-  to bring the error within 20 % (the test allows 40). The RTL matches the
-  integer model on every tick, so the anti-windup method of the
-  specification needs the fix (for example d-axis priority inside the
-  limit). The requirement that anti-windup recovers cleanly from the limit
-  is therefore not met yet.
-- imb_prot is not built. `i_desat[5:0]` and `i_trip_n` are not connected, and
-  the over-current comparators, DC over- and undervoltage, desat and the trip
-  input do not exist. Until it is built, `o_trip` and the gate stage's trip
-  input are driven by the sequencer fault (overrun or watchdog), the
-  interlock error and a latched host trip. The imb_sdm fault outputs
-  (`o_sat`, `o_stuck`, `o_clk_missing`) reach status and interrupt only. The
-  rules it must follow, including the looped trip bus, are in
-  `doc/prot.rst`. Design review rows 5, 7, 8 and 12 wait for it.
-- imb_outer is not built. The current references come from the imb_cc bank,
-  `i_outer_phase` of imb_ctrl has no reader, and there is no DC-link voltage
-  loop, reactive power or droop, ride-through supervisor or current limit
-  with reactive priority. The balanced-sag matrix is therefore not measured.
-- The negative-sequence current controller is not built. Its steps,
-  registers and bank words are reserved in imb_cc, and imb_cc exports zero
-  negative-sequence references every tick.
-- The fault recorder is not built. The recorder region, the prot region, the
-  outer configuration region and the outer bank answer every access with
-  PSLVERR. The RAM wrapper and its macro model exist but are not
-  instantiated.
+- `top_windup` and `top_nseq_windup` fail. Anti-windup against the vector
+  limit of imb_mod has now been built twice, first as conditional integration
+  and then as back-calculation against the applied vector in every axis of
+  both frames. The integrators follow the back-calculation rule exactly
+  (worst difference 9.5e-7 pu against the model), but under a limit that
+  keeps the angle of the requested vector the d-axis current drifts to about
+  -0.5 pu through the proportional and decoupling terms. The best figure is a
+  zero reference reached within 20 % after 118 ticks against the test's bound
+  of 40, so the requirement that anti-windup recovers cleanly from the limit
+  is not met. The likely fix is a vector limit with d-axis priority in
+  imb_mod, which changes the architecture.
+- `top_nseq_zero` and `top_nseq_limit` fail. In an unbalanced sag with a
+  phase jump of 25 to 30 degrees at SCR 6 the grid current reaches 3.5 to
+  4.3 pu within about 10 ms and the stage trips on modulator saturation, so
+  the negative-sequence bound of doc/cc.rst and the bound of the peak phase
+  current by IMAX (design review row 7) are not shown at the top level. The
+  limit itself holds in the unit test and the model (`make test-outer`,
+  `make test-model_outer`). The negative-sequence bounds in doc/cc.rst come
+  from a simplified loop calculation and are not confirmed by a test.
+- `top_outer_windup` fails. The DC-link loop does not wind up at the current
+  limit, but after the limit is released the link moves from 1,186 V to only
+  1,180 V in 1,000 ticks against a reference of 1,127 V, because near the PV
+  open-circuit voltage the source slope is about 25 times the proportional
+  gain and only the slow integrator acts.
+- `top_sup_trip` fails. The supervisor trip, the turn-off, the first-fault
+  code and the clear are as specified, but after the restart the link rises
+  from 1,573 V to 1,665 V in 400 ticks instead of returning to its reference.
+- The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
+  about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
+  On a two-core machine `make test` will take well over half an hour.
+- The overmodulation test with the outer loop never reaches a sagging link,
+  because the same d-axis drift raises the link under the limit. The droop
+  mode is not tested at the top level.
+- The review of the specification of the new units (doc/design_review.rst,
+  rows 20 to 26) proposed fixes that are not applied yet: imb_outer samples
+  `i_tripped` and its configuration at F+159 while the tick log records them
+  at F, so a host write between the two clocks breaks the model comparison;
+  `OUTER_RAMP` = 0 gives a weight of 1 in its one RECOVERY tick; at T_HALF 512
+  and OSR 42 the shadow load lands after the next apex without an overrun;
+  the recorder's `ARM` stays set in DONE; and the meeting of `ARM` = 0 with a
+  trigger in one apex clock is not defined.
+- The interlock fault source cannot be reached from the pins, so it is
+  covered by the unit and formal tests only. `i_gate_en` of imb_prot has no
+  reader.
 - `make coverage` does not exist yet.
-- `make synth` fails its multiplier check: it finds three 32x18 multipliers,
-  one in each engine, against the four of the requirements, because the
-  fourth engine belongs to imb_outer. No multiplier exists outside the
-  engines.
-- `make pnr` has not completed. The one full-size run reached detailed
-  routing after more than an hour on four cores. After global route the
-  setup slack at the slow corner is -1.496 ns on the APB read path from
-  `i_paddr` through the combinational read multiplexer of imb_regs to
-  `o_prdata`, and the engine product paths are down to 0.00 to 0.10 ns. The
-  read data must be registered in the setup phase to fix it. The design is
-  about 75,000 cells, past the 40,000 at which the requirements allow a
-  reduced size or a run unit by unit, and the flow runs it at full size. The
-  die is sized from the synthesis area with the ABC buffers still in it, so
-  the real utilization is about 32 %. No router DRC count, extracted timing
-  or routed-netlist check from X exists yet.
+- `make pnr` was not run in this release, and `syn/orfs/config.mk` does not
+  yet carry the recorder macro (Liberty, LEF, GDS and its power grid). The
+  APB read path that missed timing after global route in the last layout is
+  now registered.
 - Started from X, the inner gates stay unknown through the whole reset and
   for 255 clocks after it in a gate-level simulation, because the counter
   that times a long reset is itself unknown. The release counter ends the
   hold, so every gate is known when the internal reset ends, but the rule
   that inner gates clear once the reset has lasted the maximum dead time is
   not met from X.
-- Mutant M03 is waived: the mutated line feeds only an elaboration-time
-  schedule check, so the netlist does not change, and an eqy run over the
-  13,715 partitions of imb_mod takes about two hours.
+- Six mutants survive (M01, M12, M27 and M30 in imb_sync, M31 and M34 in
+  imb_outer). Their earlier kills came from a crash of the document check in
+  a mutant copy that did not contain `doc/`. The mutant run now copies the documents and counts a crashed
+  check as an error, not a kill, and the four rows are marked as known
+  survivors, which `make mutants` reports without failing. M12, M27 and M30
+  change valid bits that neither the sync test nor the harness checks
+  directly, so they need a new test. M01 looks equivalent (at the boundary
+  both branches return the same value), but its eqy run over 10,660
+  partitions of imb_sync was stopped unfinished. M31 changes only an
+  elaboration-time check of imb_outer that stays false either way, so the
+  netlist does not change, and M34 sets a flag at reset that only copies
+  the zero reset values at the first apex. No eqy proof has been run for
+  either.
+- Mutants M03 and M40 are waived. M03's line feeds only an elaboration-time
+  schedule check, and an eqy run over imb_mod takes about two hours. M40 adds
+  a loop pass that reads one word past the observation array, which
+  simulation returns as zero, the value the specification gives for that
+  code. M09 and M16 are marked gone, because their lines no longer exist.
 - With the reset bank the PLL needs about 800 ticks to report lock at the top
   level, and with `k_ff` at 0.5 the current integrators take about 64 ms to
   settle after the gates are enabled. The top-level overshoot test settles
   them first with a raised `ki_ts`.
-- In the floating-point model with the PLL in the loop, the current-step
-  overshoot at SCR 3 is 7.98 %. The requirement sets the figure at SCR 6 only.
-- The top-level gate monitor does not check the O gap between a P and an N
-  pulse of one leg, and its minimum-pulse bounds allow one clock of slack.
-- The control-datapath harness leaves `o_norm` and the three export structs
-  of imb_ctrl unconnected, so only assertions check them.
+- The control-datapath harness connects `o_obs` of imb_ctrl but checks it
+  only through the recorder tests.
