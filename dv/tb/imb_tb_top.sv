@@ -1099,7 +1099,7 @@ module imb_tb_top;
         aw_hold_ticks++;
         if (mod.limit_cur) aw_hold_limited++;
       end
-      scale = real'(signed'(mod.scale_cur)) / 65536.0;
+      scale = 1.0;
       k_track = real'(signed'(bank[CC_K_TRACK][17:0])) / 16384.0;
       int_max = q_real(bank[CC_K_INT_MAX]);
       for (int a = 0; a < 4; a++) begin

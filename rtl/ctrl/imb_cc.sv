@@ -135,7 +135,7 @@ module imb_cc
     b_ext[CC_B_SIN] = i_sync_exp.sin_cur;
     b_ext[CC_B_OMEGA] = omega_b;
     b_ext[CC_B_OMEGA_NEG] = omega_neg_b;
-    b_ext[CC_B_SCALE_DIFF] = i_mod_exp.scale_cur - TRIG_ONE;
+    b_ext[CC_B_SCALE_DIFF] = '0;
   end
 
   // Build the limit pairs
@@ -327,11 +327,6 @@ module imb_cc
   a_limit_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_limit |-> i_mod_exp.limit_cur_valid)
   else $error("imb_cc: modulator limit read at step %0d while not valid", pc);
-
-  a_scale_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_scale |-> i_mod_exp.scale_cur >= 0 && i_mod_exp.scale_cur <= TRIG_ONE)
-  else $error("imb_cc: modulator scale %0d outside [0, 1.0]", i_mod_exp.scale_cur);
 
   a_outer_ref_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_outer |-> i_outer_exp.ref_cur_valid)

@@ -414,7 +414,9 @@ module imb_mod
   end
 
   always_comb begin
-    o_exp.scale_cur = scale_cur_r;
+    o_exp.dv_d_cur = '0;
+    o_exp.dv_q_cur = '0;
+    o_exp.backstop_cur = limit_cur_r;
     o_exp.limit_cur = limit_cur_r;
     o_exp.sat_cur = sat_cur_r;
     o_exp.limit_cur_valid = limit_cur_valid_r;

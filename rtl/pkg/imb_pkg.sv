@@ -158,8 +158,14 @@ package imb_pkg;
   } dc_exp_t;
 
   // limit that imb_mod applied, fed back to imb_cc (tick-crossing)
+  // dv_d_cur and dv_q_cur are the applied minus the requested positive-frame
+  // d and q voltage of tick k-1, backstop_cur flags the radial backstop,
+  // limit_cur any vector limit or compare backstop, sat_cur the compare
+  // backstop alone.
   typedef struct packed {
-    coef_t scale_cur;
+    q_t dv_d_cur;
+    q_t dv_q_cur;
+    logic backstop_cur;
     logic limit_cur;
     logic sat_cur;
     logic limit_cur_valid;
