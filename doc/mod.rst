@@ -10,8 +10,9 @@ neutral-point offset and a clamp that keeps every phase inside its own
 half-link. Every step runs on the unit's own engine (see the engine
 specification) on every tick, and conditions act only through predicated
 write-back. The unit adds a little side logic: the CORDIC requests, a min-max
-selector, the limit pairs, the conditions, the shadow request and the limit
-scale that goes back to imb_cc.
+selector, the limit pairs, the conditions, the shadow request, the side
+logic of the vector limit with its square root (``imb_mod_limit``), and the
+applied limit that goes back to imb_cc.
 
 All voltages are per unit of the nominal peak phase voltage in Q12.20. A
 phase voltage is measured from the neutral point, so phase x can reach Vp
@@ -20,11 +21,14 @@ with its leg in P and -Vn with its leg in N.
 Tick timing
 -----------
 
-The schedule has 258 steps, and step k is read in clock F+1+k. The shadow
-request is raised in clock F+260, the write-back clock of step 257, and
-``o_done`` follows in clock F+261. The requirement of 480 clocks from F to
-the shadow load therefore keeps 220 clocks in hand, and elaboration stops if a
-change to the table moves the shadow request past F+330.
+The schedule has 401 steps, and step k is read in clock F+1+k. The shadow
+request is raised in clock F+397, the write-back clock of step 394. Steps 395
+to 400 only finish the differences that go back to imb_cc, and ``o_done``
+follows in clock F+404. The requirement of 480 clocks from F to the shadow
+load therefore keeps about 80 clocks in hand, and elaboration stops if a
+change to the table moves the shadow request past F+440. The latency is set
+by the CORDIC slots: the total vector cannot be measured before the slot at
+F+292, after the two rotations of imb_sync.
 
 .. list-table::
    :header-rows: 1
@@ -35,20 +39,22 @@ change to the table moves the shadow request past F+330.
      - Vp and Vn calibrated, Vp - Vn, the vector limit and the two neutral-point offsets formed
    * - 10 and 38
      - CORDIC requests for the reciprocals of Vp and Vn
-   * - 114 to 142
-     - inverse Park of both sequences and the damping term
-   * - 156 and 184
-     - CORDIC vectoring of the reference, then rotation of the limit to its angle
-   * - 210 to 257
-     - limited vector, inverse Clarke, zero sequence, duties and compare values
-   * - 260
+   * - 156
+     - CORDIC vectoring of the negative-sequence reference
+   * - 182 to 200
+     - VLIM+ and the two radicands
+   * - 196 and 223
+     - square roots for the d bound and the q bound, 26 clocks each
+   * - 227 to 275
+     - d and q limited, inverse Park of both sequences and the damping term
+   * - 292 and 320
+     - CORDIC vectoring of the total, then rotation of VLIM to its angle
+   * - 346 to 396
+     - radial backstop, inverse Clarke, zero sequence, duties and compare values
+   * - 397
      - shadow request and compare saturation
-   * - 261
-     - ``o_done``
-   * - 292
-     - CORDIC request for the limit scale
-   * - 318
-     - limit scale and flags written to the next copy for imb_cc
+   * - 404
+     - ``o_done``, applied limit and flags written to the next copy for imb_cc
 
 Ports
 -----
@@ -103,7 +109,7 @@ Ports
    * - ``o_exp``
      - out
      - ``mod_exp_t``
-     - limit scale and limit flags for imb_cc, tick-crossing
+     - applied limit for imb_cc, tick-crossing
    * - ``o_shadow_req``, ``o_shadow``
      - out
      - logic, ``shadow_t``
@@ -124,8 +130,8 @@ Ports
 Engine inputs
 -------------
 
-The unit feeds its engine with ``N_A_EXT`` = 16, ``N_B_EXT`` = 8 and
-``N_COEF`` = 6, the frame shift as ``i_shift_ext``, and a reset value of zero
+The unit feeds its engine with ``N_A_EXT`` = 20, ``N_B_EXT`` = 10 and
+``N_COEF`` = 7, the frame shift as ``i_shift_ext``, and a reset value of zero
 for every register. Raw words are sign-extended to 32 bits.
 
 .. list-table::
@@ -152,6 +158,18 @@ for every register. Raw words are sign-extended to 32 bits.
    * - ``RAW_ICA``, ``RAW_ICB``, ``RAW_ICC``
      - A 13 to 15
      - raw words of channels 6 to 8
+   * - ``DAMP_BOUND``
+     - A 16
+     - bound of the damping magnitude (see `Vector limit`_)
+   * - ``Q_RES``
+     - A 17
+     - reserved import q (see `Vector limit`_)
+   * - ``D_MAG``
+     - A 18
+     - ``min(|vref_pd|, max(r15, 0))``
+   * - ``ROOT``
+     - A 19
+     - result of the square root, at most ``max(r15, 0)``
    * - ``MANT``
      - B 0
      - normalisation mantissa of the frame
@@ -164,6 +182,9 @@ for every register. Raw words are sign-extended to 32 bits.
    * - ``SIGN_A``, ``SIGN_B``, ``SIGN_C``
      - B 5, 6, 7
      - +1 when r21, r22 or r23 is negative, otherwise -1
+   * - ``SUM_D``, ``SUM_Q``
+     - B 8, 9
+     - r17 or r19 rounded down to Q3.15 (``r >> 5``, saturated to 18 bits)
 
 .. list-table::
    :header-rows: 1
@@ -183,11 +204,18 @@ for every register. Raw words are sign-extended to 32 bits.
    * - 4 ``CMP``
      - 0
      - latched half period
+   * - 5 ``D``
+     - -r17 (``-D_MAX``)
+     - r17 (``D_MAX``)
+   * - 6 ``Q``
+     - -r19 (``-Q_MAX``)
+     - r19 (``Q_MAX``)
 
-Pairs 5 to 15 are zero. The conditions are ``run`` (0) and the sign bits of
-r27, r28 and r29 (1 to 3). Conditions 4 to 7 are zero. Because the limit
-pairs and conditions come straight from the register file, a step sees the
-value that a step at least one earlier wrote.
+Pairs 7 to 15 are zero. The conditions are ``run`` (0), the sign bits of
+r27, r28 and r29 (1 to 3) and ``Q_RES`` (4), which is set when the reserved
+import q is not zero. Conditions 5 to 7 are zero. Because the limit pairs
+and conditions come straight from the register file, a step sees the value
+that a step at least one earlier wrote.
 
 .. list-table::
    :header-rows: 1
@@ -196,8 +224,8 @@ value that a step at least one earlier wrote.
      - Name
      - Written by
    * - 0
-     - ``VLIM``
-     - clamp of the magnitude at step 184, which writes no register
+     - ``BACKSTOP``
+     - clamp of the total magnitude at step 317, which writes no register
    * - 1
      - ``SENS_NEG``
      - sign of the sensitivity at step 234
@@ -206,15 +234,27 @@ value that a step at least one earlier wrote.
      - clamp of the zero sequence at step 239
    * - 3, 4, 5
      - ``SAT_A``, ``SAT_B``, ``SAT_C``
-     - clamps of the compare values at steps 254 to 256
+     - clamps of the compare values at steps 391 to 393
+   * - 6
+     - ``D_CLAMP``
+     - clamp of the positive d at step 226
+   * - 7
+     - ``Q_CLAMP``
+     - clamp of the positive q at step 253
 
-In the schedule, predicate ``VLIM`` writes when flag 0 is set,
-``SENS_NEG`` when flag 1 is set and ``SENS_POS`` when it is clear.
-``UPPER_x`` writes when the phase voltage of x (r27 to r29) is zero or
-positive and ``LOWER_x`` when it is negative.
+In the schedule, predicate ``BACKSTOP`` writes when flag 0 is set,
+``SENS_NEG`` when flag 1 is set and ``SENS_POS`` when it is clear,
+``D_CLAMP`` when flag 6 is set and ``D_FREE`` when it is clear, ``Q_RES``
+when condition 4 is set and ``NO_Q_RES`` when it is clear. ``UPPER_x``
+writes when the phase voltage of x (r27 to r29) is zero or positive and
+``LOWER_x`` when it is negative.
 
 Registers
 ---------
+
+The scratch values of the limit live in registers that the tail of the
+schedule writes later in the tick, so a register can carry two names. The
+second name is the value left at the end of the tick.
 
 .. list-table::
    :header-rows: 1
@@ -229,8 +269,8 @@ Registers
      - ``VP``, ``VN``
      - calibrated half-link voltages
    * - r4, r5
-     - ``VDIFF``, ``VDIFF_NEG``
-     - Vp - Vn and Vn - Vp
+     - ``VDIFF``, ``VDIFF_NEG``, then ``DV_D``, ``DV_Q``
+     - Vp - Vn and Vn - Vp, then the applied minus the requested positive d and q
    * - r6
      - ``VLIM``
      - K_LIM (Vp + Vn), at least 0
@@ -241,26 +281,35 @@ Registers
      - ``RECIP_P``, ``RECIP_N``
      - (2 - 2^-13) / Vp and -(2 - 2^-13) / Vn in Q3.28, saturated to 32 bits
    * - r11, r12
-     - ``VALPHA_POS``, ``VBETA_POS``
-     - positive-sequence alpha and beta
+     - ``VALPHA_POS``, ``VBETA_POS``, then ``DELTA_ALPHA``, ``DELTA_BETA``
+     - limited positive sequence in alpha-beta, then the rotated VLIM minus the total
    * - r13, r14
      - ``VALPHA``, ``VBETA``
-     - reference vector, replaced by the limited vector when flag 0 is set; r13 is also phase a
+     - total vector, replaced by the radial backstop when flag 0 is set; r13 is also phase a
    * - r15
-     - ``MAG``
-     - magnitude of the reference, not clamped
-   * - r16, r17
-     - ``VB``, ``VC``
-     - phases b and c of the inverse Clarke
+     - ``VLIM_POS``
+     - VLIM+, the share of the positive sequence, at least 0
+   * - r16
+     - ``RAD_D``, then ``VB``
+     - radicand of the d bound, then phase b
+   * - r17
+     - ``SUM_D``, ``D_MAX``, then ``VC``
+     - VLIM+ + ``Q_RES``, then the bound of d, then phase c
    * - r18
-     - ``V0_MM``
-     - min-max zero sequence
-   * - r19, r20
-     - ``Z_HI``, ``Z_LO``
-     - Vp - max and -Vn - min
-   * - r21 to r23
-     - ``LEVEL_A`` to ``LEVEL_C``
-     - phases with the min-max zero sequence
+     - ``RAD_Q``, then ``V0_MM``
+     - radicand of the q bound, then the min-max zero sequence
+   * - r19
+     - ``SUM_Q``, ``Q_MAX``, then ``Z_HI``
+     - VLIM+ + ``D_MAG``, then the bound of q, then Vp - max
+   * - r20
+     - ``D_LIM``, then ``Z_LO``
+     - limited positive d, then -Vn - min
+   * - r21
+     - ``Q_LIM``, then ``LEVEL_A``
+     - limited positive q, then phase a with the min-max zero sequence
+   * - r22, r23
+     - ``ALPHA_TOT``, ``BETA_TOT``, then ``LEVEL_B``, ``LEVEL_C``
+     - total vector before the backstop, then phases b and c with the min-max zero sequence
    * - r24
      - ``NP_SENS``
      - neutral-point current sensitivity in raw-word units
@@ -290,80 +339,112 @@ starts the accumulator or adds to it, ``ext`` names an engine input from the
 tables above, ``bank`` a word of the coefficient bank and ``reg`` a
 ``B_REG`` operand. An immediate is the 18-bit B operand.
 
-====  =====  ==============  ===============  =====  ==============  =====  =========  =====
-Step  Acc    A               B                Shift  Destination     Clamp  Predicate  Flag
-====  =====  ==============  ===============  =====  ==============  =====  =========  =====
-0     start  ext RAW_VP      ext MANT         frame  r0 NORM_VP
-1     add    bank OFS_VP     -65536           16     r2 VP
-2     start  ext RAW_VN      ext MANT         frame  r1 NORM_VN
-3     add    bank OFS_VN     -65536           16     r3 VN
-4     start  r2 VP           bank GAIN_VP     14     r2 VP
-6     start  r3 VN           bank GAIN_VN     14     r3 VN
-7     start  r2 VP           65536            16
-9     add    r3 VN           -65536           16     r4 VDIFF
-10    start  r3 VN           65536            16
-11    add    r2 VP           -65536           16     r5 VDIFF_NEG
-12    start  r2 VP           bank K_LIM       17
-13    add    r3 VN           bank K_LIM       17     r6 VLIM         POS
-14    start  r4 VDIFF        bank K_NP        14     r7 NP_POS
-15    start  r5 VDIFF_NEG    bank K_NP        14     r8 NP_NEG
-40    start  ext CORDIC_Z    256              0      r9 RECIP_P
-68    start  ext CORDIC_Z    256              0      r10 RECIP_N
-113   start  ext VREF_PD     ext COS          16
-114   add    ext VREF_PQ     ext SIN_NEG      16     r11 VALPHA_POS
-115   start  ext VREF_PD     ext SIN          16
-116   add    ext VREF_PQ     ext COS          16     r12 VBETA_POS
-134   start  r11 VALPHA_POS  65536            16
-135   add    ext VREF_ND     ext COS          16
-136   add    ext VREF_NQ     ext SIN          16
-137   add    ext DAMP_ALPHA  65536            16     r13 VALPHA
-138   start  r12 VBETA_POS   65536            16
-139   add    ext VREF_ND     ext SIN_NEG      16
-140   add    ext VREF_NQ     ext COS          16
-141   add    ext DAMP_BETA   65536            16     r14 VBETA
-184   start  ext CORDIC_X    65536            16                     VEC               VLIM
-185   start  ext CORDIC_X    65536            16     r15 MAG
-209   start  ext CORDIC_X    65536            16     r13 VALPHA             VLIM
-210   start  ext CORDIC_Y    65536            16     r14 VBETA              VLIM
-212   start  r13 VALPHA      -65536           17
-213   add    r14 VBETA       113512           17     r16 VB
-214   start  r13 VALPHA      -65536           17
-215   add    r14 VBETA       -113512          17     r17 VC
-218   start  ext MAX         -65536           17
-219   add    ext MIN         -65536           17     r18 V0_MM
-220   start  r2 VP           65536            16
-221   add    ext MAX         -65536           16     r19 Z_HI
-222   start  r3 VN           -65536           16
-223   add    ext MIN         -65536           16     r20 Z_LO
-224   start  r13 VALPHA      65536            16
-225   add    r18 V0_MM       65536            16     r21 LEVEL_A
-226   start  r16 VB          65536            16
-227   add    r18 V0_MM       65536            16     r22 LEVEL_B
-228   start  r17 VC          65536            16
-229   add    r18 V0_MM       65536            16     r23 LEVEL_C
-232   start  ext RAW_ICA     ext SIGN_A       0
-233   add    ext RAW_ICB     ext SIGN_B       0
-234   add    ext RAW_ICC     ext SIGN_C       0      r24 NP_SENS                       SENS
-235   start  r7 NP_POS       65536            16     r25 NP                 SENS_NEG
-236   start  r8 NP_NEG       65536            16     r25 NP                 SENS_POS
-237   start  r18 V0_MM       65536            16
-239   add    r25 NP          65536            16     r26 V0          ZERO              ZERO
-242   start  r13 VALPHA      65536            16
-243   add    r26 V0          65536            16     r27 PHASE_A
-244   start  r16 VB          65536            16
-245   add    r26 V0          65536            16     r28 PHASE_B
-246   start  r17 VC          65536            16
-247   add    r26 V0          65536            16     r29 PHASE_C
-248   start  r27 PHASE_A     reg r9 RECIP_P   15     r30 DUTY_A             UPPER_A
-249   start  r27 PHASE_A     reg r10 RECIP_N  15     r30 DUTY_A             LOWER_A
-250   start  r28 PHASE_B     reg r9 RECIP_P   15     r31 DUTY_B             UPPER_B
-251   start  r28 PHASE_B     reg r10 RECIP_N  15     r31 DUTY_B             LOWER_B
-252   start  r29 PHASE_C     reg r9 RECIP_P   15     r32 DUTY_C             UPPER_C
-253   start  r29 PHASE_C     reg r10 RECIP_N  15     r32 DUTY_C             LOWER_C
-254   start  r30 DUTY_A      ext T_HALF       20     r33 CMP_A       CMP               SAT_A
-255   start  r31 DUTY_B      ext T_HALF       20     r34 CMP_B       CMP               SAT_B
-256   start  r32 DUTY_C      ext T_HALF       20     r35 CMP_C       CMP               SAT_C
-====  =====  ==============  ===============  =====  ==============  =====  =========  =====
+====  =====  =================  ===============  =====  ==================  =====  =========  ========
+Step  Acc    A                  B                Shift  Destination         Clamp  Predicate  Flag
+====  =====  =================  ===============  =====  ==================  =====  =========  ========
+0     start  ext RAW_VP         ext MANT         frame  r0 NORM_VP
+1     add    bank OFS_VP        -65536           16     r2 VP
+2     start  ext RAW_VN         ext MANT         frame  r1 NORM_VN
+3     add    bank OFS_VN        -65536           16     r3 VN
+4     start  r2 VP              bank GAIN_VP     14     r2 VP
+6     start  r3 VN              bank GAIN_VN     14     r3 VN
+7     start  r2 VP              65536            16
+9     add    r3 VN              -65536           16     r4 VDIFF
+10    start  r3 VN              65536            16
+11    add    r2 VP              -65536           16     r5 VDIFF_NEG
+12    start  r2 VP              bank K_LIM       17
+13    add    r3 VN              bank K_LIM       17     r6 VLIM             POS
+14    start  r4 VDIFF           bank K_NP        14     r7 NP_POS
+15    start  r5 VDIFF_NEG       bank K_NP        14     r8 NP_NEG
+40    start  ext CORDIC_Z       256              0      r9 RECIP_P
+68    start  ext CORDIC_Z       256              0      r10 RECIP_N
+181   start  ext CORDIC_X       -65536           16
+182   add    ext DAMP_BOUND     -65536           16
+183   add    r6 VLIM            65536            16     r15 VLIM_POS        POS
+186   start  r15 VLIM_POS       65536            16
+187   add    ext Q_RES          -65536           16     r16 RAD_D
+188   start  r15 VLIM_POS       65536            16
+189   add    ext Q_RES          65536            16     r17 SUM_D
+190   start  r15 VLIM_POS       65536            16
+191   add    ext D_MAG          -65536           16     r18 RAD_Q
+192   start  r16 RAD_D          ext SUM_D        15     r16 RAD_D
+193   start  r15 VLIM_POS       65536            16
+194   add    ext D_MAG          65536            16     r19 SUM_Q
+197   start  r18 RAD_Q          ext SUM_Q        15     r18 RAD_Q
+222   start  ext ROOT           65536            16     r17 D_MAX                  Q_RES
+223   start  r15 VLIM_POS       65536            16     r17 D_MAX                  NO_Q_RES
+226   start  ext VREF_PD        65536            16     r20 D_LIM           D                 D_CLAMP
+229   start  r20 D_LIM          65536            16
+230   add    ext VREF_PD        -65536           16     r4 DV_D
+249   start  ext ROOT           65536            16     r19 Q_MAX                  D_FREE
+250   start  ext Q_RES          65536            16     r19 Q_MAX                  D_CLAMP
+253   start  ext VREF_PQ        65536            16     r21 Q_LIM           Q                 Q_CLAMP
+256   start  r21 Q_LIM          65536            16
+257   add    ext VREF_PQ        -65536           16     r5 DV_Q
+258   start  r20 D_LIM          ext COS          16
+259   add    r21 Q_LIM          ext SIN_NEG      16     r11 VALPHA_POS
+260   start  r20 D_LIM          ext SIN          16
+261   add    r21 Q_LIM          ext COS          16     r12 VBETA_POS
+262   start  r11 VALPHA_POS     65536            16
+263   add    ext VREF_ND        ext COS          16
+264   add    ext VREF_NQ        ext SIN          16
+265   add    ext DAMP_ALPHA     65536            16     r13 VALPHA
+266   start  r12 VBETA_POS      65536            16
+267   add    ext VREF_ND        ext SIN_NEG      16
+268   add    ext VREF_NQ        ext COS          16
+269   add    ext DAMP_BETA      65536            16     r14 VBETA
+272   start  r13 VALPHA         65536            16     r22 ALPHA_TOT
+273   start  r14 VBETA          65536            16     r23 BETA_TOT
+317   start  ext CORDIC_X       65536            16                         VEC               BACKSTOP
+345   start  ext CORDIC_X       65536            16     r13 VALPHA                 BACKSTOP
+346   add    r22 ALPHA_TOT      -65536           16     r11 DELTA_ALPHA
+347   start  ext CORDIC_Y       65536            16     r14 VBETA                  BACKSTOP
+348   add    r23 BETA_TOT       -65536           16     r12 DELTA_BETA
+349   start  r13 VALPHA         -65536           17
+350   add    r14 VBETA          113512           17     r16 VB
+351   start  r13 VALPHA         -65536           17
+352   add    r14 VBETA          -113512          17     r17 VC
+355   start  ext MAX            -65536           17
+356   add    ext MIN            -65536           17     r18 V0_MM
+357   start  r2 VP              65536            16
+358   add    ext MAX            -65536           16     r19 Z_HI
+359   start  r3 VN              -65536           16
+360   add    ext MIN            -65536           16     r20 Z_LO
+361   start  r13 VALPHA         65536            16
+362   add    r18 V0_MM          65536            16     r21 LEVEL_A
+363   start  r16 VB             65536            16
+364   add    r18 V0_MM          65536            16     r22 LEVEL_B
+365   start  r17 VC             65536            16
+366   add    r18 V0_MM          65536            16     r23 LEVEL_C
+369   start  ext RAW_ICA        ext SIGN_A       0
+370   add    ext RAW_ICB        ext SIGN_B       0
+371   add    ext RAW_ICC        ext SIGN_C       0      r24 NP_SENS                           SENS
+372   start  r7 NP_POS          65536            16     r25 NP                     SENS_NEG
+373   start  r8 NP_NEG          65536            16     r25 NP                     SENS_POS
+374   start  r18 V0_MM          65536            16
+376   add    r25 NP             65536            16     r26 V0              ZERO              ZERO
+379   start  r13 VALPHA         65536            16
+380   add    r26 V0             65536            16     r27 PHASE_A
+381   start  r16 VB             65536            16
+382   add    r26 V0             65536            16     r28 PHASE_B
+383   start  r17 VC             65536            16
+384   add    r26 V0             65536            16     r29 PHASE_C
+385   start  r27 PHASE_A        reg r9 RECIP_P   15     r30 DUTY_A                 UPPER_A
+386   start  r27 PHASE_A        reg r10 RECIP_N  15     r30 DUTY_A                 LOWER_A
+387   start  r28 PHASE_B        reg r9 RECIP_P   15     r31 DUTY_B                 UPPER_B
+388   start  r28 PHASE_B        reg r10 RECIP_N  15     r31 DUTY_B                 LOWER_B
+389   start  r29 PHASE_C        reg r9 RECIP_P   15     r32 DUTY_C                 UPPER_C
+390   start  r29 PHASE_C        reg r10 RECIP_N  15     r32 DUTY_C                 LOWER_C
+391   start  r30 DUTY_A         ext T_HALF       20     r33 CMP_A           CMP               SAT_A
+392   start  r31 DUTY_B         ext T_HALF       20     r34 CMP_B           CMP               SAT_B
+393   start  r32 DUTY_C         ext T_HALF       20     r35 CMP_C           CMP               SAT_C
+395   start  r4 DV_D            65536            16
+396   add    r11 DELTA_ALPHA    ext COS          16
+397   add    r12 DELTA_BETA     ext SIN          16     r4 DV_D                    BACKSTOP
+398   start  r5 DV_Q            65536            16
+399   add    r11 DELTA_ALPHA    ext SIN_NEG      16
+400   add    r12 DELTA_BETA     ext COS          16     r5 DV_Q                    BACKSTOP
+====  =====  =================  ===============  =====  ==================  =====  =========  ========
 
 The calibration, the three sums and the inverse Clarke are the usual
 equations, with ``va`` equal to alpha (amplitude-invariant Clarke). The
@@ -403,32 +484,31 @@ the current table the requests are:
      - step 68
    * - F+156
      - ``CORDIC_VEC``
+     - ``vref_nd``
+     - ``vref_nq``
+     - 0
+     - step 181
+   * - F+292
+     - ``CORDIC_VEC``
      - r13
      - r14
      - 0
-     - step 184 and the next request
-   * - F+184
+     - step 317 and the next request
+   * - F+320
      - ``CORDIC_ROT``
      - r6
      - 0
      - ``i_cordic_z``
-     - steps 209 and 210
-   * - F+292
-     - ``CORDIC_LIN``
-     - r15
-     - r6
-     - 0
-     - side logic at F+318 (limit scale)
+     - steps 345 and 347
 
-The scale slot is the last row of ``CORDIC_SLOTS``, after the two rotations
-of imb_sync, and its result is taken in its valid clock. Every other result
-is read while the CORDIC still holds it, that is after its valid clock and
-before the next slot's result. Elaboration stops when a slot row moves so
-that this no longer holds, when a request would read a register before its
-write, when the scale request comes before the shadow request, when the cc exports (``CC_STEP_EXPORT_VREF_P``,
+Every result is read while the CORDIC still holds it, that is after its
+valid clock and before the next slot's result. Elaboration stops when a slot
+row moves so that this no longer holds, when a request would read a register
+before its write, when the cc exports (``CC_STEP_EXPORT_VREF_P``,
 ``CC_STEP_EXPORT_VREF_N``, ``CC_STEP_EXPORT_DAMP``) move to less than three
-steps before their reads, or when a step outside the named ``MOD_STEP_``
-steps reads a CORDIC result or a cc export.
+steps before their reads, when the roots below no longer meet their steps,
+or when a step outside the named ``MOD_STEP_`` steps reads a CORDIC result,
+a root or a cc export.
 
 The dividend 2 - 2^-13 instead of 2 places a phase at exactly its half-link
 at 1 - 2^-14 of the carrier. The rounding of the reciprocal and of ``B_REG``
@@ -438,10 +518,118 @@ reports only a real saturation, for half-links of up to 2 pu.
 Vector limit
 ~~~~~~~~~~~~
 
-Step 184 clamps the CORDIC magnitude to ``VLIM`` and sets flag 0 when the
-magnitude exceeds it, and step 185 keeps the magnitude itself in r15. The
-CORDIC rotates (``VLIM``, 0) to the angle of the reference, and steps 209
-and 210 write that vector over r13 and r14 only when flag 0 is set. The angle is kept and the vector is otherwise unchanged. With
+The linear range ``VLIM`` (r6) is shared in a fixed order. The negative
+sequence and the damping term are served first, the positive sequence gets
+the rest, and inside its share the d axis has priority over q, except for a
+reserve of q that charges the link. A radial limit of the total vector stays
+as a backstop.
+
+#. The negative-sequence magnitude ``|v-|`` comes from the CORDIC vectoring
+   of (``vref_nd``, ``vref_nq``) at F+156. The damping magnitude is bounded
+   by ``DAMP_BOUND = max(a, b) + floor((min(a, b) + 1) / 2)`` with
+   ``a = |damp_alpha|`` and ``b = |damp_beta|``, saturated to 0x7FFF_FFFF
+   (the magnitude of 0x8000_0000 counts as 0x7FFF_FFFF). The bound is never
+   below the true magnitude and at most 11.8 % above it.
+#. ``VLIM+ = max(0, VLIM - |v-| - DAMP_BOUND)`` (r15, step 183).
+#. The reserved import is ``Q_RES = min(-vref_pq, RESERVE, VLIM+)`` when
+   ``vref_pq`` is negative and ``RESERVE`` is zero or positive, and 0
+   otherwise. A negative q voltage drives a negative id+, which charges the
+   link, because the currents are positive from the converter into the grid
+   and the d axis lies on the grid voltage (``v = vg + j omega L i``).
+#. The bound of d is ``D_MAX = root((VLIM+ - Q_RES) * SUM_D)`` when
+   ``Q_RES`` is not zero, and exactly ``VLIM+`` when it is (steps 222 and
+   223). Step 226 clamps ``vref_pd`` to ``[-D_MAX, D_MAX]`` into ``D_LIM``
+   and sets flag 6 when it clamps.
+#. The bound of q is ``Q_MAX = root((VLIM+ - D_MAG) * SUM_Q)`` when flag 6
+   is clear, and ``Q_RES`` when it is set (steps 249 and 250). Step 253
+   clamps ``vref_pq`` to ``[-Q_MAX, Q_MAX]`` into ``Q_LIM`` and sets flag 7
+   when it clamps.
+#. The inverse Park of (``D_LIM``, ``Q_LIM``), the negative sequence and the
+   damping term are added into the total (r13, r14), which is kept in r22
+   and r23.
+#. The CORDIC measures the total at F+292. Step 317 clamps its magnitude to
+   ``VLIM`` and sets flag 0 when it is above. The CORDIC rotates (``VLIM``,
+   0) to the angle of the total at F+320, and steps 345 and 347 write that
+   vector over r13 and r14 when flag 0 is set.
+
+With ``SUM_D = VLIM+ + Q_RES`` and ``SUM_Q = VLIM+ + D_MAG``, the radicands
+are ``VLIM+^2 - Q_RES^2`` and ``VLIM+^2 - D_MAG^2``. The smaller factor is
+the full-precision A operand and the larger one is rounded down to Q3.15, so
+a radicand is never more than half an LSB above its exact value, and the
+engine rounds the product at shift 15. When flag 6 is clear, ``D_MAG`` is
+``|vref_pd|`` and the q bound is ``sqrt(VLIM+^2 - d^2)``. When flag 6 is
+set, q is clamped to the reserve, so an import q keeps exactly ``Q_RES``
+and any other q becomes 0.
+
+The root is a shift-subtract square root in ``imb_mod_limit``. It returns
+``floor(sqrt(R * 2^20))`` for the radicand R (a Q12.20 word), or 0 when R
+is negative, so the root of a Q12.20 radicand is a Q12.20 magnitude. It
+brings down one bit pair of R followed by 20 zero bits per clock. Each root
+takes 26 clocks, and its result is readable from 27 clocks after its start
+until the next start. The ``ROOT`` input of the engine is that result,
+limited to ``max(r15, 0)``, because the rounding of the radicand can carry a
+root a few LSBs above a small VLIM+.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Root
+     - Start
+     - Radicand
+     - Read by
+   * - ``ROOT_D``
+     - F+196
+     - r16 RAD_D
+     - step 222
+   * - ``ROOT_Q``
+     - F+223
+     - r18 RAD_Q
+     - step 249
+
+The outcomes of the limit, and the cover property at the end of imb_mod that
+counts each one in the tick in which the applied limit is written, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - Applied positive d and q
+     - Cover
+   * - No limit
+     - flags 0, 3 to 7 clear and VLIM+ above 0
+     - ``vref_pd``, ``vref_pq``
+     - ``c_lim_none``
+   * - d priority cuts q
+     - flag 6 clear, flag 7 set
+     - ``vref_pd``, q clamped to ``sqrt(VLIM+^2 - d^2)``
+     - ``c_lim_q_cut``
+   * - Import reserve cuts d
+     - flag 6 set, ``Q_RES`` above 0
+     - d clamped to ``sqrt(VLIM+^2 - Q_RES^2)``, ``-Q_RES``
+     - ``c_lim_reserve``
+   * - d clamped at VLIM+
+     - flag 6 set, ``Q_RES`` 0, VLIM+ above 0
+     - ``+-VLIM+``, 0
+     - ``c_lim_d_clamp``
+   * - VLIM+ zero
+     - r15 = 0
+     - 0, 0
+     - ``c_lim_zero``
+   * - Radial backstop
+     - flag 0 set
+     - total scaled to ``VLIM``
+     - ``c_lim_backstop``
+   * - Compare backstop
+     - any of flags 3 to 5
+     - compare values saturated
+     - ``c_lim_cmp``
+
+Because ``|v-| + DAMP_BOUND`` leaves VLIM+ for the positive sequence and the
+positive vector stays within VLIM+, the radial backstop acts only in ticks in
+which the negative sequence and the damping term alone come near or above
+VLIM. The rounding of the sums and of the CORDIC magnitude can set it for a
+few LSBs when all three parts reach their bounds in the same direction. With
 the reset value of ``K_LIM`` the limit is just below (Vp + Vn) / sqrt(3), the
 linear range of min-max modulation of the whole link.
 
@@ -485,13 +673,19 @@ Limit fed back to imb_cc
 ------------------------
 
 imb_cc runs its anti-windup against the voltage that was applied, so the unit
-tells it how the reference of the previous tick was changed. The vector limit
-scales the whole reference vector (both sequences and the damping term) by
-``VLIM / MAG`` and keeps its angle, so every dq axis of imb_cc was applied at
-that fraction of its request. The unit forms the fraction on the CORDIC in
-the slot at F+292, after the shadow request, as ``r6 / r15`` by linear
-vectoring. The request is raised on every tick, whether or not the limit
-acted, and the result is used only when flag 0 is set.
+tells it, in the positive frame, how the request of the previous tick was
+changed. Without the radial backstop the differences are exact:
+``DV_D = D_LIM - vref_pd`` (step 230) and ``DV_Q = Q_LIM - vref_pq`` (step
+257). When flag 0 is set, steps 395 to 400 add the change of the total
+vector by the backstop, ``DELTA = (r13, r14) - (r22, r23)`` after step 347,
+projected on the positive frame with the modulation angle:
+``DV_D += DELTA_ALPHA cos + DELTA_BETA sin`` and
+``DV_Q += -DELTA_ALPHA sin + DELTA_BETA cos``. In a backstop tick the
+differences are therefore the applied minus the requested whole vector
+(both sequences and the damping term) projected on the positive frame,
+which includes the share of the cut that fell on the negative sequence and
+the damping term. The negative-sequence integrators of imb_cc use
+``backstop_cur`` for that share.
 
 ``o_exp`` carries the current copy of the following fields:
 
@@ -500,16 +694,23 @@ acted, and the result is used only when flag 0 is set.
 
    * - Field
      - Type
-     - Next copy, written at F+318 of tick k
+     - Next copy, written at F+404 of tick k
      - Reset
-   * - ``scale_cur``
-     - ``coef_t``, Q2.16
-     - ``floor((z + 8) / 16)`` of the CORDIC quotient z when flag 0 is set,
-       otherwise 65536 (1.0)
-     - 65536
+   * - ``dv_d_cur``
+     - ``q_t``, Q12.20
+     - r4 (``DV_D``)
+     - 0
+   * - ``dv_q_cur``
+     - ``q_t``, Q12.20
+     - r5 (``DV_Q``)
+     - 0
+   * - ``backstop_cur``
+     - logic
+     - flag 0 (radial backstop)
+     - 0
    * - ``limit_cur``
      - logic
-     - flag 0 or any of flags 3 to 5
+     - any of flags 0, 6 and 7 (vector limit) or of flags 3 to 5
      - 0
    * - ``sat_cur``
      - logic
@@ -520,24 +721,22 @@ acted, and the result is used only when flag 0 is set.
      - set when the next copy was written in tick k
      - 1
 
-Because ``MAG`` exceeds ``VLIM`` whenever flag 0 is set and ``VLIM`` is at
-least 0, the quotient lies in [0, 1) and ``scale_cur`` in [0, 65536]. The
-next copy moves to the current copy at F of tick k+1, so imb_cc reads the
-scale of tick k during the whole of tick k+1. After reset the current copy is
-the open limit (scale 1.0, both flags clear) and valid, and the next copy
-counts as written, so the first tick reads a valid open limit. If a frame
-strobe comes before F+318 of the tick, ``limit_cur_valid`` is clear for the
-following tick and an assertion fails. T_HALF is at least 512 clocks, so this
-does not happen in operation.
+The next copy moves to the current copy at F of tick k+1, so imb_cc reads the
+limit of tick k during the whole of tick k+1. After reset the current copy is
+the open limit (both differences 0, every flag clear) and valid, and the next
+copy counts as written, so the first tick reads a valid open limit. If a
+frame strobe comes before F+404 of the tick, ``limit_cur_valid`` is clear for
+the following tick and an assertion fails. T_HALF is at least 512 clocks, so
+this does not happen in operation.
 
 The compare backstop (flags 3 to 5) counts as a limit in ``limit_cur`` and is
-also reported alone in ``sat_cur``, because the voltage it removes is not a
-known scale of the vector. The clamp of the zero sequence never counts: it
-moves all three phases together, so the line voltages are still exactly the
-ones requested, and reporting it would stop the integrators of imb_cc for
+also reported alone in ``sat_cur``, because the voltage it removes is not
+in the differences. The clamp of the zero sequence never counts: it moves
+all three phases together, so the line voltages are still exactly the ones
+requested, and reporting it would stop the integrators of imb_cc for
 nothing. For example, with Vp = 1.05, Vn = 0.95, a 1.0 pu vector (inside the
 limit of 1.155) and ``K_NP`` = 3.5, the offset of 0.35 pu is clamped on every
-tick while the scale stays at 1.0 and both flags stay clear.
+tick while the differences stay 0 and the flags stay clear.
 
 Cross-unit reads
 ----------------
@@ -549,16 +748,16 @@ Cross-unit reads
      - Read at steps
      - Written by
    * - ``vref_pd``, ``vref_pq``
-     - 113 to 116
+     - 226, 230, 253, 257, and through ``Q_RES`` and ``D_MAG`` at 187 to 194 and 250
      - imb_cc, ``CC_STEP_EXPORT_VREF_P`` (85)
    * - ``vref_nd``, ``vref_nq``
-     - 135, 136, 139, 140
+     - the CORDIC request at F+156, and 263, 264, 267, 268
      - imb_cc, ``CC_STEP_EXPORT_VREF_N`` (111)
    * - ``damp_alpha``, ``damp_beta``
-     - 137, 141
+     - 265, 269, and through ``DAMP_BOUND`` at 182
      - imb_cc, ``CC_STEP_EXPORT_DAMP`` (39)
    * - ``sin_mod_cur``, ``cos_mod_cur``
-     - 113 to 140
+     - 258 to 268 and 395 to 400
      - imb_sync, in the previous tick
 
 An assertion checks the valid bit of each of these inputs in the read clock

@@ -8,6 +8,7 @@ rtl/common/imb_rst_sync.sv
 rtl/ctrl/imb_cc.sv
 rtl/ctrl/imb_ctrl.sv
 rtl/ctrl/imb_mod.sv
+rtl/ctrl/imb_mod_limit.sv
 rtl/ctrl/imb_outer_divsqrt.sv
 rtl/ctrl/imb_outer_sup.sv
 rtl/ctrl/imb_outer.sv

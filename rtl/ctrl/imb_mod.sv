@@ -41,18 +41,17 @@ module imb_mod
 
   localparam int unsigned CLOCK_MAX = (1 << STEP_W) - 1;
   localparam int unsigned SHADOW_CLOCK = MOD_STEP_SHADOW + 3;
-  localparam int unsigned SHADOW_CLOCK_MAX = 330;
+  localparam int unsigned SHADOW_CLOCK_MAX = 440;
+  localparam int unsigned EXPORT_CLOCK = MOD_N_STEPS + 3;
   localparam coef_t SIGN_PLUS = 18'sd1;
   localparam coef_t SIGN_MINUS = -18'sd1;
 
   // Find the slot clocks of this unit
   localparam int unsigned CLOCK_RECIP_P = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_P].offset);
   localparam int unsigned CLOCK_RECIP_N = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_N].offset);
+  localparam int unsigned CLOCK_VEC_NEG = int'(CORDIC_SLOTS[MOD_SLOT_VEC_NEG].offset);
   localparam int unsigned CLOCK_VEC = int'(CORDIC_SLOTS[MOD_SLOT_VEC].offset);
   localparam int unsigned CLOCK_ROT = int'(CORDIC_SLOTS[MOD_SLOT_ROT].offset);
-  localparam int unsigned CLOCK_SCALE = int'(CORDIC_SLOTS[MOD_SLOT_SCALE].offset);
-  localparam int unsigned SCALE_CLOCK = CLOCK_SCALE + CORDIC_LAT;
-  localparam int unsigned SCALE_ROUND = Q_FRAC - TRIG_FRAC;
 
   // Check that a step reads a CORDIC result while the CORDIC still holds it
   function automatic bit holds_result(int unsigned slot, int unsigned step);
@@ -70,12 +69,23 @@ module imb_mod
       index = int'(MOD_TABLE[k].a_idx);
       if (MOD_TABLE[k].mac && MOD_TABLE[k].a_src == A_EXT) begin
         if ((index == MOD_A_CORDIC_X || index == MOD_A_CORDIC_Y || index == MOD_A_CORDIC_Z)
-            && !(k == MOD_STEP_RECIP_P || k == MOD_STEP_RECIP_N || k == MOD_STEP_MAG
-                 || k == MOD_STEP_MAG_RAW || k == MOD_STEP_ROT_X || k == MOD_STEP_ROT_Y)) begin
+            && !(k == MOD_STEP_RECIP_P || k == MOD_STEP_RECIP_N || k == MOD_STEP_MAG_NEG
+                 || k == MOD_STEP_MAG || k == MOD_STEP_ROT_X || k == MOD_STEP_ROT_Y)) begin
+          return 1'b0;
+        end
+        if (index == MOD_A_ROOT && !(k == MOD_STEP_ROOT_D || k == MOD_STEP_ROOT_Q)) begin
           return 1'b0;
         end
         if ((index == MOD_A_VREF_PD || index == MOD_A_VREF_PQ)
-            && !(k >= MOD_STEP_PARK_P_FIRST && k <= MOD_STEP_PARK_P_LAST)) begin
+            && !(k == MOD_STEP_D_LIM || k == MOD_STEP_DV_D || k == MOD_STEP_Q_LIM
+                 || k == MOD_STEP_DV_Q)) begin
+          return 1'b0;
+        end
+        if ((index == MOD_A_Q_RES || index == MOD_A_D_MAG)
+            && !(k >= MOD_STEP_SUMS_FIRST && k <= MOD_STEP_SUMS_LAST || k == MOD_STEP_Q_MAX_RES)) begin
+          return 1'b0;
+        end
+        if (index == MOD_A_DAMP_BOUND && k != MOD_STEP_MAG_NEG + 1) begin
           return 1'b0;
         end
         if ((index == MOD_A_VREF_ND || index == MOD_A_VREF_NQ)
@@ -87,35 +97,51 @@ module imb_mod
           return 1'b0;
         end
       end
+      if (MOD_TABLE[k].mac && MOD_TABLE[k].b_src == B_EXT
+          && (int'(MOD_TABLE[k].b_idx) == MOD_B_SUM_D && k != MOD_STEP_RAD_D
+              || int'(MOD_TABLE[k].b_idx) == MOD_B_SUM_Q && k != MOD_STEP_RAD_Q)) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
 
   // Check the schedule against the slots, the other units and the budget
-  localparam bit BUDGET_OK = (MOD_N_STEPS == MOD_STEP_SHADOW + 1)
-      && (SHADOW_CLOCK <= SHADOW_CLOCK_MAX);
-  localparam bit EXPORTS_OK = (MOD_STEP_PARK_P_FIRST >= CC_STEP_EXPORT_VREF_P + 3)
+  localparam bit BUDGET_OK = (MOD_STEP_SHADOW == MOD_STEP_CMP_C + 1)
+      && (MOD_N_STEPS > MOD_STEP_SHADOW) && (SHADOW_CLOCK <= SHADOW_CLOCK_MAX);
+  localparam bit EXPORTS_OK = (MOD_STEP_D_LIM >= CC_STEP_EXPORT_VREF_P + 3)
+      && (MOD_STEP_SUMS_FIRST >= CC_STEP_EXPORT_VREF_P + 3)
       && (MOD_STEP_PARK_N_FIRST >= CC_STEP_EXPORT_VREF_N + 3)
-      && (MOD_STEP_ALPHA >= CC_STEP_EXPORT_DAMP + 3);
+      && (CLOCK_VEC_NEG >= CC_STEP_EXPORT_VREF_N + 4)
+      && (MOD_STEP_MAG_NEG >= CC_STEP_EXPORT_DAMP + 3);
   localparam bit REQUESTS_OK = (CLOCK_RECIP_P >= MOD_STEP_VP + 4)
       && (CLOCK_RECIP_N >= MOD_STEP_VN + 4) && (CLOCK_VEC >= MOD_STEP_BETA + 4);
-  localparam bit SCALE_SLOT_OK = (CLOCK_SCALE > SHADOW_CLOCK) && (MOD_SLOT_SCALE == N_SLOTS - 1)
-      && (CORDIC_SLOTS[MOD_SLOT_SCALE].owner == OWN_MOD)
-      && (CORDIC_SLOTS[MOD_SLOT_SCALE].mode == CORDIC_LIN);
+  localparam bit SLOTS_OK = (CORDIC_SLOTS[MOD_SLOT_VEC_NEG].owner == OWN_MOD)
+      && (CORDIC_SLOTS[MOD_SLOT_VEC_NEG].mode == CORDIC_VEC)
+      && (CORDIC_SLOTS[MOD_SLOT_VEC].owner == OWN_MOD)
+      && (CORDIC_SLOTS[MOD_SLOT_VEC].mode == CORDIC_VEC)
+      && (CORDIC_SLOTS[MOD_SLOT_ROT].owner == OWN_MOD)
+      && (CORDIC_SLOTS[MOD_SLOT_ROT].mode == CORDIC_ROT) && (MOD_SLOT_ROT == MOD_SLOT_VEC + 1);
+  localparam bit ROOTS_OK = (MOD_STEP_ROOT_D + 1 == MOD_CLOCK_ROOT_D + MOD_ROOT_CLOCKS + 1)
+      && (MOD_STEP_ROOT_Q + 1 >= MOD_CLOCK_ROOT_Q + MOD_ROOT_CLOCKS + 1)
+      && (MOD_STEP_RAD_Q + 4 <= MOD_CLOCK_ROOT_Q)
+      && (MOD_STEP_ROOT_Q + 1 == MOD_STEP_Q_MAX_RES)
+      && (MOD_STEP_D_LIM >= MOD_STEP_ROOT_D + 4) && (MOD_STEP_ROOT_Q >= MOD_STEP_D_LIM + 3)
+      && (MOD_STEP_Q_LIM >= MOD_STEP_Q_MAX_RES + 3) && (MOD_STEP_VLIM_POS + 3 <= MOD_STEP_SUMS_FIRST);
   localparam bit RECIP_P_HELD = holds_result(MOD_SLOT_RECIP_P, MOD_STEP_RECIP_P);
   localparam bit RECIP_N_HELD = holds_result(MOD_SLOT_RECIP_N, MOD_STEP_RECIP_N);
+  localparam bit MAG_NEG_HELD = holds_result(MOD_SLOT_VEC_NEG, MOD_STEP_MAG_NEG);
   localparam bit MAG_HELD = holds_result(MOD_SLOT_VEC, MOD_STEP_MAG);
-  localparam bit MAG_RAW_HELD = holds_result(MOD_SLOT_VEC, MOD_STEP_MAG_RAW);
   localparam bit ANGLE_HELD = holds_result(MOD_SLOT_VEC, CLOCK_ROT - 1);
   localparam bit ROT_X_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_X);
   localparam bit ROT_Y_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_Y);
   localparam bit READS_NAMED = reads_at_named_steps();
-  localparam bit SCHEDULE_OK = READS_NAMED && BUDGET_OK && EXPORTS_OK && REQUESTS_OK && RECIP_P_HELD
-      && RECIP_N_HELD && MAG_HELD && MAG_RAW_HELD && ANGLE_HELD && ROT_X_HELD && ROT_Y_HELD
-      && SCALE_SLOT_OK;
+  localparam bit SCHEDULE_OK = READS_NAMED && BUDGET_OK && EXPORTS_OK && REQUESTS_OK && SLOTS_OK
+      && ROOTS_OK && RECIP_P_HELD && RECIP_N_HELD && MAG_NEG_HELD && MAG_HELD && ANGLE_HELD
+      && ROT_X_HELD && ROT_Y_HELD;
 
   if (!SCHEDULE_OK) begin : g_bad_schedule
-    $fatal(1, "imb_mod: schedule does not fit the CORDIC slots, the cc exports or the budget");
+    $fatal(1, "imb_mod: schedule does not fit the CORDIC slots, the roots, the cc exports or the budget");
   end
 
   // Latch run and the half period for the tick
@@ -165,6 +191,12 @@ module imb_mod
         o_cordic_x   = regs[MOD_R_VN];
         o_cordic_y   = -MOD_RECIP_DIVIDEND;
       end
+      CLOCK_VEC_NEG: begin
+        o_cordic_req = 1'b1;
+        o_cordic_mode = CORDIC_VEC;
+        o_cordic_x = i_cc_exp.vref_nd;
+        o_cordic_y = i_cc_exp.vref_nq;
+      end
       CLOCK_VEC: begin
         o_cordic_req = 1'b1;
         o_cordic_mode = CORDIC_VEC;
@@ -177,11 +209,6 @@ module imb_mod
         o_cordic_x = regs[MOD_R_VLIM];
         o_cordic_y = '0;
         o_cordic_z = i_cordic_z;
-      end
-      CLOCK_SCALE: begin
-        o_cordic_req = 1'b1;
-        o_cordic_x   = regs[MOD_R_MAG];
-        o_cordic_y   = regs[MOD_R_VLIM];
       end
       default: ;
     endcase
@@ -199,6 +226,61 @@ module imb_mod
     phase_max = (max_ab >= regs[MOD_R_VC]) ? max_ab : regs[MOD_R_VC];
     phase_min = (min_ab < regs[MOD_R_VC]) ? min_ab : regs[MOD_R_VC];
   end
+
+  // Unpack the bank by word
+  logic [MOD_BANK_WORDS-1:0][31:0] coef_words;
+  q_t   [    MOD_N_COEF-1:0]       coef;
+
+  assign coef_words = i_coef;
+
+  always_comb begin
+    for (int word = 0; word < int'(MOD_N_COEF); word++) begin
+      coef[word] = coef_words[word];
+    end
+  end
+
+  // Share the linear range and take the square roots
+  q_t    damp_bound;
+  q_t    q_res;
+  logic  q_res_on;
+  q_t    d_mag;
+  coef_t sum_d;
+  coef_t sum_q;
+  q_t    root;
+  logic  root_start;
+  q_t    radicand;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Busy is observed by the assertions only.
+  logic  root_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    root_start = (int'(tick_clock_r) == MOD_CLOCK_ROOT_D) || (int'(tick_clock_r) == MOD_CLOCK_ROOT_Q);
+    radicand = (int'(tick_clock_r) == MOD_CLOCK_ROOT_D) ? regs[MOD_R_RAD_D] : regs[MOD_R_RAD_Q];
+  end
+
+  imb_mod_limit u_limit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_damp_alpha(i_cc_exp.damp_alpha),
+      .i_damp_beta (i_cc_exp.damp_beta),
+      .i_vref_d    (i_cc_exp.vref_pd),
+      .i_vref_q    (i_cc_exp.vref_pq),
+      .i_vlim_pos  (regs[MOD_R_VLIM_POS]),
+      .i_reserve   (coef[MOD_K_RESERVE]),
+      .i_sum_d     (regs[MOD_R_SUM_D]),
+      .i_sum_q     (regs[MOD_R_SUM_Q]),
+      .i_root_start(root_start),
+      .i_radicand  (radicand),
+      .o_damp_bound(damp_bound),
+      .o_q_res     (q_res),
+      .o_q_res_on  (q_res_on),
+      .o_d_mag     (d_mag),
+      .o_sum_d     (sum_d),
+      .o_sum_q     (sum_q),
+      .o_root      (root),
+      .o_root_busy (root_busy)
+  );
 
   // Assemble the engine inputs
   q_t    [MOD_N_A_EXT-1:0] a_ext;
@@ -221,6 +303,10 @@ module imb_mod
     a_ext[MOD_A_RAW_ICA] = q_t'(i_frame.raw[CH_ICA]);
     a_ext[MOD_A_RAW_ICB] = q_t'(i_frame.raw[CH_ICB]);
     a_ext[MOD_A_RAW_ICC] = q_t'(i_frame.raw[CH_ICC]);
+    a_ext[MOD_A_DAMP_BOUND] = damp_bound;
+    a_ext[MOD_A_Q_RES] = q_res;
+    a_ext[MOD_A_D_MAG] = d_mag;
+    a_ext[MOD_A_ROOT] = root;
     b_ext[MOD_B_MANT] = coef_t'(i_frame.norm.mant);
     b_ext[MOD_B_COS] = i_sync_exp.cos_mod_cur;
     b_ext[MOD_B_SIN] = i_sync_exp.sin_mod_cur;
@@ -229,18 +315,8 @@ module imb_mod
     b_ext[MOD_B_SIGN_A] = regs[MOD_R_LEVEL_A][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_SIGN_B] = regs[MOD_R_LEVEL_B][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_SIGN_C] = regs[MOD_R_LEVEL_C][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
-  end
-
-  // Unpack the bank by word
-  logic [MOD_BANK_WORDS-1:0][31:0] coef_words;
-  q_t   [    MOD_N_COEF-1:0]       coef;
-
-  assign coef_words = i_coef;
-
-  always_comb begin
-    for (int word = 0; word < int'(MOD_N_COEF); word++) begin
-      coef[word] = coef_words[word];
-    end
+    b_ext[MOD_B_SUM_D] = sum_d;
+    b_ext[MOD_B_SUM_Q] = sum_q;
   end
 
   // Drive the limit pairs
@@ -255,6 +331,10 @@ module imb_mod
     lim_lo[MOD_LIM_ZERO] = regs[MOD_R_Z_LO];
     lim_hi[MOD_LIM_ZERO] = regs[MOD_R_Z_HI];
     lim_hi[MOD_LIM_CMP] = q_t'({16'd0, t_half_r});
+    lim_lo[MOD_LIM_D] = -regs[MOD_R_D_MAX];
+    lim_hi[MOD_LIM_D] = regs[MOD_R_D_MAX];
+    lim_lo[MOD_LIM_Q] = -regs[MOD_R_Q_MAX];
+    lim_hi[MOD_LIM_Q] = regs[MOD_R_Q_MAX];
   end
 
   // Drive the unit conditions
@@ -266,6 +346,7 @@ module imb_mod
     cond[MOD_C_NEG_A] = regs[MOD_R_PHASE_A][Q_W-1];
     cond[MOD_C_NEG_B] = regs[MOD_R_PHASE_B][Q_W-1];
     cond[MOD_C_NEG_C] = regs[MOD_R_PHASE_C][Q_W-1];
+    cond[MOD_C_Q_RES] = q_res_on;
   end
 
   // Look up the step
@@ -343,52 +424,54 @@ module imb_mod
   assign o_shadow_req = shadow_req;
   assign o_cmp_sat = shadow_req && cmp_sat;
 
-  // Round the limit scale to Q2.16
-  // The quotient VLIM / MAG lies in [0, 1.0) whenever the vector limit acted,
-  // so the rounded value always fits.
-  coef_t scale_nxt;
-
-  always_comb begin
-    scale_nxt = TRIG_ONE;
-    if (flags[MOD_FL_VLIM]) begin
-      scale_nxt = i_cordic_z[SCALE_ROUND+:COEF_W] + coef_t'(i_cordic_z[SCALE_ROUND-1]);
-    end
-  end
-
-  // Export the limit scale and flags to imb_cc
+  // Export the applied limit to imb_cc
   // The next copy resets as written, so the first tick after reset reads
   // a valid open limit.
-  logic  scale_written;
-  coef_t scale_next_r;
-  logic  limit_next_r;
-  logic  sat_next_r;
-  logic  limit_written_r;
-  coef_t scale_cur_r;
-  logic  limit_cur_r;
-  logic  sat_cur_r;
-  logic  limit_cur_valid_r;
+  logic export_written;
+  logic vector_limit;
+  q_t   dv_d_next_r;
+  q_t   dv_q_next_r;
+  logic backstop_next_r;
+  logic limit_next_r;
+  logic sat_next_r;
+  logic limit_written_r;
+  q_t   dv_d_cur_r;
+  q_t   dv_q_cur_r;
+  logic backstop_cur_r;
+  logic limit_cur_r;
+  logic sat_cur_r;
+  logic limit_cur_valid_r;
 
-  assign scale_written = (int'(tick_clock_r) == SCALE_CLOCK);
+  assign export_written = (int'(tick_clock_r) == EXPORT_CLOCK);
+  assign vector_limit = flags[MOD_FL_D_CLAMP] || flags[MOD_FL_Q_CLAMP] || flags[MOD_FL_BACKSTOP];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scale_next_r <= TRIG_ONE;
+      dv_d_next_r <= '0;
+      dv_q_next_r <= '0;
+      backstop_next_r <= 1'b0;
       limit_next_r <= 1'b0;
       sat_next_r <= 1'b0;
       limit_written_r <= 1'b1;
-      scale_cur_r <= TRIG_ONE;
+      dv_d_cur_r <= '0;
+      dv_q_cur_r <= '0;
+      backstop_cur_r <= 1'b0;
       limit_cur_r <= 1'b0;
       sat_cur_r <= 1'b0;
       limit_cur_valid_r <= 1'b1;
     end else if (i_start) begin
-      scale_cur_r <= scale_next_r;
+      dv_d_cur_r <= dv_d_next_r;
+      dv_q_cur_r <= dv_q_next_r;
+      backstop_cur_r <= backstop_next_r;
       limit_cur_r <= limit_next_r;
       sat_cur_r <= sat_next_r;
       limit_cur_valid_r <= limit_written_r;
       limit_written_r <= 1'b0;
-    end else if (scale_written) begin
-      scale_next_r <= scale_nxt;
-      limit_next_r <= flags[MOD_FL_VLIM] || cmp_sat;
+    end else if (export_written) begin
+      dv_d_next_r <= regs[MOD_R_DV_D];
+      dv_q_next_r <= regs[MOD_R_DV_Q];
+      backstop_next_r <= flags[MOD_FL_BACKSTOP];
+      limit_next_r <= vector_limit || cmp_sat;
       sat_next_r <= cmp_sat;
       limit_written_r <= 1'b1;
     end
@@ -414,9 +497,9 @@ module imb_mod
   end
 
   always_comb begin
-    o_exp.dv_d_cur = '0;
-    o_exp.dv_q_cur = '0;
-    o_exp.backstop_cur = limit_cur_r;
+    o_exp.dv_d_cur = dv_d_cur_r;
+    o_exp.dv_q_cur = dv_q_cur_r;
+    o_exp.backstop_cur = backstop_cur_r;
     o_exp.limit_cur = limit_cur_r;
     o_exp.sat_cur = sat_cur_r;
     o_exp.limit_cur_valid = limit_cur_valid_r;
@@ -443,7 +526,7 @@ module imb_mod
 
   a_vref_p_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
-      MOD_STEP_PARK_P_FIRST, MOD_STEP_PARK_P_LAST
+      MOD_STEP_SUMS_FIRST, MOD_STEP_DV_Q
   ) |-> i_cc_exp.vref_p_valid)
   else $error("imb_mod: positive-sequence reference read while not valid");
 
@@ -464,15 +547,28 @@ module imb_mod
   a_trig_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
       MOD_STEP_PARK_P_FIRST, MOD_STEP_PARK_N_LAST
+  ) || reading(
+      MOD_STEP_SHADOW + 1, MOD_N_STEPS - 1
   ) |-> i_sync_exp.trig_mod_cur_valid)
   else $error("imb_mod: modulation angle read while not valid");
+
+  a_vref_n_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    int'(tick_clock_r) == CLOCK_VEC_NEG |-> i_cc_exp.vref_n_valid)
+  else $error("imb_mod: negative-sequence reference sent to the CORDIC while not valid");
+
+  a_damp_bound_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
+      MOD_STEP_MAG_NEG + 1, MOD_STEP_MAG_NEG + 1
+  ) |-> i_cc_exp.damp_valid)
+  else $error("imb_mod: damping bound read while not valid");
 
   // Check that CORDIC results arrive on time and are still held when read
   a_cordic_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (int'(tick_clock_r) == CLOCK_RECIP_P + CORDIC_LAT || int'(tick_clock_r) == CLOCK_RECIP_N + CORDIC_LAT
-     || int'(tick_clock_r) == CLOCK_VEC + CORDIC_LAT || int'(tick_clock_r) == CLOCK_ROT + CORDIC_LAT
-     || int'(tick_clock_r) == SCALE_CLOCK)
+     || int'(tick_clock_r) == CLOCK_VEC_NEG + CORDIC_LAT
+     || int'(tick_clock_r) == CLOCK_VEC + CORDIC_LAT || int'(tick_clock_r) == CLOCK_ROT + CORDIC_LAT)
     |-> i_cordic_valid && i_cordic_owner == OWN_MOD)
   else $error("imb_mod: CORDIC result missing at clock %0d", tick_clock_r);
 
@@ -482,17 +578,21 @@ module imb_mod
   ) || reading(
       MOD_STEP_RECIP_N, MOD_STEP_RECIP_N
   ) || reading(
-      MOD_STEP_MAG, MOD_STEP_MAG_RAW
+      MOD_STEP_MAG_NEG, MOD_STEP_MAG_NEG
+  ) || reading(
+      MOD_STEP_MAG, MOD_STEP_MAG
   ) || reading(
       MOD_STEP_ROT_X, MOD_STEP_ROT_Y
   ) || int'(tick_clock_r) == CLOCK_ROT |-> i_cordic_owner == OWN_MOD)
   else $error("imb_mod: CORDIC result of another owner read at clock %0d", tick_clock_r);
 
-  // Check that the limit scale is a fraction whenever the limit acted
-  a_scale_range :
+  // Check that the positive sequence never exceeds its share of the range
+  a_positive_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    scale_written && flags[MOD_FL_VLIM] |-> scale_nxt >= 0 && scale_nxt <= TRIG_ONE)
-  else $error("imb_mod: limit scale %0d outside [0, 1.0]", scale_nxt);
+    int'(tick_clock_r) == MOD_STEP_Q_LIM + 4 |-> regs[MOD_R_VLIM_POS] >= 0 && regs[MOD_R_VLIM_POS] <= regs[MOD_R_VLIM]
+    && regs[MOD_R_D_LIM] <= regs[MOD_R_VLIM_POS] && regs[MOD_R_D_LIM] >= -regs[MOD_R_VLIM_POS]
+    && regs[MOD_R_Q_LIM] <= regs[MOD_R_VLIM_POS] && regs[MOD_R_Q_LIM] >= -regs[MOD_R_VLIM_POS])
+  else $error("imb_mod: limited positive sequence outside VLIM+");
 
   // Check that each tick writes the next limit before the next frame strobe
   a_limit_written :
@@ -502,6 +602,37 @@ module imb_mod
   a_shadow_in_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) shadow_req |-> !i_start)
   else $error("imb_mod: shadow request and frame strobe in one clock");
+
+  // Count the outcomes of the limit in the clock the next copy is written
+  logic vlim_pos_zero;
+
+  assign vlim_pos_zero = (regs[MOD_R_VLIM_POS] == '0);
+
+  c_lim_none :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    export_written && !vector_limit && !cmp_sat && !vlim_pos_zero);
+
+  c_lim_q_cut :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    export_written && !flags[MOD_FL_D_CLAMP] && flags[MOD_FL_Q_CLAMP]);
+
+  c_lim_reserve :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    export_written && flags[MOD_FL_D_CLAMP] && q_res_on);
+
+  c_lim_d_clamp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    export_written && flags[MOD_FL_D_CLAMP] && !q_res_on && !vlim_pos_zero);
+
+  c_lim_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && vlim_pos_zero);
+
+  c_lim_backstop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    export_written && flags[MOD_FL_BACKSTOP]);
+
+  c_lim_cmp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && cmp_sat);
 `endif
 
 endmodule

@@ -85,10 +85,10 @@ package imb_sched_pkg;
     '{offset: 9'd100, owner: OWN_SYNC, mode: CORDIC_VEC},
     '{offset: 9'd128, owner: OWN_SYNC, mode: CORDIC_VEC},
     '{offset: 9'd156, owner: OWN_MOD, mode: CORDIC_VEC},
-    '{offset: 9'd184, owner: OWN_MOD, mode: CORDIC_ROT},
     '{offset: 9'd236, owner: OWN_SYNC, mode: CORDIC_ROT},
     '{offset: 9'd264, owner: OWN_SYNC, mode: CORDIC_ROT},
-    '{offset: 9'd292, owner: OWN_MOD, mode: CORDIC_LIN}
+    '{offset: 9'd292, owner: OWN_MOD, mode: CORDIC_VEC},
+    '{offset: 9'd320, owner: OWN_MOD, mode: CORDIC_ROT}
   };
 
   // per-unit schedule tables

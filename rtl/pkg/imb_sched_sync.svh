@@ -120,8 +120,8 @@ localparam int unsigned SYNC_STEP_TRIG_MOD_RESULT = 291;
 // own rows of CORDIC_SLOTS
 localparam int unsigned SYNC_SLOT_VP = 2;
 localparam int unsigned SYNC_SLOT_VN = 3;
-localparam int unsigned SYNC_SLOT_TRIG = 6;
-localparam int unsigned SYNC_SLOT_TRIG_MOD = 7;
+localparam int unsigned SYNC_SLOT_TRIG = 5;
+localparam int unsigned SYNC_SLOT_TRIG_MOD = 6;
 
 localparam logic SYNC_NEW = 1'b1;
 localparam logic SYNC_ADD = 1'b0;

@@ -175,8 +175,6 @@ class CcUnit(Unit):
             return self.omega_b()
         if index == 4:
             return -self.omega_b() if self.exact else sat(-self.omega_b(), 18)
-        if index == 5:
-            return self.ctrl.mod.scale_cur - 65536
         return 0
 
     def limit(self, pair):
@@ -203,28 +201,32 @@ class CcUnit(Unit):
 
 class ModUnit(Unit):
     name = "mod"
-    carried = ("run_r", "t_half", "limit_cur", "limit_next", "sat_cur", "sat_next", "scale_cur",
-               "scale_next")
-    SCALE_ONE = 65536
+    carried = ("run_r", "t_half", "limit_cur", "limit_next", "sat_cur", "sat_next",
+               "backstop_cur", "backstop_next", "dv_cur", "dv_next", "roots")
+    MAG_MAX = (1 << 31) - 1
 
     # operands of the unit's CORDIC requests, in slot order
     DIVIDEND_P = 0x001FFF80
     DIVIDEND_N = to_signed(0xFFE00080, 32)
 
+    # registers of the limit, from doc/mod.rst
+    VLIM, VLIM_POS, SUM_D, SUM_Q, DV_D, DV_Q = 6, 15, 17, 19, 4, 5
+    RESERVE_WORD = 6
+
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.mod_table(), [0] * ctrl.reg_counts["mod"], exact)
         self.reg_names = tables.mod_names()
+        self.root_rows, self.root_clocks = tables.mod_roots()
+        self.shadow_clock = tables.mod_shadow_clock()
 
     def reset(self):
         super().reset()
         self.t_half = 0
-        self.limit_cur = 0
-        self.limit_next = 0
-        self.sat_cur = 0
-        self.sat_next = 0
-        self.scale_cur = self.SCALE_ONE
-        self.scale_next = self.SCALE_ONE
-        self.scale_due = None
+        self.limit_cur = self.limit_next = 0
+        self.sat_cur = self.sat_next = 0
+        self.backstop_cur = self.backstop_next = 0
+        self.dv_cur = self.dv_next = (0, 0)
+        self.roots = []
         self.shadow = None
 
     def start(self, inputs):
@@ -232,9 +234,51 @@ class ModUnit(Unit):
         self.t_half = inputs.t_half & 0xFFFF
         self.limit_cur = self.limit_next
         self.sat_cur = self.sat_next
-        self.scale_cur = self.scale_next
-        self.scale_due = None
+        self.backstop_cur = self.backstop_next
+        self.dv_cur = self.dv_next
+        self.roots = self.roots[-1:]
         self.shadow = None
+
+    # side logic of the limit
+    def magnitude(self, value):
+        return abs(value) if self.exact else min(abs(value), self.MAG_MAX)
+
+    def damp_bound(self):
+        cc = self.ctrl.cc.regs
+        high, low = sorted((self.magnitude(cc[21]), self.magnitude(cc[22])), reverse=True)
+        if self.exact:
+            return high + low / 2
+        return min(high + ((low + 1) >> 1), self.MAG_MAX)
+
+    def limit_pos(self):
+        return max(self.regs[self.VLIM_POS], 0)
+
+    def q_res(self):
+        q = self.ctrl.cc.regs[31]
+        reserve = to_signed(self.coef(self.RESERVE_WORD), 32)
+        if q >= 0 or reserve < 0:
+            return 0
+        return min(self.magnitude(q), reserve, self.limit_pos())
+
+    def d_mag(self):
+        return min(self.magnitude(self.ctrl.cc.regs[30]), self.limit_pos())
+
+    def floor_q15(self, value):
+        return value / 32 if self.exact else sat(value >> 5, 18)
+
+    def root(self, number):
+        """Root result held in the read clock of a step, kept inside VLIM+."""
+        held = [value for due, value in self.roots if due <= number + 1]
+        value = held[-1] if held else 0
+        return min(value, self.limit_pos())
+
+    def start_root(self, clock, radicand):
+        radicand = max(radicand, 0)
+        if self.exact:
+            value = math.sqrt(radicand * Q_ONE)
+        else:
+            value = math.isqrt(int(radicand) << 20)
+        self.roots.append((clock + self.root_clocks + 1, value))
 
     def a_ext(self, index, number):
         regs = self.regs
@@ -258,6 +302,14 @@ class ModUnit(Unit):
             return min(regs[13], regs[16], regs[17])
         if 13 <= index <= 15:
             return self.raw[6 + index - 13]
+        if index == 16:
+            return self.damp_bound()
+        if index == 17:
+            return self.q_res()
+        if index == 18:
+            return self.d_mag()
+        if index == 19:
+            return self.root(number)
         return 0
 
     def b_ext(self, index, number):
@@ -274,6 +326,10 @@ class ModUnit(Unit):
             return self.t_half
         if 5 <= index <= 7:
             return 1 if self.regs[21 + index - 5] < 0 else -1
+        if index == 8:
+            return self.floor_q15(self.regs[self.SUM_D])
+        if index == 9:
+            return self.floor_q15(self.regs[self.SUM_Q])
         return 0
 
     def limit(self, pair):
@@ -286,6 +342,10 @@ class ModUnit(Unit):
             return regs[20], regs[19]
         if pair == 4:
             return 0, self.t_half
+        if pair == 5:
+            return -regs[17], regs[17]
+        if pair == 6:
+            return -regs[19], regs[19]
         return 0, 0
 
     def cond(self, index, number):
@@ -293,11 +353,14 @@ class ModUnit(Unit):
             return self.run_r
         if 1 <= index <= 3:
             return int(self.regs[27 + index - 1] < 0)
+        if index == 4:
+            return int(self.q_res() != 0)
         return 0
 
     def side(self, clock):
         regs = self.regs
         cordic = self.ctrl.cordic
+        cc = self.ctrl.cc.regs
         slots = [s for s in cordic.slots if s[1] == OWN_MOD]
         for number, (offset, _, mode) in enumerate(slots):
             if offset != clock:
@@ -307,33 +370,32 @@ class ModUnit(Unit):
             elif number == 1:
                 cordic.request(clock, OWN_MOD, mode, regs[3], self.DIVIDEND_N, 0)
             elif number == 2:
-                cordic.request(clock, OWN_MOD, mode, regs[13], regs[14], 0)
+                cordic.request(clock, OWN_MOD, mode, cc[32], cc[33], 0)
             elif number == 3:
-                cordic.request(clock, OWN_MOD, mode, regs[6], 0, cordic.z)
+                cordic.request(clock, OWN_MOD, mode, regs[13], regs[14], 0)
             elif number == 4:
-                cordic.request(clock, OWN_MOD, mode, regs[15], regs[6], 0)
-                self.scale_due = clock + cordic.latency
+                cordic.request(clock, OWN_MOD, mode, regs[6], 0, cordic.z)
 
-        # take the limit scale in the valid clock of its quotient
-        if clock == self.scale_due and cordic.valid and cordic.owner == OWN_MOD:
-            flags = self.engine.flags
-            cmp_sat = int(flags[3] or flags[4] or flags[5])
-            if not flags[0]:
-                self.scale_next = self.SCALE_ONE
-            elif self.exact:
-                self.scale_next = cordic.z / 16
-            else:
-                self.scale_next = (cordic.z + 8) >> 4
-            self.limit_next = int(flags[0] or cmp_sat)
-            self.sat_next = cmp_sat
+        # square roots of the positive-sequence limit
+        for start, register, _ in self.root_rows.values():
+            if clock == start:
+                self.start_root(clock, regs[register])
 
-        # shadow request in the write-back clock of the last step
-        if clock == self.engine.n_steps + 2:
-            flags = self.engine.flags
+        flags = self.engine.flags
+        cmp_sat = int(flags[3] or flags[4] or flags[5])
+
+        # shadow request in the write-back clock of the last compare step
+        if clock == self.shadow_clock:
             cmp = tuple(int(regs[33 + p]) & 0xFFFF for p in range(3))
             upper = sum(int(regs[27 + p] >= 0) << p for p in range(3))
-            cmp_sat = int(flags[3] or flags[4] or flags[5])
             self.shadow = cmp + (upper, cmp_sat)
+
+        # applied limit for imb_cc, once every step has written
+        if clock == self.engine.n_steps + 3:
+            self.dv_next = (regs[self.DV_D], regs[self.DV_Q])
+            self.backstop_next = flags[0]
+            self.limit_next = int(flags[0] or flags[6] or flags[7] or cmp_sat)
+            self.sat_next = cmp_sat
 
 
 class SyncUnit(Unit):

@@ -163,7 +163,7 @@ class CcCheck:
             trig=(sync.cos_cur, sync.sin_cur), omega=sync.omega_cur,
             vp_dq=(q_value(sync.regs[27]), q_value(sync.regs[28])),
             vn_dq=(q_value(sync.regs[29]), q_value(sync.regs[30])), refs=refs,
-            scale=model.mod.scale_cur, saturated=model.mod.sat_cur, run=cc.run_r,
+            scale=TRIG_ONE, saturated=model.mod.sat_cur, run=cc.run_r,
             before=self.before, flags=flags, flags_before=self.flags_before)
         for group, values in expected.items():
             for index, value in zip(group, values):

@@ -9,6 +9,7 @@ rtl/eng/imb_cordic.sv
 rtl/ctrl/imb_sync.sv
 rtl/ctrl/imb_cc.sv
 rtl/ctrl/imb_mod.sv
+rtl/ctrl/imb_mod_limit.sv
 rtl/ctrl/imb_outer_divsqrt.sv
 rtl/ctrl/imb_outer_sup.sv
 rtl/ctrl/imb_outer.sv

@@ -6,7 +6,7 @@ module tb_mod;
   import imb_reg_pkg::*;
 
   localparam int unsigned WATCHDOG_CLOCKS = 400_000;
-  localparam int unsigned TICK_CLOCKS = 320;
+  localparam int unsigned TICK_CLOCKS = 420;
   localparam real TWO_PI = 6.283185307179586;
 
   logic clk;
@@ -113,6 +113,7 @@ module tb_mod;
     real   ic;
     real   k_np;
     real   k_lim;
+    real   reserve;
   } case_t;
 
   case_t cases[$];
@@ -135,7 +136,7 @@ module tb_mod;
         cases.push_back('{name: $sformatf("sector_%0d_%0d", k, side + 1), vp: 1.0, vn: 1.0,
                         vpd: 0.9, vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0,
                         damp_beta: 0.0, theta: angle, ia: 0.5, ib: -0.2, ic: -0.3, k_np: 1.0,
-                        k_lim: 75674.0 / 131072.0});
+                        k_lim: 75674.0 / 131072.0, reserve: 0.1});
       end
     end
 
@@ -146,7 +147,7 @@ module tb_mod;
           '{name: $sformatf("overmod_%0d", k), vp: 0.80, vn: 0.70, vpd: 0.95, vpq: 0.25,
           vnd: 0.05, vnq: -0.03, damp_alpha: 0.01, damp_beta: -0.02, theta: angle,
           ia: 0.8 * $cos(TWO_PI * angle), ib: 0.8 * $cos(TWO_PI * (angle - 1.0 / 3.0)),
-          ic: 0.8 * $cos(TWO_PI * (angle + 1.0 / 3.0)), k_np: 1.0, k_lim: 75674.0 / 131072.0});
+          ic: 0.8 * $cos(TWO_PI * (angle + 1.0 / 3.0)), k_np: 1.0, k_lim: 75674.0 / 131072.0, reserve: 0.1});
     end
 
     // Clamp the offset on every tick inside the linear range
@@ -157,7 +158,7 @@ module tb_mod;
                       theta: angle, ia: 0.6 * $cos(TWO_PI * angle + 0.4),
                       ib: 0.6 * $cos(TWO_PI * (angle - 1.0 / 3.0) + 0.4),
                       ic: 0.6 * $cos(TWO_PI * (angle + 1.0 / 3.0) + 0.4), k_np: 3.5,
-                      k_lim: 75674.0 / 131072.0});
+                      k_lim: 75674.0 / 131072.0, reserve: 0.1});
     end
 
     // Add the negative sequence and damping inside the range
@@ -166,7 +167,7 @@ module tb_mod;
       cases.push_back('{name: $sformatf("sequences_%0d", k), vp: 0.95, vn: 1.02, vpd: 0.6,
                       vpq: -0.2, vnd: 0.15, vnq: 0.1, damp_alpha: 0.03, damp_beta: -0.04,
                       theta: angle, ia: -0.3, ib: 0.4, ic: -0.1, k_np: 0.5,
-                      k_lim: 75674.0 / 131072.0});
+                      k_lim: 75674.0 / 131072.0, reserve: 0.1});
     end
 
     // Set the limit above the linear range, so the carrier is the backstop
@@ -174,7 +175,64 @@ module tb_mod;
       angle = k / 4.0 + 0.03;
       cases.push_back('{name: $sformatf("backstop_%0d", k), vp: 0.9, vn: 0.9, vpd: 1.2,
                       vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0, damp_beta: 0.0,
-                      theta: angle, ia: 0.1, ib: 0.1, ic: -0.2, k_np: 0.0, k_lim: 0.75});
+                      theta: angle, ia: 0.1, ib: 0.1, ic: -0.2, k_np: 0.0, k_lim: 0.75, reserve: 0.1});
+    end
+  endtask
+
+  // Add one limit vector on a balanced link of 2 pu
+  task automatic add_limit(string name, real vpd, real vpq, real vnd, real vnq, real damp_alpha,
+                           real damp_beta, real theta, real reserve);
+    cases.push_back('{name: name, vp: 1.0, vn: 1.0, vpd: vpd, vpq: vpq, vnd: vnd, vnq: vnq,
+                    damp_alpha: damp_alpha, damp_beta: damp_beta, theta: theta, ia: 0.3,
+                    ib: -0.1, ic: -0.2, k_np: 0.2, k_lim: 75674.0 / 131072.0, reserve: reserve});
+  endtask
+
+  // Build the vectors of the limit
+  // VLIM is 1.1547 pu on this link, and the reserve is 0.1 pu unless a vector sets it.
+  task automatic add_limit_cases();
+    real angle;
+    // Cut q by the d priority with the total at every 30 degrees
+    for (int k = 0; k < 12; k++) begin
+      angle = k / 12.0 + 0.004;
+      add_limit($sformatf("qcut_%0d", k), 1.0, 0.7 - 1.4 * (k % 2), 0.0, 0.0, 0.0, 0.0, angle,
+                0.1);
+    end
+
+    // Bring d to VLIM+ and beyond, exporting and importing
+    add_limit("dlimit_at_0", 1.1546, 0.0, 0.0, 0.0, 0.0, 0.0, 0.1, 0.1);
+    add_limit("dlimit_at_1", -1.1546, 0.0, 0.0, 0.0, 0.0, 0.0, 0.6, 0.1);
+    add_limit("dlimit_beyond_0", 1.16, 0.0, 0.0, 0.0, 0.0, 0.0, 0.2, 0.1);
+    add_limit("dlimit_beyond_1", 1.5, 0.3, 0.0, 0.0, 0.0, 0.0, 0.3, 0.1);
+    add_limit("dlimit_beyond_2", -1.3, 0.05, 0.0, 0.0, 0.0, 0.0, 0.7, 0.1);
+    add_limit("dlimit_beyond_3", 1.3, -0.2, 0.0, 0.0, 0.0, 0.0, 0.8, 0.0);
+
+    // Import q beyond and within the reserve with d beyond VLIM+
+    for (int k = 0; k < 4; k++) begin
+      add_limit($sformatf("reserve_%0d", k), 1.3 + 0.05 * k, -0.3 + 0.08 * k, 0.0, 0.0, 0.0, 0.0,
+                0.25 * k + 0.05, 0.1 + 0.05 * k);
+    end
+    add_limit("reserve_inside_0", 1.3, -0.05, 0.0, 0.0, 0.0, 0.0, 0.4, 0.1);
+    add_limit("reserve_inside_1", -1.25, -0.08, 0.0, 0.0, 0.0, 0.0, 0.9, 0.1);
+
+    // Import q beyond the reserve with d inside, so q is cut above the reserve
+    add_limit("qcut_import_0", 0.9, -0.9, 0.0, 0.0, 0.0, 0.0, 0.15, 0.1);
+    add_limit("qcut_import_1", 0.3, -1.4, 0.0, 0.0, 0.0, 0.0, 0.55, 0.1);
+
+    // Serve both sequences and the damping term before the positive sequence
+    for (int k = 0; k < 6; k++) begin
+      angle = k / 6.0 + 0.02;
+      add_limit($sformatf("%s_%0d", (k % 2) ? "both_import" : "both", k), 1.0,
+                0.4 - 0.8 * (k % 2), 0.3, 0.2, 0.05, -0.03, angle, 0.1);
+    end
+
+    // Leave no share for the positive sequence, so the radial backstop acts
+    for (int k = 0; k < 4; k++) begin
+      angle = k / 4.0 + 0.01;
+      add_limit($sformatf("zero_%0d", k), 0.5, 0.2, 0.9, 0.8, 0.02, 0.01, angle, 0.1);
+    end
+    for (int k = 0; k < 6; k++) begin
+      angle = k / 6.0 + 0.07;
+      add_limit($sformatf("backstop_neg_%0d", k), 0.2, -0.1, 1.0, 0.0, 0.2, 0.0, angle, 0.1);
     end
   endtask
 
@@ -193,6 +251,7 @@ module tb_mod;
     words = MOD_BANK_RESET;
     words[MOD_W_K_NP] = 32'(to_coef(c.k_np, 14));
     words[MOD_W_K_LIM] = 32'(to_coef(c.k_lim, 17));
+    words[MOD_W_RESERVE] = 32'(to_q(c.reserve));
     coef = mod_coef_t'(words);
     sync_exp = '0;
     sync_exp.sin_mod_cur = to_coef($sin(TWO_PI * c.theta), 16);
@@ -226,6 +285,8 @@ module tb_mod;
   logic seen_sat;
   logic [N_FLAGS-1:0] seen_flags;
   q_t [63:0] seen_regs;
+  logic [N_FLAGS-1:0] done_flags;
+  q_t [63:0] done_regs;
 
   function automatic void fail(string what);
     errors++;
@@ -251,7 +312,11 @@ module tb_mod;
         seen_flags = u_mod.flags;
         seen_regs = u_mod.regs;
       end
-      if (done) done_clock = clock;
+      if (done) begin
+        done_clock = clock;
+        done_flags = u_mod.flags;
+        done_regs = u_mod.regs;
+      end
       @(negedge clk);
     end
     if (requests != 1 || shadow_clock != int'(MOD_STEP_SHADOW) + 3) begin
@@ -284,11 +349,12 @@ module tb_mod;
     rst_n = 1'b1;
 
     // Check that the first tick after reset reads an open, valid limit
-    if (mod_exp.limit_cur || mod_exp.sat_cur || mod_exp.scale_cur != TRIG_ONE
-        || !mod_exp.limit_cur_valid)
+    if (mod_exp.limit_cur || mod_exp.sat_cur || mod_exp.backstop_cur || mod_exp.dv_d_cur != '0
+        || mod_exp.dv_q_cur != '0 || !mod_exp.limit_cur_valid)
       fail("limit after reset is not open and valid");
 
     add_cases();
+    add_limit_cases();
     $fdisplay(log_fd, "T %0d", t_half);
     foreach (cases[n]) begin
       apply_case(cases[n]);
@@ -301,22 +367,22 @@ module tb_mod;
         rst_n = 1'b0;
         repeat (1 + n % 3) @(negedge clk);
         rst_n = 1'b1;
-        if (mod_exp.limit_cur || mod_exp.sat_cur || mod_exp.scale_cur != TRIG_ONE
-            || !mod_exp.limit_cur_valid)
+        if (mod_exp.limit_cur || mod_exp.sat_cur || mod_exp.backstop_cur
+            || mod_exp.dv_d_cur != '0 || mod_exp.dv_q_cur != '0 || !mod_exp.limit_cur_valid)
           fail("limit after reset is not open and valid");
         if (u_mod.regs != '0 || u_mod.flags != '0) fail("engine state not cleared by reset");
       end
       run_tick();
       run_tick();
       if (!mod_exp.limit_cur_valid) fail("applied limit not valid");
-      $fdisplay(log_fd, "V %s %f %f %f %f %f %f %f %f %f %f %f %f %f %f", cases[n].name,
+      $fdisplay(log_fd, "V %s %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f", cases[n].name,
                 cases[n].vp, cases[n].vn, cases[n].vpd, cases[n].vpq, cases[n].vnd, cases[n].vnq,
                 cases[n].damp_alpha, cases[n].damp_beta, cases[n].theta, cases[n].ia, cases[n].ib,
-                cases[n].ic, cases[n].k_np, cases[n].k_lim);
-      $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h %0d %0d", seen_shadow.cmp[0],
+                cases[n].ic, cases[n].k_np, cases[n].k_lim, cases[n].reserve);
+      $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h %08h %08h %0d %0d", seen_shadow.cmp[0],
                 seen_shadow.cmp[1], seen_shadow.cmp[2], seen_shadow.upper, seen_sat,
-                mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags, mod_exp.scale_cur,
-                mod_exp.sat_cur);
+                mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags, mod_exp.dv_d_cur,
+                mod_exp.dv_q_cur, mod_exp.backstop_cur, mod_exp.sat_cur);
       $fwrite(log_fd, "I %08h %08h %08h %08h %08h %05h %02h %08h %08h", 32'(frame.raw[CH_VP]),
               32'(frame.raw[CH_VN]), 32'(frame.raw[CH_ICA]), 32'(frame.raw[CH_ICB]),
               32'(frame.raw[CH_ICC]), frame.norm.mant, frame.norm.shift, trig_word(
@@ -327,6 +393,8 @@ module tb_mod;
       for (int w = 0; w < int'(MOD_BANK_WORDS); w++) $fwrite(log_fd, " %08h", coef_words(w));
       $fwrite(log_fd, "\nR %02h", seen_flags);
       for (int r = 0; r < 64; r++) $fwrite(log_fd, " %08h", seen_regs[r]);
+      $fwrite(log_fd, "\nD %02h", done_flags);
+      for (int r = 0; r < 64; r++) $fwrite(log_fd, " %08h", done_regs[r]);
       $fwrite(log_fd, "\n");
       if (n % 10 == 0) $display("mod: vector %0d of %0d (%s)", n, cases.size(), cases[n].name);
     end

@@ -1,23 +1,46 @@
 #!/usr/bin/env python3
-"""Modulator vectors against float expectations"""
+"""Modulator vectors against the integer model and float expectations"""
 import math
 import sys
 import time
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+from imb_model import pkg  # noqa: E402
+from imb_model.cordic_port import CordicPort  # noqa: E402
+from imb_model.ctrl import ModUnit  # noqa: E402
+from imb_model.engine import to_signed, to_unsigned  # noqa: E402
+from imb_model.tables import TableError  # noqa: E402
+
 CMP_TOLERANCE = 2
-SCALE_TOLERANCE = 4.0 / 65536
+DV_TOLERANCE = 2e-4
 LEVEL_DEADBAND = 2e-5
 MARGIN = 1.0 - 2.0 ** -14
+FLAG_MARGIN = 1e-4
+Q_ONE = float(1 << 20)
 
-# what every class of vector must show: limit, compare saturation, zero clamp
+# what every class of vector must show
 CLASS_RULES = {
-    "sector": {"limit": 0, "sat": 0},
-    "overmod": {"limit": 1, "sat": 0},
-    "zero_clamp": {"limit": 0, "sat": 0, "zclamp": 1},
-    "sequences": {"limit": 0, "sat": 0},
-    "backstop": {"limit": 1, "sat": 1},
+    "sector": {"limit": 0, "sat": 0, "branch": "none"},
+    "overmod": {"limit": 1, "sat": 0, "branch": "d_clamp"},
+    "zero_clamp": {"limit": 0, "sat": 0, "zclamp": 1, "branch": "none"},
+    "sequences": {"limit": 0, "sat": 0, "branch": "none"},
+    "backstop": {"limit": 1, "sat": 1, "branch": "none"},
+    "qcut": {"limit": 1, "sat": 0, "branch": "q_cut"},
+    "dlimit_at": {"limit": 0, "sat": 0, "branch": "none"},
+    "dlimit_beyond": {"limit": 1, "sat": 0, "branch": "d_clamp"},
+    "reserve": {"limit": 1, "sat": 0, "branch": "reserve"},
+    "reserve_inside": {"limit": 1, "sat": 0, "branch": "reserve"},
+    "qcut_import": {"limit": 1, "sat": 0, "branch": "q_cut"},
+    "both": {"limit": 1, "sat": 0, "branch": "d_clamp"},
+    "both_import": {"limit": 1, "sat": 0, "branch": "reserve"},
+    "zero": {"limit": 1, "branch": "zero"},
+    "backstop_neg": {"limit": 1, "branch": "zero"},
 }
+
+# branches that the vectors of one run must reach together
+BRANCHES = ("none", "q_cut", "reserve", "d_clamp", "zero", "backstop", "cmp")
 
 
 def expect(case, t_half):
@@ -25,17 +48,43 @@ def expect(case, t_half):
     c = math.cos(2 * math.pi * case["theta"])
     s = math.sin(2 * math.pi * case["theta"])
     vp, vn = case["vp"], case["vn"]
-    alpha = (case["vpd"] * c - case["vpq"] * s + case["vnd"] * c + case["vnq"] * s
-             + case["damp_alpha"])
-    beta = (case["vpd"] * s + case["vpq"] * c - case["vnd"] * s + case["vnq"] * c
-            + case["damp_beta"])
+    vlim = case["k_lim"] * (vp + vn)
+    d, q = case["vpd"], case["vpq"]
 
-    # vector limit, angle kept
+    # share of the positive sequence
+    damp_a, damp_b = abs(case["damp_alpha"]), abs(case["damp_beta"])
+    damp_bound = max(damp_a, damp_b) + min(damp_a, damp_b) / 2
+    limit = max(0.0, vlim - math.hypot(case["vnd"], case["vnq"]) - damp_bound)
+    q_res = min(-q, case["reserve"], limit) if q < 0 and case["reserve"] >= 0 else 0.0
+
+    # d priority with the import reserve
+    d_max = math.sqrt(max(0.0, limit ** 2 - q_res ** 2))
+    margins = [abs(abs(d) - d_max)]
+    if abs(d) > d_max:
+        d_lim = math.copysign(d_max, d)
+        q_lim = max(-q_res, min(q_res, q))
+        branch = "reserve" if q_res > 0 else "d_clamp"
+        margins.append(q_res if q_res > 0 else 1.0)
+    else:
+        q_max = math.sqrt(max(0.0, limit ** 2 - d ** 2))
+        margins.append(abs(abs(q) - q_max))
+        d_lim, q_lim = d, max(-q_max, min(q_max, q))
+        branch = "q_cut" if abs(q) > q_max else "none"
+    if limit == 0.0:
+        branch = "zero"
+
+    # total vector and the radial backstop
+    alpha = d_lim * c - q_lim * s + case["vnd"] * c + case["vnq"] * s + case["damp_alpha"]
+    beta = d_lim * s + q_lim * c - case["vnd"] * s + case["vnq"] * c + case["damp_beta"]
     magnitude = math.hypot(alpha, beta)
-    limit_value = case["k_lim"] * (vp + vn)
-    limited = magnitude > limit_value
-    if limited:
-        alpha, beta = alpha * limit_value / magnitude, beta * limit_value / magnitude
+    margins.append(abs(magnitude - vlim))
+    backstop = magnitude > vlim
+    delta = (0.0, 0.0)
+    if backstop:
+        delta = (alpha * (vlim / magnitude - 1), beta * (vlim / magnitude - 1))
+        alpha, beta = alpha * vlim / magnitude, beta * vlim / magnitude
+    dv_d = d_lim - d + delta[0] * c + delta[1] * s
+    dv_q = q_lim - q - delta[0] * s + delta[1] * c
 
     # inverse Clarke and min-max zero sequence
     phases = [alpha, -alpha / 2 + math.sqrt(3) / 2 * beta, -alpha / 2 - math.sqrt(3) / 2 * beta]
@@ -54,9 +103,11 @@ def expect(case, t_half):
     v0 = z_high if v0 > z_high else z_low if v0 < z_low else v0
 
     # compare values and levels
-    result = {"limit": int(limited), "zclamp": int(zclamp), "cmp": [], "upper": [],
-              "phase": [], "sat": 0, "requested": phases, "margin": abs(magnitude - limit_value),
-              "vector": limited, "scale": limit_value / magnitude if magnitude else 1.0}
+    vector_limit = branch in ("q_cut", "reserve", "d_clamp") or backstop or (
+        branch == "zero" and (d != 0 or q != 0))
+    result = {"limit": int(vector_limit), "zclamp": int(zclamp), "cmp": [], "upper": [],
+              "phase": [], "sat": 0, "requested": phases, "margin": min(margins),
+              "branch": branch, "backstop": int(backstop), "dv": (dv_d, dv_q)}
     for v in phases:
         phase = v + v0
         duty = phase / vp if phase >= 0 else -phase / vn
@@ -70,6 +121,60 @@ def expect(case, t_half):
     return result
 
 
+class Stub:
+    """The parts of imb_ctrl that imb_mod reads, driven from one logged vector."""
+
+    class Cc:
+        regs = [0] * 64
+
+    class Sync:
+        cos_mod_cur = 0
+        sin_mod_cur = 0
+
+    def __init__(self):
+        self.reg_counts = pkg.register_counts()
+        self.cordic = CordicPort()
+        self.cc = self.Cc()
+        self.sync = self.Sync()
+
+
+class Inputs:
+    def __init__(self, words):
+        self.raw = [0] * 12
+        for channel, word in zip((9, 10, 6, 7, 8), words[0:5]):
+            self.raw[channel] = word
+        mant, shift = words[5], words[6]
+        self.norm = (shift << 27) | (mant << 9) | 256
+        self.sin, self.cos = to_signed(words[7], 18), to_signed(words[8], 18)
+        self.cc = [to_signed(word, 32) for word in words[9:15]]
+        self.t_half = words[15]
+        self.run = 1
+        self.banks = {"mod": words[16:]}
+
+
+def run_model(stub, unit, inputs):
+    """One tick of imb_mod. Returns the registers and flags at the shadow request and at done."""
+    stub.cordic.reset()
+    stub.sync.cos_mod_cur, stub.sync.sin_mod_cur = inputs.cos, inputs.sin
+    regs = stub.cc.regs
+    regs[30], regs[31], regs[32], regs[33], regs[21], regs[22] = inputs.cc
+    unit.start(inputs)
+    engine = unit.engine
+    done = engine.done_clock()
+    last = max(done, max(offset for offset, _, _ in stub.cordic.slots) + stub.cordic.latency) + 1
+    seen = {}
+    for clock in range(last + 1):
+        if clock == unit.shadow_clock:
+            seen["R"] = (engine.flag_word, [to_unsigned(v) for v in engine.regs])
+        if clock == done:
+            seen["D"] = (engine.flag_word, [to_unsigned(v) for v in engine.regs])
+        stub.cordic.clock(clock)
+        engine.clock(clock, unit)
+        unit.side(clock)
+        engine.commit_clock()
+    return seen
+
+
 def main():
     started = time.time()
     build = Path(sys.argv[1])
@@ -77,12 +182,20 @@ def main():
     if not logs:
         print("no modulator log found")
         return 1
+    try:
+        stub = Stub()
+        unit = ModUnit(stub)
+    except (TableError, pkg.PackageError, OSError) as error:
+        print(f"model cannot be built: {error}")
+        return 1
 
     errors = 0
     vectors = 0
+    exact = 0
     worst_cmp = 0
     worst_line = 0.0
-    worst_scale = 0.0
+    worst_dv = 0.0
+    branches = dict.fromkeys(BRANCHES, 0)
 
     def error(text):
         nonlocal errors
@@ -91,25 +204,29 @@ def main():
             print(f"  {text}")
 
     for path in logs:
+        print(f"reading {path}")
         lines = path.read_text().splitlines()
         t_half = None
         case = None
+        seen = None
         for line in lines:
             parts = line.split()
             if parts[0] == "T":
                 t_half = int(parts[1])
             elif parts[0] == "V":
                 names = ("vp", "vn", "vpd", "vpq", "vnd", "vnq", "damp_alpha", "damp_beta",
-                         "theta", "ia", "ib", "ic", "k_np", "k_lim")
+                         "theta", "ia", "ib", "ic", "k_np", "k_lim", "reserve")
                 case = dict(zip(names, map(float, parts[2:])))
                 case["name"] = parts[1]
             elif parts[0] == "S":
                 vectors += 1
+                seen = parts
                 cmp_seen = [int(v) for v in parts[1:4]]
                 upper_seen = [(int(parts[4]) >> p) & 1 for p in range(3)]
                 sat_seen, limit_seen, zclamp_seen = (int(v) for v in parts[5:8])
-                scale_seen = int(parts[9]) / 65536
-                sat_cur_seen = int(parts[10])
+                flags_seen = int(parts[8], 16)
+                dv_seen = [to_signed(int(v, 16), 32) / Q_ONE for v in parts[9:11]]
+                backstop_seen, sat_cur_seen = int(parts[11]), int(parts[12])
                 want = expect(case, t_half)
                 name = case["name"]
 
@@ -121,24 +238,33 @@ def main():
                     if abs(cmp_seen[p] - want["cmp"][p]) > CMP_TOLERANCE:
                         error(f"{name}: phase {p} compare {cmp_seen[p]}, expected {want['cmp'][p]}")
 
-                # flags against the float expectation and the class rule
-                if want["margin"] > 1e-4 and limit_seen != want["limit"]:
-                    error(f"{name}: applied limit {limit_seen}, expected {want['limit']}")
-                if sat_seen != want["sat"]:
-                    error(f"{name}: compare saturation {sat_seen}, expected {want['sat']}")
-                # limit scale and backstop fed back to imb_cc
-                if want["margin"] > 1e-4:
-                    scale_want = want["scale"] if want["vector"] else 1.0
-                    worst_scale = max(worst_scale, abs(scale_seen - scale_want))
-                    if abs(scale_seen - scale_want) > SCALE_TOLERANCE:
-                        error(f"{name}: limit scale {scale_seen:.6f}, expected {scale_want:.6f}")
-                if sat_cur_seen != want["sat"]:
-                    error(f"{name}: backstop flag {sat_cur_seen}, expected {want['sat']}")
-                rules = CLASS_RULES[name.rsplit("_", 1)[0].rstrip("_0123456789")]
-                seen = {"limit": limit_seen, "sat": sat_seen, "zclamp": zclamp_seen}
+                # flags and differences fed back to imb_cc
+                if want["margin"] > FLAG_MARGIN:
+                    if limit_seen != want["limit"]:
+                        error(f"{name}: applied limit {limit_seen}, expected {want['limit']}")
+                    if backstop_seen != want["backstop"]:
+                        error(f"{name}: radial backstop {backstop_seen}, "
+                              f"expected {want['backstop']}")
+                    for axis, value in zip("dq", want["dv"]):
+                        difference = abs(dv_seen["dq".index(axis)] - value)
+                        worst_dv = max(worst_dv, difference)
+                        if difference > DV_TOLERANCE:
+                            error(f"{name}: dv_{axis} {dv_seen['dq'.index(axis)]:.6f}, "
+                                  f"expected {value:.6f}")
+                if sat_seen != want["sat"] or sat_cur_seen != want["sat"]:
+                    error(f"{name}: compare saturation {sat_seen} and {sat_cur_seen}, "
+                          f"expected {want['sat']}")
+                rules = CLASS_RULES[name.rstrip("_0123456789")]
+                seen_flags = {"limit": limit_seen, "sat": sat_seen, "zclamp": zclamp_seen}
                 for key, value in rules.items():
-                    if seen[key] != value:
-                        error(f"{name}: {key} {seen[key]}, the vector class needs {value}")
+                    if key == "branch":
+                        if want["branch"] != value:
+                            error(f"{name}: float branch {want['branch']}, the class needs {value}")
+                    elif seen_flags[key] != value:
+                        error(f"{name}: {key} {seen_flags[key]}, the vector class needs {value}")
+                branches[want["branch"]] += 1
+                branches["backstop"] += backstop_seen
+                branches["cmp"] += sat_seen
 
                 # line voltages applied by the compare values
                 if not want["sat"]:
@@ -150,10 +276,49 @@ def main():
                         worst_line = max(worst_line, deviation)
                         if deviation > 2.5 * max(case["vp"], case["vn"]) / t_half:
                             error(f"{name}: line voltage {p}{q} off by {deviation:.5f} pu")
+                shadow_flags = flags_seen
+            elif parts[0] == "I":
+                inputs = Inputs([int(word, 10 if index == 15 else 16)
+                                 for index, word in enumerate(parts[1:])])
+                expected = run_model(stub, unit, inputs)
+            elif parts[0] in ("R", "D"):
+                flags = int(parts[1], 16)
+                words = [int(word, 16) for word in parts[2:]]
+                model_flags, model_words = expected[parts[0]]
+                where = "shadow" if parts[0] == "R" else "done"
+                problems = [f"r{index} {unit.reg_names.get(index, '')} model {value:08x} "
+                            f"seen {words[index]:08x}"
+                            for index, value in enumerate(model_words) if words[index] != value]
+                problems += [f"r{index} not zero" for index in range(len(model_words), len(words))
+                             if words[index]]
+                if flags != model_flags:
+                    problems.append(f"flags model {model_flags:02x} seen {flags:02x}")
+                if parts[0] == "D":
+                    dv_words = [int(v, 16) for v in seen[9:11]]
+                    model_export = [to_unsigned(v) for v in unit.dv_next]
+                    if dv_words != model_export:
+                        problems.append(f"dv model {model_export} seen {dv_words}")
+                    if (int(seen[6]), int(seen[11]), int(seen[12])) != (
+                            unit.limit_next, unit.backstop_next, unit.sat_next):
+                        problems.append("limit, backstop or compare flag differs from the model")
+                    if problems:
+                        error(f"{case['name']} at {where}: " + "; ".join(problems[:4]))
+                    else:
+                        exact += 1
+                elif problems:
+                    error(f"{case['name']} at {where}: " + "; ".join(problems[:4]))
+                elif flags != shadow_flags:
+                    error(f"{case['name']}: R flags differ from the S line")
 
-    print(f"{vectors} vectors checked")
+    print(f"{vectors} vectors checked, {exact} match the integer model bit for bit")
     print(f"worst compare difference {worst_cmp} clocks, worst line-voltage error {worst_line:.6f} pu")
-    print(f"worst limit scale error {worst_scale * 65536:.2f} LSB of Q2.16")
+    print(f"worst difference fed back to imb_cc {worst_dv:.2e} pu (bound {DV_TOLERANCE:g})")
+    print("limit outcomes: " + ", ".join(f"{name} {count}" for name, count in branches.items()))
+    for name, count in branches.items():
+        if not count:
+            error(f"no vector reached the outcome {name}")
+    if exact != vectors:
+        error(f"{vectors - exact} vectors differ from the integer model")
     print(f"{errors} errors, wall time {time.time() - started:.1f} s")
     if errors or vectors == 0:
         print("FAILED")

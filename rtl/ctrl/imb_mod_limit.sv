@@ -1,0 +1,155 @@
+// Modulator limit side logic
+module imb_mod_limit
+  import imb_pkg::*;
+(
+    input  logic  i_clk,
+    input  logic  i_rst_n,
+    input  q_t    i_damp_alpha,
+    input  q_t    i_damp_beta,
+    input  q_t    i_vref_d,
+    input  q_t    i_vref_q,
+    input  q_t    i_vlim_pos,
+    input  q_t    i_reserve,
+    input  q_t    i_sum_d,
+    input  q_t    i_sum_q,
+    input  logic  i_root_start,
+    input  q_t    i_radicand,
+    output q_t    o_damp_bound,
+    output q_t    o_q_res,
+    output logic  o_q_res_on,
+    output q_t    o_d_mag,
+    output coef_t o_sum_d,
+    output coef_t o_sum_q,
+    output q_t    o_root,
+    output logic  o_root_busy
+);
+
+  localparam int unsigned MAG_W = Q_W - 1;
+  localparam int unsigned ROOT_CLOCKS = 26;
+  localparam int unsigned ROOT_W = 26;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned SHIFT_W = Q_W + 1;
+  localparam int unsigned DIFF_W = Q_W + 2;
+  localparam int unsigned SUM_SHIFT = 5;
+  localparam logic [MAG_W-1:0] MAG_MAX = '1;
+  localparam coef_t COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
+  localparam coef_t COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
+
+  typedef logic [MAG_W-1:0] mag_t;
+
+  // Take a magnitude, saturating the most negative word
+  function automatic mag_t magnitude(q_t value);
+    logic [Q_W-1:0] negated;
+    negated = -value;
+    if (!value[Q_W-1]) return value[MAG_W-1:0];
+    if (negated[Q_W-1]) return MAG_MAX;
+    return negated[MAG_W-1:0];
+  endfunction
+
+  function automatic mag_t smaller(mag_t a, mag_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Round a sum down to Q3.15
+  function automatic coef_t floor_q15(q_t value);
+    q_t shifted;
+    shifted = value >>> SUM_SHIFT;
+    if (shifted > q_t'(COEF_MAX)) return COEF_MAX;
+    if (shifted < q_t'(COEF_MIN)) return COEF_MIN;
+    return shifted[COEF_W-1:0];
+  endfunction
+
+  // Bound the damping magnitude by max + min / 2, rounded up
+  mag_t             damp_a;
+  mag_t             damp_b;
+  mag_t             damp_high;
+  mag_t             damp_low;
+  logic [MAG_W : 0] damp_sum;
+
+  always_comb begin
+    damp_a = magnitude(i_damp_alpha);
+    damp_b = magnitude(i_damp_beta);
+    damp_high = (damp_a >= damp_b) ? damp_a : damp_b;
+    damp_low = (damp_a >= damp_b) ? damp_b : damp_a;
+    damp_sum = {1'b0, damp_high} + ((MAG_W + 1)'(damp_low) + 1'b1 >> 1);
+    o_damp_bound = damp_sum[MAG_W] ? q_t'({1'b0, MAG_MAX}) : q_t'({1'b0, damp_sum[MAG_W-1:0]});
+  end
+
+  // Pick the reserved import and the part of d that the limit can hold
+  mag_t limit_mag;
+  mag_t q_res;
+  mag_t d_mag;
+
+  always_comb begin
+    limit_mag = i_vlim_pos[Q_W-1] ? '0 : i_vlim_pos[MAG_W-1:0];
+    q_res = '0;
+    if (i_vref_q[Q_W-1] && !i_reserve[Q_W-1]) begin
+      q_res = smaller(smaller(magnitude(i_vref_q), i_reserve[MAG_W-1:0]), limit_mag);
+    end
+    d_mag = smaller(magnitude(i_vref_d), limit_mag);
+    o_q_res = q_t'({1'b0, q_res});
+    o_q_res_on = (q_res != '0);
+    o_d_mag = q_t'({1'b0, d_mag});
+    o_sum_d = floor_q15(i_sum_d);
+    o_sum_q = floor_q15(i_sum_q);
+  end
+
+  // Take the square root of the radicand followed by 20 zero bits
+  // One result bit per clock: bring down the next bit pair and try 4 root + 1.
+  logic [COUNT_W-1:0] count_r;
+  logic [ ROOT_W-1:0] root_r;
+  logic [    Q_W-1:0] operand_r;
+  logic [   ROOT_W:0] rem_r;
+  logic [SHIFT_W-1:0] shifted;
+  logic [SHIFT_W-1:0] trial;
+  logic [ DIFF_W-1:0] diff;
+  logic               fits;
+
+  always_comb begin
+    shifted = SHIFT_W'({rem_r, operand_r[Q_W-1-:2]});
+    trial = SHIFT_W'({root_r, 2'b01});
+    diff = {1'b0, shifted} - {1'b0, trial};
+    fits = !diff[DIFF_W-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      root_r  <= '0;
+    end else if (i_root_start) begin
+      count_r <= COUNT_W'(ROOT_CLOCKS);
+      root_r  <= '0;
+    end else if (count_r != '0) begin
+      count_r <= count_r - 1'b1;
+      root_r  <= {root_r[ROOT_W-2:0], fits};
+    end
+  end
+
+  // Operand and remainder flops carry no reset because every root loads them first.
+  always_ff @(posedge i_clk) begin
+    if (i_root_start) begin
+      operand_r <= i_radicand[Q_W-1] ? '0 : i_radicand;
+      rem_r     <= '0;
+    end else if (count_r != '0) begin
+      rem_r     <= fits ? diff[ROOT_W:0] : shifted[ROOT_W:0];
+      operand_r <= {operand_r[Q_W-3:0], 2'b00};
+    end
+  end
+
+  // Keep the root inside the limit, because the rounding of the radicand can
+  // carry it a few LSBs above VLIM+ when VLIM+ is small.
+  assign o_root = q_t'(smaller(MAG_W'(root_r), limit_mag));
+  assign o_root_busy = (count_r != '0);
+
+`ifndef SYNTHESIS
+  a_root_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_root_start |-> !o_root_busy)
+  else $error("imb_mod_limit: root started while busy");
+
+  a_remainder_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_root_busy |-> (fits ? diff[DIFF_W-2:ROOT_W+1] == '0 : shifted[SHIFT_W-1:ROOT_W+1] == '0))
+  else $error("imb_mod_limit: root remainder overflow");
+`endif
+
+endmodule
