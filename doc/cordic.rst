@@ -101,6 +101,63 @@ when they do not. The slot clock count stops at 511, so no slot can start
 later. After a reset no request is accepted until the next ``i_start``, and
 an operation in flight during the reset is abandoned with no result.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Start
+     - Owner
+     - Mode
+     - Use
+   * - 0
+     - F+10
+     - mod
+     - ``CORDIC_LIN``
+     - reciprocal of Vp
+   * - 1
+     - F+38
+     - mod
+     - ``CORDIC_LIN``
+     - reciprocal of Vn
+   * - 2
+     - F+100
+     - sync
+     - ``CORDIC_VEC``
+     - magnitude and angle of v+dq
+   * - 3
+     - F+128
+     - sync
+     - ``CORDIC_VEC``
+     - magnitude of v-dq
+   * - 4
+     - F+156
+     - mod
+     - ``CORDIC_VEC``
+     - magnitude of the negative-sequence reference
+   * - 5
+     - F+236
+     - sync
+     - ``CORDIC_ROT``
+     - sin and cos of the Park angle for the next tick
+   * - 6
+     - F+264
+     - sync
+     - ``CORDIC_ROT``
+     - sin and cos of the modulation angle for the next tick
+   * - 7
+     - F+292
+     - mod
+     - ``CORDIC_VEC``
+     - magnitude and angle of the total voltage vector
+   * - 8
+     - F+320
+     - mod
+     - ``CORDIC_ROT``
+     - VLIM rotated to the angle of the total (radial backstop)
+
+The result of the last slot is valid at F+346, so a tick must last at least
+347 clocks from F.
+
 Internal formats
 ----------------
 

@@ -45,7 +45,7 @@ F+292, after the two rotations of imb_sync.
      - VLIM+ and the two radicands
    * - 196 and 223
      - square roots for the d bound and the q bound, 26 clocks each
-   * - 227 to 275
+   * - 227 to 276
      - d and q limited, inverse Park of both sequences and the damping term
    * - 292 and 320
      - CORDIC vectoring of the total, then rotation of VLIM to its angle
@@ -775,17 +775,36 @@ request.
 Verification
 ------------
 
-The unit test (``make test-mod``) drives imb_mod and imb_cordic with 76
-directed vectors, once from reset and once more with a reset in the middle of
-a tick before every seventh vector and a frame strobe in the first clock
-after it. It compares the compare values, levels and flags with a
-floating-point model of the equations above. It allows 2 clocks of compare
-difference and checks that the line voltages applied by the compare values
-match the limited reference within 2.5 clocks of the larger half-link, and
-that the limit scale fed back to imb_cc is within 4 LSBs (Q2.16) of the
-float ratio of the limit to the magnitude, with the backstop flag equal to
-the compare saturation. The vectors cover the sector boundaries every 30
-degrees on a balanced link, overmodulation on a sagging and unbalanced link
-(Vp = 0.80, Vn = 0.70) with the vector limit and no compare saturation, the
-zero-sequence clamp case above, both sequences with damping, and a ``K_LIM``
-of 0.75 that leaves the carrier as the backstop.
+The unit test (``make test-mod``) drives imb_mod and imb_cordic with 118
+directed vectors, once from reset and once more with a reset in the middle
+of a tick before every seventh vector and a frame strobe in the first clock
+after it. Every vector is checked in two ways:
+
+* Against the integer model of this page (``ModUnit`` in the reference
+  model): the register file and the flags at the shadow request and at
+  ``o_done``, the shadow set, and the applied limit fed back to imb_cc must
+  match bit for bit.
+* Against a floating-point model of the equations: compare values within 2
+  clocks, the line voltages applied by the compare values within 2.5 clocks
+  of the larger half-link of the limited reference, the differences fed back
+  to imb_cc within 2e-4 pu, and the limit, backstop and compare-saturation
+  flags equal to the float ones wherever the float model is more than 1e-4
+  pu from a decision.
+
+The vectors cover the sector boundaries every 30 degrees on a balanced link,
+overmodulation on a sagging and unbalanced link (Vp = 0.80, Vn = 0.70), the
+zero-sequence clamp case above, both sequences with damping inside the
+range, and a ``K_LIM`` of 0.75 that leaves the carrier as the backstop. The
+limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu): q cut by the d
+priority with the total at every 30 degrees, d at and beyond VLIM+ with
+exporting and importing q, importing q beyond and within the reserve, an
+importing q that is cut above the reserve, both sequences and the damping
+term at the limit, and a negative sequence that leaves no share to the
+positive sequence, so that the radial backstop acts. Every outcome of the
+limit table must be reached.
+
+The control-datapath harness (``make test-ctrl_random``) compares three runs
+of 1,500 random ticks with the integer model and counts each outcome of the
+limit over the matched ticks. Every 250 frames it lowers the link for 24
+frames to 0.45, 0.75 or 0.95 pu per half, and a run fails when an outcome
+is never reached.

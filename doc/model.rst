@@ -65,7 +65,7 @@ T_HALF, the four active banks and the outer configuration words. At F every
 unit latches them, and the tick-crossing results move from their next to
 their current copy. imb_outer runs only in a tick whose outer phase is 1.
 The model then steps the engines together, one clock at a time from F, until
-the last CORDIC result of the tick (the limit scale of imb_mod at F+318). In
+the last step of imb_mod at F+404, after the last CORDIC result of the tick. In
 every clock it evaluates, against the state at the start of the clock:
 
 #. the CORDIC result and the helper result that become valid in that clock,
@@ -98,8 +98,8 @@ What the model covers
      - Not covered
    * - imb_sync, imb_cc, imb_mod, imb_outer
      - Every engine step, condition, limit pair, flag and external operand,
-       the host or outer reference select of imb_cc, the limit scale and
-       backstop flag of imb_mod, the supervisor, envelope counters, helper
+       the host or outer reference select of imb_cc, the square roots,
+       the applied limit and the flags of imb_mod, the supervisor, envelope counters, helper
        and reference copies of imb_outer
      - Valid bits of the exports, ``o_norm``, ``o_obs`` and the assertions,
        which the RTL checks itself

@@ -51,3 +51,9 @@ as zero.
      - 0x0_4000
      - Q3.14
      - Neutral-point offset per unit of Vp - Vn (1.0)
+   * - 0x18
+     - ``RESERVE``
+     - 31:0
+     - 0x0001_999A
+     - Q12.20
+     - Import q that the vector limit keeps before d (0.1 pu). A negative value acts as 0

@@ -139,11 +139,11 @@ assertion fails at F if a next copy was not written in the tick before.
      - ``omega_cur_valid``
      - 0x0010_0000 (1.0 pu)
    * - ``cos_cur``, ``sin_cur``
-     - CORDIC result of slot 6, F+262
+     - CORDIC result of slot 5, F+262
      - ``trig_cur_valid``
      - 0x1_0000 (1.0) and 0
    * - ``cos_mod_cur``, ``sin_mod_cur``
-     - CORDIC result of slot 7, F+290
+     - CORDIC result of slot 6, F+290
      - ``trig_mod_cur_valid``
      - 0x1_0000 (1.0) and 0
 
@@ -157,7 +157,7 @@ angle that Park uses in the same tick.
 CORDIC slots
 ------------
 
-imb_sync owns rows 2, 3, 6 and 7 of ``CORDIC_SLOTS``. A request is raised
+imb_sync owns rows 2, 3, 5 and 6 of ``CORDIC_SLOTS``. A request is raised
 for exactly the one clock F+offset, and its result arrives ``CORDIC_LAT``
 (26) clocks later.
 
@@ -179,12 +179,12 @@ for exactly the one clock F+offset, and its result arrives ``CORDIC_LAT``
      - ``CORDIC_VEC``
      - r29, r30, 0
      - F+154: x to ``ext 5`` (abs(V-))
-   * - 6
+   * - 5
      - F+236
      - ``CORDIC_ROT``
      - 1.0, 0, r38 wrapped
      - F+262: x to ``cos_nxt``, y to ``sin_nxt``
-   * - 7
+   * - 6
      - F+264
      - ``CORDIC_ROT``
      - 1.0, 0, r39 wrapped

@@ -141,7 +141,7 @@ module imb_mod
       && ROT_X_HELD && ROT_Y_HELD;
 
   if (!SCHEDULE_OK) begin : g_bad_schedule
-    $fatal(1, "imb_mod: schedule does not fit the CORDIC slots, the roots, the cc exports or the budget");
+    $fatal(1, "imb_mod: schedule does not fit the slots, the roots, the cc exports or the budget");
   end
 
   // Latch run and the half period for the tick
@@ -443,7 +443,7 @@ module imb_mod
   logic limit_cur_valid_r;
 
   assign export_written = (int'(tick_clock_r) == EXPORT_CLOCK);
-  assign vector_limit = flags[MOD_FL_D_CLAMP] || flags[MOD_FL_Q_CLAMP] || flags[MOD_FL_BACKSTOP];
+  assign vector_limit   = flags[MOD_FL_D_CLAMP] || flags[MOD_FL_Q_CLAMP] || flags[MOD_FL_BACKSTOP];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -628,8 +628,7 @@ module imb_mod
   cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && vlim_pos_zero);
 
   c_lim_backstop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && flags[MOD_FL_BACKSTOP]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && flags[MOD_FL_BACKSTOP]);
 
   c_lim_cmp :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && cmp_sat);

@@ -1,6 +1,7 @@
 // Modulator limit side logic
 module imb_mod_limit
   import imb_pkg::*;
+  import imb_sched_pkg::*;
 (
     input  logic  i_clk,
     input  logic  i_rst_n,
@@ -25,9 +26,8 @@ module imb_mod_limit
 );
 
   localparam int unsigned MAG_W = Q_W - 1;
-  localparam int unsigned ROOT_CLOCKS = 26;
-  localparam int unsigned ROOT_W = 26;
-  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned ROOT_W = MOD_ROOT_CLOCKS;
+  localparam int unsigned COUNT_W = $clog2(MOD_ROOT_CLOCKS + 1);
   localparam int unsigned SHIFT_W = Q_W + 1;
   localparam int unsigned DIFF_W = Q_W + 2;
   localparam int unsigned SUM_SHIFT = 5;
@@ -117,7 +117,7 @@ module imb_mod_limit
       count_r <= '0;
       root_r  <= '0;
     end else if (i_root_start) begin
-      count_r <= COUNT_W'(ROOT_CLOCKS);
+      count_r <= COUNT_W'(MOD_ROOT_CLOCKS);
       root_r  <= '0;
     end else if (count_r != '0) begin
       count_r <= count_r - 1'b1;

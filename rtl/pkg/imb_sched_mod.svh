@@ -167,7 +167,7 @@ localparam int unsigned MOD_SLOT_VEC_NEG = 4;
 localparam int unsigned MOD_SLOT_VEC = 7;
 localparam int unsigned MOD_SLOT_ROT = 8;
 
-// Square roots of the positive-sequence limit, started in clocks after F
+// Clocks of one square root of the limit
 localparam int unsigned MOD_ROOT_CLOCKS = 26;
 
 localparam int MOD_SHIFT_FRAME = -1;

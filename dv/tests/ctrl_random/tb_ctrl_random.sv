@@ -7,7 +7,7 @@ module tb_ctrl_random;
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int unsigned TICK_CLOCKS = 400;
+  localparam int unsigned TICK_CLOCKS = 440;
   localparam int unsigned TICK_JITTER = 8;
   localparam int unsigned APEX_TO_FRAME = 12;
   localparam int unsigned DONE_TIMEOUT = 480;
@@ -233,6 +233,21 @@ module tb_ctrl_random;
     return raw_t'($urandom);
   endfunction
 
+  // Link sags for the vector limit of imb_mod. Every 250 frames the link
+  // drops for 24 frames to one of three levels, so that VLIM falls below
+  // the grid voltage that imb_cc feeds forward. The levels take no random
+  // draw, so the other random streams of a run stay as they were.
+  localparam int unsigned LIMIT_PERIOD = 250;
+  localparam int unsigned LIMIT_LENGTH = 24;
+  localparam real LIMIT_LINK[3] = '{0.45, 0.75, 0.95};
+
+  int unsigned limit_frames;
+
+  function automatic real limit_link(real link);
+    if (limit_frames % LIMIT_PERIOD < LIMIT_PERIOD - LIMIT_LENGTH) return link;
+    return LIMIT_LINK[(limit_frames / LIMIT_PERIOD) % 3];
+  endfunction
+
   // Advance the grid by one tick and build the frame. The grid keeps the
   // 62.5 us step when T_HALF changes, because the PLL bank is scaled for it.
   function automatic frame_t next_frame();
@@ -301,8 +316,9 @@ module tb_ctrl_random;
       f.raw[CH_IGA+p] = to_raw(ig[p] + ofs_noise[CH_IGA+p], FS_I, osr);
       f.raw[CH_ICA+p] = to_raw(ic[p] + ofs_noise[CH_ICA+p], FS_I, osr);
     end
-    f.raw[CH_VP] = to_raw(vp_dc, FS_DC, osr);
-    f.raw[CH_VN] = to_raw(vn_dc, FS_DC, osr);
+    f.raw[CH_VP] = to_raw(limit_link(vp_dc), FS_DC, osr);
+    f.raw[CH_VN] = to_raw(limit_link(vn_dc), FS_DC, osr);
+    limit_frames++;
     f.raw[CH_SPARE] = to_raw(uniform(-0.5, 0.5), 1.0, osr);
     f.norm = make_norm(osr);
 
@@ -781,6 +797,7 @@ module tb_ctrl_random;
     clocks = 0;
     clock_limit = (longint'(ticks) + 64'd8) * (longint'(TICK_CLOCKS) + longint'(TICK_JITTER));
     tick_open = 1'b0;
+    limit_frames = 0;
     frame = next_frame();
 
     // reset
