@@ -561,6 +561,11 @@ engine rounds the product at shift 15. When flag 6 is clear, ``D_MAG`` is
 set, q is clamped to the reserve, so an import q keeps exactly ``Q_RES``
 and any other q becomes 0.
 
+``RESERVE`` is bank word 6 (doc/regs_mod.rst). Its reset value of 0.1 pu
+lets the DC-link loop draw about 0.7 pu of charging current through the
+filter reactance of 0.14 pu (``x_dec``) while it lowers d by only 0.5 % at
+VLIM+ = 1 pu. A reserve of 0 gives a plain d priority.
+
 The root is a shift-subtract square root in ``imb_mod_limit``. It returns
 ``floor(sqrt(R * 2^20))`` for the radicand R (a Q12.20 word), or 0 when R
 is negative, so the root of a Q12.20 radicand is a Q12.20 magnitude. It

@@ -360,9 +360,10 @@ Control datapath harness
 chip: imb_ctrl as ``u_ctrl`` (so the observation points of doc/interface.rst
 apply), imb_seq, and the shared tick logger. The banks and the outer
 configuration are driven directly, and a small stand-in takes the place of
-imb_prot. An apex comes every 400 clocks (plus or minus 4) and the frame
-strobe 12 clocks after it, so a run of 1,500 ticks takes 600,000 clocks
-instead of 7.5 million. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
+imb_prot. An apex comes every 440 clocks (plus or minus 4) and the frame
+strobe 12 clocks after it, so a run of 1,500 ticks takes 660,000 clocks
+instead of 7.5 million. imb_mod is done at F+404, so the tick cannot be much
+shorter. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
 and imb_seq supplies the tick count and the outer phase, as in the chip, so
 every fourth tick is an outer tick. ``test.py`` replays ``tick.log`` of each
 run through the integer model (doc/model.rst).
@@ -463,8 +464,11 @@ The conditions are a change of the outer configuration and of the outer
 bank in each of the four outer phases, outer ticks, ``|V+|`` below 0.9 pu,
 ``|V-|`` above 0.05 pu, an unbalanced grid while imb_mod limits the vector,
 the vector limit itself, a tick right after the limit released in which an
-error of imb_cc opposes its output of the tick before, and ticks with the
-host and with the outer references. ``test.py`` also prints the one-tick
+error of imb_cc opposes its output of the tick before, ticks with the host
+and with the outer references, and every outcome of the vector limit of
+imb_mod (doc/mod.rst). To reach the limit outcomes, the harness lowers both
+half-links for 24 of every 250 frames to 0.45, 0.75 or 0.95 pu in turn,
+without a random draw. ``test.py`` also prints the one-tick
 error bound of every register and the outer references against the
 real-number model (doc/model.rst). Those figures are reported here and
 checked elsewhere (``model_outer``).
@@ -498,19 +502,19 @@ Results
      - CPU time, simulation and replay
    * - 1
      - 1,500 of 1,500
-     - 261 clocks
-     - 380,000 clocks/s
-     - 13.9 s
+     - 398 clocks
+     - 92,000 clocks/s
+     - 35.0 s
    * - 2
      - 1,500 of 1,500
-     - 261 clocks
-     - 334,000 clocks/s
-     - 14.5 s
+     - 398 clocks
+     - 82,000 clocks/s
+     - 34.6 s
    * - 3
      - 1,500 of 1,500
-     - 261 clocks
-     - 323,000 clocks/s
-     - 16.4 s
+     - 398 clocks
+     - 63,000 clocks/s
+     - 36.1 s
 
 .. list-table:: Supervisor transitions over the three runs
    :header-rows: 1
@@ -528,22 +532,23 @@ Results
    * - SAG
      - 7
      -
-     - 12
-     - 9
+     - 11
+     - 8
    * - RECOVERY
-     - 5
-     - 4
-     -
+     - 6
      - 2
+     -
+     - 3
    * - TRIP
      - 13
      - 0 (not allowed)
      - 0 (not allowed)
      -
 
-The replay takes 12 to 15 s per run with the exact twin and the two
-real-number checks, and the whole test with its build about a minute and a
-half on a machine shared with other builds. The largest differences from the
+The replay takes about 31 s per run with the exact twin and the two
+real-number checks, and the whole test with its build about six minutes on
+a machine shared with other builds, which also lowers the simulation speeds
+above. The largest differences from the
 real-number models were 4.6e-5 for imb_cc (a voltage reference) and 3.0e-5
 pu^2 for the square of id+ of imb_outer.
 
@@ -1215,7 +1220,7 @@ with the builds.
      - 1,453
      - 7.27 M
      - 52 s
-     - latency 261 clocks on every tick
+     - latency 398 clocks on every tick
    * - ``top_overshoot``
      - 1,293
      - 6.47 M

@@ -58,9 +58,13 @@ iterative CORDIC, each on a fixed schedule.
   RECOVERY, TRIP) with a reactive-current curve, negative-sequence injection
   and a voltage-time envelope, and a current limit on |I+| + |I-| with
   reactive priority, using a shift-subtract divide and square-root helper.
-- Modulation: inverse Park of both sequences, vector limit against the whole
-  DC link, min-max zero sequence, neutral-point balancing and a zero-sequence
-  clamp that keeps every phase inside its half-link.
+- Modulation: inverse Park of both sequences and a vector limit against the
+  whole DC link that serves the negative sequence and the damping term
+  first and gives the positive sequence the rest, with priority for d and a
+  programmable reserve of importing q (two shift-subtract square roots), a
+  radial backstop of the total vector, min-max zero sequence, neutral-point
+  balancing and a zero-sequence clamp that keeps every phase inside its
+  half-link.
 - Centre-aligned PWM at 8 kHz with double update, per-leg NPC sequencer,
   programmable dead time, minimum-pulse elimination, carrier sync, a final
   interlock and a reset that keeps the turn-off order.
@@ -121,7 +125,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | --- | --- | --- | --- |
 | Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness with imb_outer, random sags, unbalanced and limited frames, and every supervisor transition | 0 | 0 | `make test-ctrl_random` |
 | Mismatches against the integer model, 400-tick profile run of the whole chip (1,453 ticks logged, including PLL lock and an unbalanced sag with a 20 degree phase jump) | 0 | 0 | `make test-top_profile` |
-| Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 261 clocks | `make test-ctrl_random`, `make test-top_profile` |
+| Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 398 clocks | `make test-ctrl_random`, `make test-top_profile` |
 | Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.67 % above the final value | `make test-top_overshoot` |
 | Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
