@@ -6,13 +6,18 @@ the six current channels, transforms the grid current into the positive and
 the negative dq frame with the predicted angle of imb_sync, separates the two
 sequences by DDSRF decoupling, runs one PI controller per axis and sequence
 with omega L decoupling and grid-voltage feedforward, and computes the
-capacitor-current damping term in alpha-beta. The integrators use
-back-calculation against the voltage that imb_mod applied in the previous
-tick. All arithmetic runs on the unit's own engine (doc/engine.rst) through a
-fixed table of 120 steps. A little side logic beside the engine latches
-``run`` and the reference source, rounds omega for the B operand, selects the
-current references, forms the integrator conditions and the limit pairs, and
-keeps the valid bits of the exports.
+capacitor-current damping term in alpha-beta. The positive-frame
+integrators track the voltage that imb_mod applied in the previous tick, and
+the negative-frame integrators hold when the radial backstop of imb_mod
+acted. While the gates are off, every integrator is preset so that the first
+tick with the gates on applies the grid voltage, and a commit that changes
+``k_ff`` moves the integrators so that the applied voltage does not step.
+All arithmetic runs on the unit's own engine (doc/engine.rst) through a
+fixed table of 118 steps. A little side logic beside the engine latches
+``run`` and the reference source, keeps ``k_ff`` of the last tick, rounds
+omega for the B operand, selects the current references and the preset
+gains, forms the integrator conditions and the limit pairs, and keeps the
+valid bits of the exports.
 
 Ports
 -----
@@ -40,7 +45,8 @@ Ports
    * - ``i_run``
      - in
      - logic
-     - Gates enabled and not tripped. Sampled at F.
+     - Gates enabled and not tripped. Sampled at F. While it is low the
+       integrators are preset every tick.
    * - ``i_coef``
      - in
      - ``cc_coef_t``
@@ -53,8 +59,9 @@ Ports
    * - ``i_mod_exp``
      - in
      - ``mod_exp_t``
-     - Reads ``scale_cur`` and ``sat_cur``, the vector scale and the compare
-       backstop that imb_mod applied in the previous tick.
+     - Reads ``dv_d_cur``, ``dv_q_cur``, ``backstop_cur`` and ``sat_cur``,
+       the per-axis differences, the radial backstop and the compare
+       backstop of the previous tick.
    * - ``i_outer_exp``
      - in
      - ``outer_exp_t``
@@ -76,14 +83,14 @@ Ports
    * - ``o_done``
      - out
      - logic
-     - One clock at F+123, after the last write-back.
+     - One clock at F+121, after the last write-back.
 
 Timing
 ------
 
 Step k reads its operands in clock F+1+k and writes back in clock F+3+k, so
-its result is visible from clock F+4+k. The engine is busy from F+1 to F+122
-and ``o_done`` is asserted in F+123. The exports and their valid bits are
+its result is visible from clock F+4+k. The engine is busy from F+1 to F+120
+and ``o_done`` is asserted in F+121. The exports and their valid bits are
 listed below. A valid bit is cleared in the clock after F and set in the clock
 after the write-back of its step, so a consumer step j may read the value when
 j is at least the export step plus three.
@@ -128,7 +135,7 @@ The export values are the engine registers themselves, so they hold their
 last value between ticks and change only at their own write-back. Note that
 ``vref_pd`` is written at step 81, four steps before its valid bit, and that
 the dq currents are written twice in a tick, first before and then after
-the decoupling (steps 25, 27, 44 and 46, then 52, 55, 58 and 61). Only the
+the decoupling (steps 25, 27, 44 and 46, then 50, 53, 56 and 59). Only the
 second value is exported as valid.
 
 Cross-unit reads
@@ -147,27 +154,27 @@ bit in the read clock of the step.
      - 24 to 27, 40 to 46
      - ``trig_cur_valid``
    * - ``omega_cur`` (decoupling, omega(k-1))
-     - 70, 71, 96, 97
+     - 68, 69, 94, 95
      - ``omega_cur_valid``
-   * - ``vp_d``, ``vp_q`` (feedforward, same tick)
-     - 80, 84
+   * - ``vp_d``, ``vp_q`` (preset and feedforward, same tick)
+     - 61, 63, 80, 84
      - ``vp_dq_valid``
-   * - ``vn_d``, ``vn_q`` (feedforward, same tick)
-     - 106, 110
+   * - ``vn_d``, ``vn_q`` (preset and feedforward, same tick)
+     - 97, 99, 106, 110
      - ``vn_dq_valid``
-   * - ``scale_cur`` (tracking differences, previous tick)
-     - 48, 49, 86, 87
+   * - ``dv_d_cur``, ``dv_q_cur`` (tracking, previous tick)
+     - 72, 75
      - ``limit_cur_valid``
-   * - ``sat_cur`` (integrator conditions, previous tick)
-     - 74, 77, 100, 103
+   * - ``sat_cur``, ``backstop_cur`` (integrator conditions, previous tick)
+     - 72, 75, 101, 103
      - ``limit_cur_valid``
    * - ``id_p_ref``, ``iq_p_ref``, ``id_n_ref``, ``iq_n_ref`` of imb_outer
-     - 66, 68, 88, 90, 92, 94, only while ``host_ref_r`` is 0
+     - 64, 66, 86, 88, 90, 92, only while ``host_ref_r`` is 0
      - ``ref_cur_valid``
 
-imb_sync exports v+dq at its step 49 and v-dq at its step 53, and an
-elaboration check in imb_cc fails if the feedforward steps are fewer than
-three steps later.
+imb_sync exports v+dq at its step 49 and v-dq at its step 53. An
+elaboration check in imb_cc fails if a preset or feedforward step reads them
+fewer than three steps later.
 
 Engine inputs
 -------------
@@ -197,6 +204,9 @@ Engine inputs
      - References id+, iq+, id-, iq-: bank words 19, 20, 23 and 24 when
        ``host_ref_r`` is 1, otherwise ``id_p_ref``, ``iq_p_ref``,
        ``id_n_ref`` and ``iq_n_ref`` of ``i_outer_exp``
+   * - ``A_EXT``
+     - 15, 16
+     - ``dv_d_cur`` and ``dv_q_cur`` when ``run_last_r`` is 1, otherwise 0
    * - ``B_EXT``
      - 0
      - ``i_frame.norm.mant`` (always below 2^17, so positive)
@@ -211,7 +221,13 @@ Engine inputs
      - The negation of ``B_EXT`` 3, saturated to 2^17 - 1
    * - ``B_EXT``
      - 5
-     - ``scale_cur - 65536``, the scale of imb_mod minus one in Q2.16
+     - Keep gain: 16384 (1.0 in Q3.14) when ``run_r`` is 1, otherwise 0
+   * - ``B_EXT``
+     - 6
+     - Move gain: ``k_ff_last_r - k_ff`` when ``run_r`` and ``k_ff_seen_r``
+       are 1, 0 when ``run_r`` is 1 and ``k_ff_seen_r`` is 0, and
+       ``16384 - k_ff`` when ``run_r`` is 0, each saturated to
+       [-2^17, 2^17 - 1]
    * - ``shift_ext``
      - 
      - ``i_frame.norm.shift``
@@ -226,27 +242,47 @@ Engine inputs
      - ``run_r``
    * - condition 1
      - 
-     - ``run_r`` and not (``sat_cur`` and f0 = f2)
+     - ``run_r`` and not (S and f0 = f2)
    * - condition 2
      - 
-     - ``run_r`` and not (``sat_cur`` and f1 = f3)
+     - ``run_r`` and not (S and f1 = f3)
    * - condition 3
      - 
-     - ``run_r`` and not (``sat_cur`` and f4 = f6)
+     - ``run_r`` and not B and not (S and f4 = f6)
    * - condition 4
      - 
-     - ``run_r`` and not (``sat_cur`` and f5 = f7)
+     - ``run_r`` and not B and not (S and f5 = f7)
 
-Conditions 5 to 7 and limit pairs 0 and 3 to 15 are zero. ``run_r`` is
-``i_run`` sampled at F, and ``host_ref_r`` is ``i_host_ref`` sampled at F.
-Both reset to 0.
+Conditions 5 to 7 and limit pairs 0 and 3 to 15 are zero. S is ``sat_cur``
+and B is ``backstop_cur``, each taken only when ``run_last_r`` is 1.
+
+The side logic keeps the following state. All of it resets to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Content
+     - Loaded
+   * - ``run_r``
+     - ``i_run``
+     - at F
+   * - ``run_last_r``
+     - ``run_r`` of the tick before
+     - at F
+   * - ``host_ref_r``
+     - ``i_host_ref``
+     - at F
+   * - ``k_ff_last_r``
+     - Bits 17:0 of bank word 15 (``k_ff``) of the tick that just ended
+     - in the clock of ``o_done``
+   * - ``k_ff_seen_r``
+     - 1 once a tick has ended since reset
+     - in the clock of ``o_done``
 
 The B operand of omega is ``floor((omega_cur + 32) / 64)``, saturated to
 [-2^17, 2^17 - 1]. This is the same rounding as ``B_REG`` but to 14
 fractional bits, so omega keeps the precision of a Q3.14 coefficient.
-
-``scale_cur`` lies in [0, 65536], so ``B_EXT`` 5 lies in [-65536, 0] and
-needs no saturation.
 
 The low limit of each pair is the bitwise inverse of the bank word, which is
 the negated word minus one LSB (2^-20 pu). This saves a 32-bit negator per
@@ -286,13 +322,19 @@ contents left by the previous tick.
    eq+, ed- and eq-. The negative frame also forms ``pd- = ref_d- - fd-`` and
    ``pq- = ref_q- - fq-`` with the filtered currents (k-1) for its
    proportional term.
-#. Tracking differences: ``t = (s - 1) * v(k-1)`` on each axis, where v(k-1)
-   is the output of the previous tick (r30 to r33) and s is ``scale_cur``.
-#. Integrators: while ``run_r`` is low, xd+, xq+, xd- and xq- are set to 0
-   (their reset value). Otherwise ``x = clamp(x + ki_ts * e + k_track * t,
-   int_max)`` when the condition of its axis holds and ``x`` is kept when it
-   does not. The positive frame uses ``ki_ts``, the negative frame
-   ``ki_ts_n``.
+#. Preset or move: while ``run_r`` is low, every integrator is set to
+   ``clamp((1 - k_ff) * v, int_max)``, where v is the v-dq component of its
+   own axis and sequence (``vp_d`` for xd+, ``vn_q`` for xq-). While
+   ``run_r`` is high it becomes ``clamp(x + (k_ff_last - k_ff) * v,
+   int_max)``, which changes it only in the first tick after a commit that
+   changed ``k_ff``.
+#. Positive integrators, when the condition of their axis holds:
+   ``xd+ = clamp(xd+ + ki_ts * ed+ + k_track * dv_d, int_max)`` and
+   ``xq+ = clamp(xq+ + ki_ts * eq+ + k_track * dv_q, int_max)``. Otherwise
+   they keep the value of the previous step.
+#. Negative integrators, when the condition of their axis holds:
+   ``x = clamp(x + ki_ts_n * e, int_max)``. Otherwise they keep the value of
+   the previous step.
 #. Positive outputs: ``vd+ = clamp(kp * ed+ + xd+ + k_ff * vp_d - x_dec *
    omega * iq+, out_max)`` and ``vq+ = clamp(kp * eq+ + xq+ + k_ff * vp_q +
    x_dec * omega * id+, out_max)``. Flags f2 and f3 store their signs.
@@ -301,6 +343,8 @@ contents left by the previous tick.
    x_dec * omega * fd-, out_max)``. Flags f6 and f7 store their signs.
 #. DDSRF filters: ``f = k_lpf_keep * f + k_lpf * i`` for each of the four
    decoupled currents, so fd+, fq+, fd- and fq- follow id+, iq+, id- and iq-.
+   The filter of id+ runs at steps 76 and 77, after the last read of fd+,
+   and the other three at the end of the tick.
 
 The integrator is updated before the output, so the output of tick k already
 contains ``ki_ts * e(k)``. The decoupling assumes that the grid current flows
@@ -329,40 +373,50 @@ the filter lag.
 Anti-windup
 ~~~~~~~~~~~
 
-imb_mod limits the sum of both sequences and the damping term as one vector
-and keeps its angle, so every axis of both frames is scaled by the same
-factor. It returns that factor as ``scale_cur`` (Q2.16, 65536 when the
-vector limit did not act) for the tick after. The voltage applied on an axis
-was therefore ``s * v(k-1)``, and the tracking difference ``t`` is the
-applied minus the requested voltage of that axis. Each integrator adds
-``k_track * t``, so under the limit the request is drawn back towards the
-limit on every axis at once and keeps the angle of the applied vector, and
-no integrator winds up against the limit. The integrator clamp bounds the
-state in every case.
+imb_mod takes the damping term and the negative-sequence vector from its
+linear range first and limits the positive-sequence vector to the rest, with
+priority for the d axis. A radial limit of the total vector stays as a
+backstop. For the tick after, it reports the applied minus the requested
+positive-frame voltage on each axis (``dv_d_cur``, ``dv_q_cur``, Q12.20, 0
+when nothing was cut), whether the radial backstop acted (``backstop_cur``)
+and whether a compare value saturated at the carrier (``sat_cur``). Only
+these count as the applied limit. The zero-sequence clamp changes no line
+voltage and is not reported.
 
-The reset value of ``k_track`` is ``ki_ts / kp`` (1/1024 per tick), which
+Each positive-frame integrator adds ``k_track`` times the difference of its
+own axis, so under the limit the request is drawn back towards the voltage
+that was applied, axis by axis, and the d priority of imb_mod is kept. The
+negative-frame integrators get no tracking term. The positive-sequence limit
+leaves the negative vector as requested, so they keep integrating while the
+positive frame is at its limit, and they hold only in a tick after the
+radial backstop acted, when the negative vector itself was cut. The
+integrator clamp bounds the state in every case.
+
+``k_track`` is bank word 27 in Q3.14 (bits 17:0, 2^-14 per LSB). Its reset
+value is 0x10, 1/1024 per tick, which is ``ki_ts / kp`` of the reset bank and
 makes the tracking time constant equal to the integral time. Under a steady
-limit each integrator settles where ``ki_ts * e`` and the tracking term
-cancel, which leaves the request above the applied voltage by exactly the
-proportional term ``kp * e``. The integral part alone then matches the
-applied voltage, and the limit stays reported while the reference cannot be
-reached. A tracking gain of 0.5 pulls the request onto the limit within a
-few ticks, and in the top-level windup test the limit then dropped out on 38
-of 99 ticks at the vector limit.
+limit each integrator then settles where ``ki_ts * e`` and the tracking
+term cancel, which leaves the request above the applied voltage by the
+proportional term ``kp * e``. Values between 0 and 1 are useful. At 1 the
+integrator takes up the whole difference in one tick, above 1 it
+overcorrects, and a negative value winds the integrator up. The format
+covers [-8, 8) and resolves 6.1e-5, so the reset value has four significant
+bits.
 
-Note that the tracking term acts only along the applied vector. The angle of
-a limited request is set mostly by the proportional and decoupling terms, so
-a reference that cannot be reached still turns the applied vector, and the
-current drifts along the limit whatever ``k_track`` is.
+The compare backstop does not change the dq voltage in a way that imb_mod
+can report, so it acts through the old rule on all four axes. In a tick
+after ``sat_cur``, an axis whose error has the sign of its previous output
+keeps its integrator, and an axis whose error opposes it integrates, which
+moves the output back towards the linear range. A held positive axis skips
+its tracking term in that tick as well. The preset and the ``k_ff`` move
+below are separate writes and are never held.
 
-The compare backstop of imb_mod (a compare value clipped at the carrier) does
-not scale the vector in a known way, so it is reported separately as
-``sat_cur``. While it is set, an axis integrates only when its error and its
-previous output have opposite signs, which is when the integrator moves the
-output back towards the linear range. The tracking term still acts with
-``scale_cur``. The output clamp is a backstop for a wrong bank and
-must be set wider than the range of imb_mod, because the tracking term does
-not see it.
+The modulator feedback describes the previous tick. It is taken only when
+that tick ran (``run_last_r``), so the first tick after the gates are
+enabled sees no difference, no backstop and no saturation.
+
+The output clamp is a backstop for a wrong bank and must be set wider than
+the range of imb_mod, because the differences do not include it.
 
 Negative-sequence performance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -395,21 +449,68 @@ the reset gains is about 65 ms. The negative-sequence decoupling runs on the
 filtered currents, so a reference step keeps an error of about a quarter of
 the step until the filters settle after about 10 ms.
 
-Reference source and restart
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Reference source
+~~~~~~~~~~~~~~~~
 
 The references come from the current copy of imb_outer while
 ``OUTER_MODE.HOST_REF`` is 0, its reset value. Setting it to 1 selects bank
 words 19, 20, 23 and 24 for commissioning. The choice is sampled at F, so a
 change takes effect in the next tick and never within one.
 
-While the gates are disabled or tripped (``run`` low at F), the grid current
-is the capacitor current, about 0.05 pu against a zero reference. Integrating
-it with ``ki_ts`` = 0.001 would wind up 1 pu in about 1.3 s, so all four
-integrators are forced to 0 every tick instead. In the first tick with
-``run`` high they start from 0, and the output is ``kp * e + ki_ts * e +
-k_track * t`` plus feedforward and decoupling. A change of ``i_run`` after F
-takes effect in the next tick. The DDSRF filters run whatever the run state.
+Gate enable
+~~~~~~~~~~~
+
+While the gates are disabled or tripped (``run`` low at F), every tick sets
+each integrator to ``clamp((1 - k_ff) * v, int_max)``, the part of its own
+sequence's grid voltage that the feedforward does not carry. The output of
+such a tick is therefore the grid voltage plus ``kp * e`` and the decoupling
+term. In the first tick with ``run`` high the integrators start from the
+preset of the tick before and integrate the error of this tick, and no
+tracking term or hold applies, because the feedback of a stopped tick is not
+taken. The first applied voltage is the grid voltage, and the stage draws no
+inrush at a start or a restart. Note that the preset uses v-dq of the tick
+before, so the first request differs from the grid voltage of its own tick
+by ``(1 - k_ff)`` times the change of v-dq over one tick.
+
+The preset also keeps the integrators from winding up on the capacitor
+current, which is all that flows while the gates are off. A change of
+``i_run`` after F takes effect in the next tick. The DDSRF filters run
+whatever the run state.
+
+Gain change
+~~~~~~~~~~~
+
+imb_regs copies a committed bank in the clock of an apex, and F follows the
+apex by 1.5 R modulator bits and a few clocks, so the first tick after a
+swap is the one whose F follows that apex. It is also the first tick that
+computes with the new bank. ``k_ff_last_r`` is loaded with ``k_ff`` in the
+clock of ``o_done`` and therefore still holds the gain of the tick before.
+In the first tick after a swap that changed ``k_ff``, steps 60 to 63 and 96
+to 99 move every integrator by ``(k_ff_last - k_ff) * v`` before it
+integrates. The request of the tick is then the request with the old gain,
+up to the rounding of the two products (one LSB each), and the applied
+voltage does not step. From the next tick on, the move is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Integrators in the first tick after the swap
+   * - ``run`` high, ``k_ff`` changed
+     - Moved by ``(old - new) * v``, whatever the integrator conditions, then
+       integrated as usual
+   * - ``run`` low (trip or gates off), ``k_ff`` changed
+     - Preset to ``(1 - new) * v``. The old gain is not used.
+   * - ``run`` rises in the first tick after the swap
+     - The preset of the tick before used the old gain and the move brings
+       it to ``(1 - new) * v``
+   * - Two swaps with no tick between (no frame)
+     - Moved from the gain of the last tick that ended
+   * - First tick after reset
+     - Not moved (``k_ff_seen_r`` is 0)
+
+A change of any other gain is not compensated. A change of ``k_d`` moves the
+fundamental of the damping term by up to about 0.1 pu.
 
 Arithmetic
 ----------
@@ -428,7 +529,10 @@ Multiplying by ``imm 65536`` or ``imm -65536`` at shift 16 copies or negates
 a word exactly, and a start step on ``one`` times ``imm 0`` writes zero. The
 double-angle steps 40 to 42 multiply the Q12.20 sine by a Q2.16 operand at
 shift 5, which gives twice the product in Q2.30, and step 42 adds
-``one * imm -65536`` at shift 6, which is -1.0 in Q2.30.
+``one * imm -65536`` at shift 6, which is -1.0 in Q2.30. A register times
+``ext 5`` at shift 14 is an exact copy of the register while ``run_r`` is
+high and 0 while it is low, so steps 60 to 63 and 96 to 99 either preset or
+move the integrators with no predicate.
 
 .. _cc-schedule:
 
@@ -483,36 +587,36 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 45       start  r12      ext 2       16     -     -      -          -        -
 46       add    r13      ext 1       16     r36   -      -          -        iq- before decoupling
 47       start  r6       imm -65536  16     r8    -      -          -        minus sin 2 theta
-48       start  r30      ext 5       16     r19   -      -          -        tracking difference d+
-49       start  r31      ext 5       16     r20   -      -          -        tracking difference q+
-50       start  r17      imm 65536   16     -     -      -          -        -
-51       add    r39      reg r7      16     -     -      -          -        -
-52       add    r40      reg r8      16     r17   -      -          -        id+
-53       start  r18      imm 65536   16     -     -      -          -        -
-54       add    r39      reg r6      16     -     -      -          -        -
-55       add    r40      reg r7      16     r18   -      -          -        iq+
-56       start  r35      imm 65536   16     -     -      -          -        -
-57       add    r37      reg r7      16     -     -      -          -        -
-58       add    r38      reg r6      16     r35   -      -          -        id-
-59       start  r36      imm 65536   16     -     -      -          -        -
-60       add    r37      reg r8      16     -     -      -          -        -
-61       add    r38      reg r7      16     r36   -      -          -        iq-
-62       start  one      imm 0       0      r28   -      c0 = 0     -        hold xd+ at zero
-63       start  one      imm 0       0      r29   -      c0 = 0     -        hold xq+ at zero
-64       start  one      imm 0       0      r41   -      c0 = 0     -        hold xd- at zero
-65       start  one      imm 0       0      r42   -      c0 = 0     -        hold xq- at zero
-66       start  ext 11   imm 65536   16     -     -      -          -        -
-67       add    r17      imm -65536  16     r23   -      -          sign f0  ed+
-68       start  ext 12   imm 65536   16     -     -      -          -        -
-69       add    r18      imm -65536  16     r24   -      -          sign f1  eq+
-70       start  r17      ext 3       14     r25   -      -          -        omega id+
-71       start  r18      ext 4       14     r26   -      -          -        minus omega iq+
-72       start  r28      imm 65536   16     -     -      -          -        -
-73       add    r23      bank 13     18     -     -      -          -        -
-74       add    r19      bank 27     14     r28   1      c1 = 1     -        xd+
-75       start  r29      imm 65536   16     -     -      -          -        -
-76       add    r24      bank 13     18     -     -      -          -        -
-77       add    r20      bank 27     14     r29   1      c2 = 1     -        xq+
+48       start  r17      imm 65536   16     -     -      -          -        -
+49       add    r39      reg r7      16     -     -      -          -        -
+50       add    r40      reg r8      16     r17   -      -          -        id+
+51       start  r18      imm 65536   16     -     -      -          -        -
+52       add    r39      reg r6      16     -     -      -          -        -
+53       add    r40      reg r7      16     r18   -      -          -        iq+
+54       start  r35      imm 65536   16     -     -      -          -        -
+55       add    r37      reg r7      16     -     -      -          -        -
+56       add    r38      reg r6      16     r35   -      -          -        id-
+57       start  r36      imm 65536   16     -     -      -          -        -
+58       add    r37      reg r8      16     -     -      -          -        -
+59       add    r38      reg r7      16     r36   -      -          -        iq-
+60       start  r28      ext 5       14     -     -      -          -        -
+61       add    ext 6    ext 6       14     r28   1      -          -        xd+ preset or moved
+62       start  r29      ext 5       14     -     -      -          -        -
+63       add    ext 7    ext 6       14     r29   1      -          -        xq+ preset or moved
+64       start  ext 11   imm 65536   16     -     -      -          -        -
+65       add    r17      imm -65536  16     r23   -      -          sign f0  ed+
+66       start  ext 12   imm 65536   16     -     -      -          -        -
+67       add    r18      imm -65536  16     r24   -      -          sign f1  eq+
+68       start  r17      ext 3       14     r25   -      -          -        omega id+
+69       start  r18      ext 4       14     r26   -      -          -        minus omega iq+
+70       start  r28      imm 65536   16     -     -      -          -        -
+71       add    r23      bank 13     18     -     -      -          -        -
+72       add    ext 15   bank 27     14     r28   1      c1 = 1     -        xd+
+73       start  r29      imm 65536   16     -     -      -          -        -
+74       add    r24      bank 13     18     -     -      -          -        -
+75       add    ext 16   bank 27     14     r29   1      c2 = 1     -        xq+
+76       start  r37      bank 26     17     -     -      -          -        -
+77       add    r17      bank 25     17     r37   -      -          -        filtered id+
 78       start  r23      bank 12     14     -     -      -          -        -
 79       add    r28      imm 65536   16     -     -      -          -        -
 80       add    ext 6    bank 15     14     -     -      -          -        -
@@ -521,40 +625,38 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 83       add    r29      imm 65536   16     -     -      -          -        -
 84       add    ext 7    bank 15     14     -     -      -          -        -
 85       add    r25      bank 14     14     r31   2      -          sign f3  vref q+
-86       start  r32      ext 5       16     r27   -      -          -        tracking difference d-
-87       start  r33      ext 5       16     r34   -      -          -        tracking difference q-
-88       start  ext 13   imm 65536   16     -     -      -          -        -
-89       add    r35      imm -65536  16     r9    -      -          sign f4  ed-
-90       start  ext 14   imm 65536   16     -     -      -          -        -
-91       add    r36      imm -65536  16     r10   -      -          sign f5  eq-
-92       start  ext 13   imm 65536   16     -     -      -          -        -
-93       add    r39      imm -65536  16     r6    -      -          -        ed- on filtered id-
-94       start  ext 14   imm 65536   16     -     -      -          -        -
-95       add    r40      imm -65536  16     r7    -      -          -        eq- on filtered iq-
-96       start  r40      ext 3       14     r11   -      -          -        omega fq-
-97       start  r39      ext 4       14     r16   -      -          -        minus omega fd-
-98       start  r41      imm 65536   16     -     -      -          -        -
-99       add    r9       bank 22     18     -     -      -          -        -
-100      add    r27      bank 27     14     r41   1      c3 = 1     -        xd-
-101      start  r42      imm 65536   16     -     -      -          -        -
-102      add    r10      bank 22     18     -     -      -          -        -
-103      add    r34      bank 27     14     r42   1      c4 = 1     -        xq-
+86       start  ext 13   imm 65536   16     -     -      -          -        -
+87       add    r35      imm -65536  16     r9    -      -          sign f4  ed-
+88       start  ext 14   imm 65536   16     -     -      -          -        -
+89       add    r36      imm -65536  16     r10   -      -          sign f5  eq-
+90       start  ext 13   imm 65536   16     -     -      -          -        -
+91       add    r39      imm -65536  16     r6    -      -          -        ed- on filtered id-
+92       start  ext 14   imm 65536   16     -     -      -          -        -
+93       add    r40      imm -65536  16     r7    -      -          -        eq- on filtered iq-
+94       start  r40      ext 3       14     r11   -      -          -        omega fq-
+95       start  r39      ext 4       14     r16   -      -          -        minus omega fd-
+96       start  r41      ext 5       14     -     -      -          -        -
+97       add    ext 8    ext 6       14     r41   1      -          -        xd- preset or moved
+98       start  r27      ext 5       14     -     -      -          -        -
+99       add    ext 9    ext 6       14     r27   1      -          -        xq- preset or moved
+100      start  r41      imm 65536   16     -     -      -          -        -
+101      add    r9       bank 22     18     r41   1      c3 = 1     -        xd-
+102      start  r27      imm 65536   16     -     -      -          -        -
+103      add    r10      bank 22     18     r27   1      c4 = 1     -        xq-
 104      start  r6       bank 21     14     -     -      -          -        -
 105      add    r41      imm 65536   16     -     -      -          -        -
 106      add    ext 8    bank 15     14     -     -      -          -        -
 107      add    r11      bank 14     14     r32   2      -          sign f6  vref d-
 108      start  r7       bank 21     14     -     -      -          -        -
-109      add    r42      imm 65536   16     -     -      -          -        -
+109      add    r27      imm 65536   16     -     -      -          -        -
 110      add    ext 9    bank 15     14     -     -      -          -        -
 111      add    r16      bank 14     14     r33   2      -          sign f7  vref q-
-112      start  r37      bank 26     17     -     -      -          -        -
-113      add    r17      bank 25     17     r37   -      -          -        filtered id+
-114      start  r38      bank 26     17     -     -      -          -        -
-115      add    r18      bank 25     17     r38   -      -          -        filtered iq+
-116      start  r39      bank 26     17     -     -      -          -        -
-117      add    r35      bank 25     17     r39   -      -          -        filtered id-
-118      start  r40      bank 26     17     -     -      -          -        -
-119      add    r36      bank 25     17     r40   -      -          -        filtered iq-
+112      start  r38      bank 26     17     -     -      -          -        -
+113      add    r18      bank 25     17     r38   -      -          -        filtered iq+
+114      start  r39      bank 26     17     -     -      -          -        -
+115      add    r35      bank 25     17     r39   -      -          -        filtered id-
+116      start  r40      bank 26     17     -     -      -          -        -
+117      add    r36      bank 25     17     r40   -      -          -        filtered iq-
 =======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
 
 
@@ -577,18 +679,17 @@ longer read. Their second use is listed after the step number that writes it.
    * - r6 to r11
      - The same channels minus offset, then calibrated in place (pu). From
        step 40: sin 2 theta, minus cos 2 theta, minus sin 2 theta (Q2.30), ed-,
-       eq-, omega fq-. From step 93: pd- and pq- in r6 and r7
+       eq-, omega fq-. From step 91: pd- and pq- in r6 and r7
    * - r12, r13
      - Grid current alpha, beta
    * - r14, r15
      - Converter current alpha, beta
    * - r16
-     - Minus grid current alpha. From step 97: minus omega fd-
+     - Minus grid current alpha. From step 95: minus omega fd-
    * - r17, r18
-     - id+, iq+ (decoupled from step 52)
+     - id+, iq+ (decoupled from step 50)
    * - r19, r20
-     - Grid minus converter current, alpha and beta. From step 48: tracking
-       differences d+ and q+
+     - Grid minus converter current, alpha and beta
    * - r21, r22
      - Damping term alpha, beta (export)
    * - r23, r24
@@ -596,7 +697,7 @@ longer read. Their second use is listed after the step number that writes it.
    * - r25, r26
      - omega id+, minus omega iq+
    * - r27
-     - Tracking difference d-
+     - Integrator xq-
    * - r28, r29
      - Integrators xd+, xq+
    * - r30, r31
@@ -604,29 +705,31 @@ longer read. Their second use is listed after the step number that writes it.
    * - r32, r33
      - vref d-, q- (export)
    * - r34
-     - Minus grid current beta. From step 87: tracking difference q-
+     - Minus grid current beta
    * - r35, r36
-     - id-, iq- (decoupled from step 58)
+     - id-, iq- (decoupled from step 56)
    * - r37 to r40
      - DDSRF filter states of id+, iq+, id-, iq-
-   * - r41, r42
-     - Integrators xd-, xq-
+   * - r41
+     - Integrator xd-
 
-The register file has 43 entries (``CC_N_REGS``). Every register resets to 0
+The register file has 42 entries (``CC_N_REGS``). Every register resets to 0
 (``CC_REG_RESET``). The engine flags are the signs of ed+ (f0), eq+ (f1),
 vref d+ (f2), vref q+ (f3), ed- (f4), eq- (f5), vref d- (f6) and vref q- (f7).
 Flags reset to 0 and keep their value between ticks, so in tick k the
-backstop rule compares the error of tick k with the output of tick k-1.
+compare-backstop rule compares the error of tick k with the output of tick
+k-1.
 
 Reset and the first tick
 ------------------------
 
-After reset every register, flag, valid bit, ``run_r`` and ``host_ref_r``
-is 0, so the exports read as zero and not valid until their steps run. The
-first tick after reset computes from zero integrators and filter states,
-takes the previous outputs as zero and positive, and its tracking
-differences are zero. An ``i_start`` in the first clock after the reset ends
-is accepted. A reset in the middle of a tick abandons it, and the engine and
+After reset every register, flag, valid bit and side-logic register is 0,
+so the exports read as zero and not valid until their steps run. The first
+tick after reset computes from zero integrators and filter states, takes the
+previous outputs as zero and positive, takes no modulator feedback because
+``run_last_r`` is 0, and moves no integrator for a gain change. With ``run``
+low it presets the integrators as in any stopped tick. An ``i_start`` in
+the first clock after the reset ends is accepted. A reset in the middle of a tick abandons it, and the engine and
 the valid bits restart from their reset values.
 
 Verification
@@ -635,14 +738,18 @@ Verification
 The cc test (``make test-cc``) runs imb_cc with its engine in a testbench
 that holds a floating-point model of both controllers and, in the
 closed-loop cases, an inductive plant in alpha-beta with one tick of
-transport delay and the vector limit of imb_mod. Every tick it compares the
+transport delay and a stand-in for the limit of imb_mod (negative sequence
+first, d priority on the positive vector, radial backstop, no charging
+reserve and no damping term). The stand-in returns the per-axis differences
+and the backstop flag to the next tick. Every tick the testbench compares the
 currents before and after the decoupling, the filter states, the
 integrators, the outputs and the damping term with the model within 2e-4 pu,
 and checks the clock of each valid bit and of ``o_done``. The test script
 then checks this document against the compiled table and bank, checks that
 ``CC_N_REGS`` is one more than the highest register of the schedule, and
-replays every logged tick through the engine model of dv/model with the side
-logic above, which must match the register file and flags bit for bit.
+replays every logged tick through the engine model of dv/model with its own
+implementation of the side logic above, which must match the register file
+and flags bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -669,15 +776,32 @@ logic above, which must match the register file and flags bit for bit.
    * - ``nseq_step``
      - Negative-sequence step from imb_outer on the closed loop, and rejection
        of a negative-sequence grid voltage with a zero reference
-   * - ``hold``
-     - 300 ticks with ``run`` low, exact zero integrators in both frames,
-       release in the first tick, ``run`` changing after F
+   * - ``preset``
+     - 300 ticks with ``run`` low, changing v-dq and a ``k_ff`` commit, each
+       integrator within half an LSB of an independent rounding of
+       ``(1 - k_ff) v``, with differences, backstop and saturation set. The
+       first tick with ``run`` high starts from the preset, ignores that
+       feedback and requests the grid voltage within 1e-3 pu after the
+       proportional and decoupling terms. ``run`` changing after F
    * - ``backstop``
      - Integrators of both frames frozen while ``sat_cur`` is held and the
-       error pushes, unwinding when the error reverses, integrator clamp
+       error pushes, unwinding when the error reverses. With
+       ``backstop_cur`` held, the negative integrators keep their exact
+       value and the positive ones integrate, and the negative ones resume
+       in the first tick after it. Integrator clamp
    * - ``tracking``
-     - The tracking term at six fixed scales on all four axes, then a step
-       into the vector limit and recovery when the limit is raised
+     - The tracking term for six pairs of fixed differences on both positive
+       axes, with no tracking in the negative frame, within 2e-5 pu. Then a
+       reactive step of -0.8 pu into the limit with the reset gains and
+       recovery when the limit is raised
+   * - ``gain``
+     - ``k_ff`` commits of 0.5 to 1.0 and back while running: the integrators
+       move by ``(old - new) v`` within 2e-5 pu, and the change of the
+       request in the tick of the commit and in the tick after it stays
+       within 1e-4 pu of its change in the tick before. A commit in a tripped
+       tick presets with the new gain, a commit in the tick in which the
+       gates are enabled ends at ``(1 - new) v``, and a commit that keeps
+       ``k_ff`` moves nothing
    * - ``refs``
      - References from imb_outer and from the bank, and ``i_host_ref``
        sampled at F
@@ -687,8 +811,8 @@ logic above, which must match the register file and flags bit for bit.
 
    * - Figure
      - Result
-   * - Ticks replayed bit for bit through the engine model (10 runs)
-     - 8,861 of 8,861
+   * - Ticks replayed bit for bit through the engine model (11 runs)
+     - 9,221 of 9,221
    * - Sequence separation after 800 ticks, worst deviation from the true
        sequences
      - 6.2e-5 pu
@@ -697,7 +821,10 @@ logic above, which must match the register file and flags bit for bit.
    * - Negative step of (0.3, 0.2) pu from imb_outer, reset gains
      - 90 % after 15 ticks, peak 102.6 %
    * - Residual I- against a grid V- of (0.2, -0.1) pu after 1,200 ticks
-     - 0.004 pu
+     - 0.0004 pu
+   * - Reactive step of -0.8 pu after 300 ticks at a limit of 1.005 pu,
+       reset gains, once the limit is raised
+     - settles at -0.803 pu, peak -0.821 pu (2.6 % over)
 
 The closed-loop cases use an inductive plant without grid impedance, so
 they check the structure and the signs, not the figures of the

@@ -31,6 +31,8 @@ module imb_cc
   localparam coef_t COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
   localparam int unsigned SIN_PAD = Q_FRAC - TRIG_FRAC;
   localparam int unsigned LATENCY_MAX = 480;
+  localparam int unsigned GAIN_FRAC = 14;
+  localparam coef_t GAIN_ONE = coef_t'(1 << GAIN_FRAC);
 
   // Read v+dq and v-dq at least three steps after imb_sync writes them
   if (CC_STEP_FF_D < SYNC_STEP_EXPORT_VP + 3 || CC_STEP_FF_Q < SYNC_STEP_EXPORT_VP + 3
@@ -39,21 +41,32 @@ module imb_cc
     $fatal(1, "imb_cc: feedforward read before imb_sync exports v-dq");
   end
 
+  if (CC_STEP_MOVE_DP < SYNC_STEP_EXPORT_VP + 3 || CC_STEP_MOVE_QP < SYNC_STEP_EXPORT_VP + 3
+      || CC_STEP_MOVE_DN < SYNC_STEP_EXPORT_VN + 3 || CC_STEP_MOVE_QN < SYNC_STEP_EXPORT_VN + 3)
+  begin : g_bad_move
+    $fatal(1, "imb_cc: integrator preset read before imb_sync exports v-dq");
+  end
+
   // Finish well inside the tick latency
   if (CC_N_STEPS + 3 > LATENCY_MAX) begin : g_bad_length
     $fatal(1, "imb_cc: schedule of %0d steps overruns the latency limit", CC_N_STEPS);
   end
 
   // Latch run and the reference source for the whole tick
+  // run_last_r is run of the tick before, the tick that the modulator
+  // feedback describes.
   logic run_r;
+  logic run_last_r;
   logic host_ref_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= 1'b0;
+      run_last_r <= 1'b0;
       host_ref_r <= 1'b0;
     end else if (i_start) begin
       run_r <= i_run;
+      run_last_r <= run_r;
       host_ref_r <= i_host_ref;
     end
   end
@@ -91,6 +104,73 @@ module imb_cc
     end
   end
 
+  // Keep the feedforward gain of the last finished tick
+  // A bank swap at the apex changes k_ff before the next F, so the gain that
+  // the integrators were built with is kept here and compared in the next
+  // tick.
+  coef_t k_ff_b;
+  coef_t k_ff_last_r;
+  logic  k_ff_seen_r;
+
+  assign k_ff_b = coef[CC_K_K_FF][COEF_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      k_ff_last_r <= '0;
+      k_ff_seen_r <= 1'b0;
+    end else if (o_done) begin
+      k_ff_last_r <= k_ff_b;
+      k_ff_seen_r <= 1'b1;
+    end
+  end
+
+  // Form the integrator preset and move
+  // While stopped an integrator is replaced by (1 - k_ff) v-dq. While
+  // running it keeps its value and moves by (old - new) k_ff v-dq, which is
+  // zero unless the bank swap before this tick changed k_ff.
+  logic signed [COEF_W:0] rest_wide;
+  logic signed [COEF_W:0] change_wide;
+  coef_t                  rest_b;
+  coef_t                  change_b;
+  coef_t                  keep_b;
+  coef_t                  move_b;
+
+  always_comb begin
+    rest_wide = (COEF_W + 1)'(GAIN_ONE) - (COEF_W + 1)'(k_ff_b);
+    change_wide = (COEF_W + 1)'(k_ff_last_r) - (COEF_W + 1)'(k_ff_b);
+    if (rest_wide > (COEF_W + 1)'(COEF_MAX)) begin
+      rest_b = COEF_MAX;
+    end else if (rest_wide < (COEF_W + 1)'(COEF_MIN)) begin
+      rest_b = COEF_MIN;
+    end else begin
+      rest_b = rest_wide[COEF_W-1:0];
+    end
+    if (!k_ff_seen_r) begin
+      change_b = '0;
+    end else if (change_wide > (COEF_W + 1)'(COEF_MAX)) begin
+      change_b = COEF_MAX;
+    end else if (change_wide < (COEF_W + 1)'(COEF_MIN)) begin
+      change_b = COEF_MIN;
+    end else begin
+      change_b = change_wide[COEF_W-1:0];
+    end
+    keep_b = run_r ? GAIN_ONE : '0;
+    move_b = run_r ? change_b : rest_b;
+  end
+
+  // Take the modulator feedback only after a running tick
+  q_t   dv_d;
+  q_t   dv_q;
+  logic sat_seen;
+  logic backstop_seen;
+
+  always_comb begin
+    dv_d = run_last_r ? i_mod_exp.dv_d_cur : '0;
+    dv_q = run_last_r ? i_mod_exp.dv_q_cur : '0;
+    sat_seen = run_last_r && i_mod_exp.sat_cur;
+    backstop_seen = run_last_r && i_mod_exp.backstop_cur;
+  end
+
   // Pick the references
   q_t ref_pd;
   q_t ref_pq;
@@ -112,8 +192,6 @@ module imb_cc
   end
 
   // Assemble the engine inputs
-  // The scale of imb_mod lies in [0, 1.0], so scale minus one needs no
-  // saturation.
   q_t    [CC_N_A_EXT-1:0] a_ext;
   coef_t [CC_N_B_EXT-1:0] b_ext;
 
@@ -130,12 +208,15 @@ module imb_cc
     a_ext[CC_A_REF_PQ] = ref_pq;
     a_ext[CC_A_REF_ND] = ref_nd;
     a_ext[CC_A_REF_NQ] = ref_nq;
+    a_ext[CC_A_DV_D] = dv_d;
+    a_ext[CC_A_DV_Q] = dv_q;
     b_ext[CC_B_MANT] = coef_t'(i_frame.norm.mant);
     b_ext[CC_B_COS] = i_sync_exp.cos_cur;
     b_ext[CC_B_SIN] = i_sync_exp.sin_cur;
     b_ext[CC_B_OMEGA] = omega_b;
     b_ext[CC_B_OMEGA_NEG] = omega_neg_b;
-    b_ext[CC_B_SCALE_DIFF] = '0;
+    b_ext[CC_B_KEEP] = keep_b;
+    b_ext[CC_B_MOVE] = move_b;
   end
 
   // Build the limit pairs
@@ -155,7 +236,8 @@ module imb_cc
 
   // Form the integrator conditions
   // An axis integrates while running, unless the compare backstop clipped the
-  // last output and the error still pushes the same way as that output.
+  // last output and the error still pushes the same way as that output. The
+  // negative frame also holds in every tick after the radial backstop.
   logic [N_FLAGS-1:0] flags;
   logic [ N_COND-1:0] cond;
   logic               push_dp;
@@ -170,10 +252,10 @@ module imb_cc
     push_qn = (flags[CC_FL_EQ_N_NEG] == flags[CC_FL_UQ_N_NEG]);
     cond = '0;
     cond[CC_C_RUN] = run_r;
-    cond[CC_C_INT_DP] = run_r && !(i_mod_exp.sat_cur && push_dp);
-    cond[CC_C_INT_QP] = run_r && !(i_mod_exp.sat_cur && push_qp);
-    cond[CC_C_INT_DN] = run_r && !(i_mod_exp.sat_cur && push_dn);
-    cond[CC_C_INT_QN] = run_r && !(i_mod_exp.sat_cur && push_qn);
+    cond[CC_C_INT_DP] = run_r && !(sat_seen && push_dp);
+    cond[CC_C_INT_QP] = run_r && !(sat_seen && push_qp);
+    cond[CC_C_INT_DN] = run_r && !backstop_seen && !(sat_seen && push_dn);
+    cond[CC_C_INT_QN] = run_r && !backstop_seen && !(sat_seen && push_qn);
   end
 
   // Look up the step
@@ -286,7 +368,7 @@ module imb_cc
   logic read_omega;
   logic read_vp;
   logic read_vn;
-  logic read_scale;
+  logic read_dv;
   logic read_limit;
   logic read_outer;
 
@@ -295,11 +377,12 @@ module imb_cc
         at_step(CC_STEP_TRIG_FIRST, CC_STEP_TRIG_LAST);
     read_omega = at_step(CC_STEP_OMEGA_DP, CC_STEP_OMEGA_QP) ||
         at_step(CC_STEP_OMEGA_QN, CC_STEP_OMEGA_DN);
-    read_vp = at_step(CC_STEP_FF_D, CC_STEP_FF_D) || at_step(CC_STEP_FF_Q, CC_STEP_FF_Q);
-    read_vn = at_step(CC_STEP_FF_ND, CC_STEP_FF_ND) || at_step(CC_STEP_FF_NQ, CC_STEP_FF_NQ);
-    read_scale = at_step(CC_STEP_TRACK_DP, CC_STEP_TRACK_QP) ||
-        at_step(CC_STEP_TRACK_DN, CC_STEP_TRACK_QN);
-    read_limit = read_scale || at_step(CC_STEP_INT_DP, CC_STEP_INT_DP) ||
+    read_vp = at_step(CC_STEP_FF_D, CC_STEP_FF_D) || at_step(CC_STEP_FF_Q, CC_STEP_FF_Q) ||
+        at_step(CC_STEP_MOVE_DP, CC_STEP_MOVE_DP) || at_step(CC_STEP_MOVE_QP, CC_STEP_MOVE_QP);
+    read_vn = at_step(CC_STEP_FF_ND, CC_STEP_FF_ND) || at_step(CC_STEP_FF_NQ, CC_STEP_FF_NQ) ||
+        at_step(CC_STEP_MOVE_DN, CC_STEP_MOVE_DN) || at_step(CC_STEP_MOVE_QN, CC_STEP_MOVE_QN);
+    read_dv = at_step(CC_STEP_INT_DP, CC_STEP_INT_DP) || at_step(CC_STEP_INT_QP, CC_STEP_INT_QP);
+    read_limit = read_dv || at_step(CC_STEP_INT_DP, CC_STEP_INT_DP) ||
         at_step(CC_STEP_INT_QP, CC_STEP_INT_QP) || at_step(CC_STEP_INT_DN, CC_STEP_INT_DN) ||
         at_step(CC_STEP_INT_QN, CC_STEP_INT_QN);
     read_outer = !host_ref_r &&
@@ -356,12 +439,20 @@ module imb_cc
     wb && wb_idx == IDX_W'(CC_R_VREF_NQ) |-> pc == step_idx_t'(CC_STEP_EXPORT_VREF_N + 2))
   else $error("imb_cc: vref- written off its export step");
 
-  // Integrators stay at zero while stopped
-  a_hold_at_zero :
+  // Integration steps never write while stopped
+  a_no_integration_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done && !run_r |-> regs[CC_R_XD_P] == '0 && regs[CC_R_XQ_P] == '0
-                         && regs[CC_R_XD_N] == '0 && regs[CC_R_XQ_N] == '0)
-  else $error("imb_cc: integrator not held at zero with run low");
+    wb && (pc == step_idx_t'(CC_STEP_INT_DP + 2) || pc == step_idx_t'(CC_STEP_INT_QP + 2)
+           || pc == step_idx_t'(CC_STEP_INT_DN + 2) || pc == step_idx_t'(CC_STEP_INT_QN + 2))
+    |-> run_r)
+  else $error("imb_cc: integrator step %0d written with run low", pc - 2);
+
+  // The negative frame holds after the radial backstop
+  a_negative_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    backstop_seen && (pc == step_idx_t'(CC_STEP_INT_DN + 2)
+                      || pc == step_idx_t'(CC_STEP_INT_QN + 2)) |-> !wb)
+  else $error("imb_cc: negative integrator written after the radial backstop");
 `endif
 
 endmodule

@@ -28,7 +28,7 @@ localparam int unsigned CC_R_ED_P = 23;
 localparam int unsigned CC_R_EQ_P = 24;
 localparam int unsigned CC_R_W_ID_P = 25;
 localparam int unsigned CC_R_W_IQ_P_NEG = 26;
-localparam int unsigned CC_R_TRACK_DN = 27;
+localparam int unsigned CC_R_XQ_N = 27;
 localparam int unsigned CC_R_XD_P = 28;
 localparam int unsigned CC_R_XQ_P = 29;
 localparam int unsigned CC_R_VREF_PD = 30;
@@ -43,7 +43,6 @@ localparam int unsigned CC_R_FILT_IQ_P = 38;
 localparam int unsigned CC_R_FILT_ID_N = 39;
 localparam int unsigned CC_R_FILT_IQ_N = 40;
 localparam int unsigned CC_R_XD_N = 41;
-localparam int unsigned CC_R_XQ_N = 42;
 
 // Second uses of registers whose first value is no longer read
 localparam int unsigned CC_R_SIN2 = CC_R_IGA;
@@ -55,11 +54,8 @@ localparam int unsigned CC_R_EF_D_N = CC_R_IGA;
 localparam int unsigned CC_R_EF_Q_N = CC_R_IGB;
 localparam int unsigned CC_R_W_IQ_N = CC_R_ICC;
 localparam int unsigned CC_R_W_ID_N_NEG = CC_R_IG_ALPHA_NEG;
-localparam int unsigned CC_R_TRACK_DP = CC_R_DIFF_ALPHA;
-localparam int unsigned CC_R_TRACK_QP = CC_R_DIFF_BETA;
-localparam int unsigned CC_R_TRACK_QN = CC_R_IG_BETA_NEG;
 
-localparam int unsigned CC_N_REGS = CC_R_XQ_N + 1;
+localparam int unsigned CC_N_REGS = CC_R_XD_N + 1;
 
 localparam logic [CC_N_REGS-1:0][31:0] CC_REG_RESET = '0;
 
@@ -79,7 +75,9 @@ localparam int unsigned CC_A_REF_PD = 11;
 localparam int unsigned CC_A_REF_PQ = 12;
 localparam int unsigned CC_A_REF_ND = 13;
 localparam int unsigned CC_A_REF_NQ = 14;
-localparam int unsigned CC_N_A_EXT = 15;
+localparam int unsigned CC_A_DV_D = 15;
+localparam int unsigned CC_A_DV_Q = 16;
+localparam int unsigned CC_N_A_EXT = 17;
 
 // B_EXT inputs
 localparam int unsigned CC_B_MANT = 0;
@@ -87,8 +85,9 @@ localparam int unsigned CC_B_COS = 1;
 localparam int unsigned CC_B_SIN = 2;
 localparam int unsigned CC_B_OMEGA = 3;
 localparam int unsigned CC_B_OMEGA_NEG = 4;
-localparam int unsigned CC_B_SCALE_DIFF = 5;
-localparam int unsigned CC_N_B_EXT = 6;
+localparam int unsigned CC_B_KEEP = 5;
+localparam int unsigned CC_B_MOVE = 6;
+localparam int unsigned CC_N_B_EXT = 7;
 
 // Bank words
 localparam int unsigned CC_K_OFS_IGA = 0;
@@ -144,7 +143,6 @@ localparam int unsigned CC_FL_UQ_N_NEG = 7;
 
 // Predicates as {pred_en, pred_pol, pred_idx}
 localparam logic [5:0] CC_P_ALWAYS = 6'b00_0000;
-localparam logic [5:0] CC_P_RUN_LOW = {2'b10, 4'(N_FLAGS + CC_C_RUN)};
 localparam logic [5:0] CC_P_INT_DP = {2'b11, 4'(N_FLAGS + CC_C_INT_DP)};
 localparam logic [5:0] CC_P_INT_QP = {2'b11, 4'(N_FLAGS + CC_C_INT_QP)};
 localparam logic [5:0] CC_P_INT_DN = {2'b11, 4'(N_FLAGS + CC_C_INT_DN)};
@@ -178,29 +176,29 @@ localparam int unsigned CC_STEP_PARK_LAST = 27;
 localparam int unsigned CC_STEP_EXPORT_DAMP = 39;
 localparam int unsigned CC_STEP_TRIG_FIRST = 40;
 localparam int unsigned CC_STEP_TRIG_LAST = 46;
-localparam int unsigned CC_STEP_TRACK_DP = 48;
-localparam int unsigned CC_STEP_TRACK_QP = 49;
-localparam int unsigned CC_STEP_REF_DP = 66;
-localparam int unsigned CC_STEP_REF_QP = 68;
-localparam int unsigned CC_STEP_OMEGA_DP = 70;
-localparam int unsigned CC_STEP_OMEGA_QP = 71;
-localparam int unsigned CC_STEP_INT_DP = 74;
-localparam int unsigned CC_STEP_INT_QP = 77;
+localparam int unsigned CC_STEP_MOVE_DP = 61;
+localparam int unsigned CC_STEP_MOVE_QP = 63;
+localparam int unsigned CC_STEP_REF_DP = 64;
+localparam int unsigned CC_STEP_REF_QP = 66;
+localparam int unsigned CC_STEP_OMEGA_DP = 68;
+localparam int unsigned CC_STEP_OMEGA_QP = 69;
+localparam int unsigned CC_STEP_INT_DP = 72;
+localparam int unsigned CC_STEP_INT_QP = 75;
 localparam int unsigned CC_STEP_FF_D = 80;
 localparam int unsigned CC_STEP_FF_Q = 84;
 localparam int unsigned CC_STEP_EXPORT_VREF_P = 85;
-localparam int unsigned CC_STEP_TRACK_DN = 86;
-localparam int unsigned CC_STEP_TRACK_QN = 87;
-localparam int unsigned CC_STEP_REF_N_FIRST = 88;
-localparam int unsigned CC_STEP_REF_N_LAST = 94;
-localparam int unsigned CC_STEP_OMEGA_QN = 96;
-localparam int unsigned CC_STEP_OMEGA_DN = 97;
-localparam int unsigned CC_STEP_INT_DN = 100;
+localparam int unsigned CC_STEP_REF_N_FIRST = 86;
+localparam int unsigned CC_STEP_REF_N_LAST = 92;
+localparam int unsigned CC_STEP_OMEGA_QN = 94;
+localparam int unsigned CC_STEP_OMEGA_DN = 95;
+localparam int unsigned CC_STEP_MOVE_DN = 97;
+localparam int unsigned CC_STEP_MOVE_QN = 99;
+localparam int unsigned CC_STEP_INT_DN = 101;
 localparam int unsigned CC_STEP_INT_QN = 103;
 localparam int unsigned CC_STEP_FF_ND = 106;
 localparam int unsigned CC_STEP_FF_NQ = 110;
 localparam int unsigned CC_STEP_EXPORT_VREF_N = 111;
-localparam int unsigned CC_N_STEPS = 120;
+localparam int unsigned CC_N_STEPS = 118;
 
 // Build one step. A negative shift selects the frame shift, a negative
 // destination writes nothing.
@@ -294,41 +292,41 @@ localparam step_t CC_TABLE[CC_N_STEPS] = '{
      45: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_SIN,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      46: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_COS,           16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
      47: cc_step(1, A_REG,  CC_R_SIN2,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_SIN2_NEG,       0,          CC_P_ALWAYS,  CC_F_NONE),
-    // positive-sequence tracking differences
-     48: cc_step(1, A_REG,  CC_R_VREF_PD,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_DP,       0,          CC_P_ALWAYS,  CC_F_NONE),
-     49: cc_step(1, A_REG,  CC_R_VREF_PQ,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_QP,       0,          CC_P_ALWAYS,  CC_F_NONE),
     // DDSRF decoupling
-     50: cc_step(1, A_REG,  CC_R_ID_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     51: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     52: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_SIN2_NEG,      16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     53: cc_step(1, A_REG,  CC_R_IQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     54: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_SIN2,          16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     55: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     56: cc_step(1, A_REG,  CC_R_ID_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     57: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     58: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_SIN2,          16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     59: cc_step(1, A_REG,  CC_R_IQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     60: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_SIN2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     61: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
-    // hold integrators while stopped
-     62: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XD_P,           0,          CC_P_RUN_LOW, CC_F_NONE),
-     63: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XQ_P,           0,          CC_P_RUN_LOW, CC_F_NONE),
-     64: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XD_N,           0,          CC_P_RUN_LOW, CC_F_NONE),
-     65: cc_step(1, A_ONE,  0,                  B_IMM,  0,                  0,              CC_R_XQ_N,           0,          CC_P_RUN_LOW, CC_F_NONE),
+     48: cc_step(1, A_REG,  CC_R_ID_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     49: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     50: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_SIN2_NEG,      16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     51: cc_step(1, A_REG,  CC_R_IQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     52: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_SIN2,          16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     53: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     54: cc_step(1, A_REG,  CC_R_ID_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     55: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     56: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_SIN2,          16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     57: cc_step(1, A_REG,  CC_R_IQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     58: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_SIN2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     59: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+    // preset or move positive-sequence integrators
+     60: cc_step(1, A_REG,  CC_R_XD_P,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     61: cc_step(0, A_EXT,  CC_A_VP_D,          B_EXT,  CC_B_MOVE,          14,             CC_R_XD_P,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
+     62: cc_step(1, A_REG,  CC_R_XQ_P,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     63: cc_step(0, A_EXT,  CC_A_VP_Q,          B_EXT,  CC_B_MOVE,          14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
     // positive-sequence errors
-     66: cc_step(1, A_EXT,  CC_A_REF_PD,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     67: cc_step(0, A_REG,  CC_R_ID_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_P),
-     68: cc_step(1, A_EXT,  CC_A_REF_PQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     69: cc_step(0, A_REG,  CC_R_IQ_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_P),
-     70: cc_step(1, A_REG,  CC_R_ID_P,          B_EXT,  CC_B_OMEGA,         14,             CC_R_W_ID_P,         0,          CC_P_ALWAYS,  CC_F_NONE),
-     71: cc_step(1, A_REG,  CC_R_IQ_P,          B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_IQ_P_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     64: cc_step(1, A_EXT,  CC_A_REF_PD,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     65: cc_step(0, A_REG,  CC_R_ID_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_P),
+     66: cc_step(1, A_EXT,  CC_A_REF_PQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     67: cc_step(0, A_REG,  CC_R_IQ_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_P),
+     68: cc_step(1, A_REG,  CC_R_ID_P,          B_EXT,  CC_B_OMEGA,         14,             CC_R_W_ID_P,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     69: cc_step(1, A_REG,  CC_R_IQ_P,          B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_IQ_P_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
     // positive-sequence integrators
-     72: cc_step(1, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     73: cc_step(0, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     74: cc_step(0, A_REG,  CC_R_TRACK_DP,      B_COEF, CC_K_TRACK,         14,             CC_R_XD_P,           CC_LIM_INT, CC_P_INT_DP,  CC_F_NONE),
-     75: cc_step(1, A_REG,  CC_R_XQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     76: cc_step(0, A_REG,  CC_R_EQ_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     77: cc_step(0, A_REG,  CC_R_TRACK_QP,      B_COEF, CC_K_TRACK,         14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_INT_QP,  CC_F_NONE),
+     70: cc_step(1, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     71: cc_step(0, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     72: cc_step(0, A_EXT,  CC_A_DV_D,          B_COEF, CC_K_TRACK,         14,             CC_R_XD_P,           CC_LIM_INT, CC_P_INT_DP,  CC_F_NONE),
+     73: cc_step(1, A_REG,  CC_R_XQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     74: cc_step(0, A_REG,  CC_R_EQ_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     75: cc_step(0, A_EXT,  CC_A_DV_Q,          B_COEF, CC_K_TRACK,         14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_INT_QP,  CC_F_NONE),
+    // DDSRF filter of id+
+     76: cc_step(1, A_REG,  CC_R_FILT_ID_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     77: cc_step(0, A_REG,  CC_R_ID_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
     // positive-sequence outputs
      78: cc_step(1, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KP,            14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      79: cc_step(0, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
@@ -338,27 +336,27 @@ localparam step_t CC_TABLE[CC_N_STEPS] = '{
      83: cc_step(0, A_REG,  CC_R_XQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      84: cc_step(0, A_EXT,  CC_A_VP_Q,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      85: cc_step(0, A_REG,  CC_R_W_ID_P,        B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_PQ,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UQ_P),
-    // negative-sequence tracking differences
-     86: cc_step(1, A_REG,  CC_R_VREF_ND,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_DN,       0,          CC_P_ALWAYS,  CC_F_NONE),
-     87: cc_step(1, A_REG,  CC_R_VREF_NQ,       B_EXT,  CC_B_SCALE_DIFF,    16,             CC_R_TRACK_QN,       0,          CC_P_ALWAYS,  CC_F_NONE),
     // negative-sequence errors
-     88: cc_step(1, A_EXT,  CC_A_REF_ND,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     89: cc_step(0, A_REG,  CC_R_ID_N,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_N,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_N),
-     90: cc_step(1, A_EXT,  CC_A_REF_NQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     91: cc_step(0, A_REG,  CC_R_IQ_N,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_N,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_N),
-     92: cc_step(1, A_EXT,  CC_A_REF_ND,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     93: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_EF_D_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
-     94: cc_step(1, A_EXT,  CC_A_REF_NQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     95: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_EF_Q_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
-     96: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_EXT,  CC_B_OMEGA,         14,             CC_R_W_IQ_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
-     97: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_ID_N_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     86: cc_step(1, A_EXT,  CC_A_REF_ND,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     87: cc_step(0, A_REG,  CC_R_ID_N,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_N,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_N),
+     88: cc_step(1, A_EXT,  CC_A_REF_NQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     89: cc_step(0, A_REG,  CC_R_IQ_N,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_N,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_N),
+     90: cc_step(1, A_EXT,  CC_A_REF_ND,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     91: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_EF_D_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     92: cc_step(1, A_EXT,  CC_A_REF_NQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     93: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_EF_Q_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     94: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_EXT,  CC_B_OMEGA,         14,             CC_R_W_IQ_N,         0,          CC_P_ALWAYS,  CC_F_NONE),
+     95: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_ID_N_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
+    // preset or move negative-sequence integrators
+     96: cc_step(1, A_REG,  CC_R_XD_N,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     97: cc_step(0, A_EXT,  CC_A_VN_D,          B_EXT,  CC_B_MOVE,          14,             CC_R_XD_N,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
+     98: cc_step(1, A_REG,  CC_R_XQ_N,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     99: cc_step(0, A_EXT,  CC_A_VN_Q,          B_EXT,  CC_B_MOVE,          14,             CC_R_XQ_N,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
     // negative-sequence integrators
-     98: cc_step(1, A_REG,  CC_R_XD_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     99: cc_step(0, A_REG,  CC_R_ED_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    100: cc_step(0, A_REG,  CC_R_TRACK_DN,      B_COEF, CC_K_TRACK,         14,             CC_R_XD_N,           CC_LIM_INT, CC_P_INT_DN,  CC_F_NONE),
-    101: cc_step(1, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    102: cc_step(0, A_REG,  CC_R_EQ_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    103: cc_step(0, A_REG,  CC_R_TRACK_QN,      B_COEF, CC_K_TRACK,         14,             CC_R_XQ_N,           CC_LIM_INT, CC_P_INT_QN,  CC_F_NONE),
+    100: cc_step(1, A_REG,  CC_R_XD_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    101: cc_step(0, A_REG,  CC_R_ED_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_R_XD_N,           CC_LIM_INT, CC_P_INT_DN,  CC_F_NONE),
+    102: cc_step(1, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    103: cc_step(0, A_REG,  CC_R_EQ_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_R_XQ_N,           CC_LIM_INT, CC_P_INT_QN,  CC_F_NONE),
     // negative-sequence outputs
     104: cc_step(1, A_REG,  CC_R_EF_D_N,        B_COEF, CC_K_KP_N,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
     105: cc_step(0, A_REG,  CC_R_XD_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
@@ -368,15 +366,13 @@ localparam step_t CC_TABLE[CC_N_STEPS] = '{
     109: cc_step(0, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
     110: cc_step(0, A_EXT,  CC_A_VN_Q,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
     111: cc_step(0, A_REG,  CC_R_W_ID_N_NEG,    B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_NQ,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UQ_N),
-    // DDSRF filters
-    112: cc_step(1, A_REG,  CC_R_FILT_ID_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    113: cc_step(0, A_REG,  CC_R_ID_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
-    114: cc_step(1, A_REG,  CC_R_FILT_IQ_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    115: cc_step(0, A_REG,  CC_R_IQ_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
-    116: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    117: cc_step(0, A_REG,  CC_R_ID_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
-    118: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    119: cc_step(0, A_REG,  CC_R_IQ_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    // DDSRF filters of iq+, id- and iq-
+    112: cc_step(1, A_REG,  CC_R_FILT_IQ_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    113: cc_step(0, A_REG,  CC_R_IQ_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    114: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    115: cc_step(0, A_REG,  CC_R_ID_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    116: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    117: cc_step(0, A_REG,  CC_R_IQ_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
     default: STEP_NOP
 };
 // verilog_format: on

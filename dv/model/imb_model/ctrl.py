@@ -117,12 +117,14 @@ class Unit:
 
 class CcUnit(Unit):
     name = "cc"
-    carried = ("run_r", "host_ref_r")
+    carried = ("run_r", "run_last_r", "host_ref_r", "k_ff_last", "k_ff_seen")
 
     # bank words of the host references id+, iq+, id-, iq-
     HOST_REF_WORDS = (19, 20, 23, 24)
     INT_MAX_WORD = 17
     OUT_MAX_WORD = 18
+    K_FF_WORD = 15
+    GAIN_ONE = 1 << 14
 
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.cc_table(), [0] * ctrl.reg_counts["cc"], exact)
@@ -131,10 +133,45 @@ class CcUnit(Unit):
     def reset(self):
         super().reset()
         self.host_ref_r = 0
+        self.run_last_r = 0
+        self.k_ff_last = 0
+        self.k_ff_seen = 0
 
     def start(self, inputs):
+        self.run_last_r = self.run_r
         super().start(inputs)
         self.host_ref_r = outer_mode(inputs.outer_cfg) & 1
+
+    def k_ff(self):
+        return to_signed(self.coef(self.K_FF_WORD), 18)
+
+    def _sat18(self, value):
+        return value if self.exact else sat(value, 18)
+
+    def keep_b(self):
+        """B_EXT 5: 1.0 in Q3.14 while running, else 0."""
+        return self.GAIN_ONE if self.run_r else 0
+
+    def move_b(self):
+        """B_EXT 6: old minus new k_ff while running, else 1 - k_ff."""
+        if not self.run_r:
+            return self._sat18(self.GAIN_ONE - self.k_ff())
+        if not self.k_ff_seen:
+            return 0
+        return self._sat18(self.k_ff_last - self.k_ff())
+
+    def side(self, clock):
+        # keep k_ff in the clock of o_done
+        if clock + 1 == self.engine.done_clock():
+            self.k_ff_last = self.k_ff()
+            self.k_ff_seen = 1
+
+    def feedback(self):
+        """dv_d, dv_q, compare backstop and radial backstop, taken after a running tick only."""
+        mod = self.ctrl.mod
+        if not self.run_last_r:
+            return 0, 0, 0, 0
+        return mod.dv_d_cur, mod.dv_q_cur, mod.sat_cur, mod.backstop_cur
 
     def references(self):
         if self.host_ref_r:
@@ -157,6 +194,8 @@ class CcUnit(Unit):
             return sync.sin_cur * 16
         if 11 <= index <= 14:
             return self.references()[index - 11]
+        if index in (15, 16):
+            return self.feedback()[index - 15]
         return 0
 
     def omega_b(self):
@@ -176,7 +215,9 @@ class CcUnit(Unit):
         if index == 4:
             return -self.omega_b() if self.exact else sat(-self.omega_b(), 18)
         if index == 5:
-            return self.ctrl.mod.scale_cur - 65536
+            return self.keep_b()
+        if index == 6:
+            return self.move_b()
         return 0
 
     def limit(self, pair):
@@ -187,12 +228,15 @@ class CcUnit(Unit):
 
     def cond(self, index, number):
         flags = self.engine.flags
-        saturated = self.ctrl.mod.sat_cur
+        _, _, saturated, backstop = self.feedback()
         if index == 0:
             return self.run_r
         if 1 <= index <= 4:
             error, output = ((0, 2), (1, 3), (4, 6), (5, 7))[index - 1]
-            return self.run_r and not (saturated and flags[error] == flags[output])
+            held = saturated and flags[error] == flags[output]
+            if index >= 3:
+                held = held or backstop
+            return int(self.run_r and not held)
         return 0
 
     def error_output_signs(self):
@@ -226,6 +270,9 @@ class ModUnit(Unit):
         self.scale_next = self.SCALE_ONE
         self.scale_due = None
         self.shadow = None
+        self.dv_d_cur = 0
+        self.dv_q_cur = 0
+        self.backstop_cur = 0
 
     def start(self, inputs):
         super().start(inputs)
@@ -233,6 +280,9 @@ class ModUnit(Unit):
         self.limit_cur = self.limit_next
         self.sat_cur = self.sat_next
         self.scale_cur = self.scale_next
+        self.dv_d_cur = 0
+        self.dv_q_cur = 0
+        self.backstop_cur = self.limit_cur
         self.scale_due = None
         self.shadow = None
 

@@ -10,7 +10,7 @@ SQRT3 = math.sqrt(3.0)
 
 # registers of the integer model that the check reads, from doc/cc.rst
 DECOUPLED = (17, 18, 35, 36)
-INTEGRATORS = (28, 29, 41, 42)
+INTEGRATORS = (28, 29, 41, 27)
 OUTPUTS = (30, 31, 32, 33)
 FILTERS = (37, 38, 39, 40)
 DAMPING = (21, 22)
@@ -36,12 +36,15 @@ def clamp(value, limit):
 class CcFloat:
     """One tick of imb_cc from the equations of its Controller section."""
 
-    def tick(self, raw, norm, bank, trig, omega, vp_dq, vn_dq, refs, scale, saturated, run,
-             before, flags, flags_before):
+    def tick(self, raw, norm, bank, trig, omega, vp_dq, vn_dq, refs, feedback, run, before,
+             flags, flags_before, k_ff_before=None):
         """Returns the damping term, decoupled currents, integrators, outputs and filters.
 
-        before holds the register words of the previous tick, flags the engine
-        flags of this tick and flags_before those of the previous tick.
+        feedback is (dv_d, dv_q, sat, backstop) as taken in this tick, so all
+        zero after a stopped tick. before holds the register words of the
+        previous tick, flags the engine flags of this tick and flags_before
+        those of the previous tick. k_ff_before is the k_ff word of the
+        previous tick, None after reset.
         """
         shift, mant = (norm >> 27) & 0x1F, (norm >> 9) & 0x3FFFF
         currents = []
@@ -69,22 +72,30 @@ class CcFloat:
         id_n, iq_n = id_n - c2 * fd_p + s2 * fq_p, iq_n - s2 * fd_p - c2 * fq_p
         decoupled = (id_p, iq_p, id_n, iq_n)
 
-        # errors, tracking differences and integrators
+        # errors, preset or gain move, and integrators
         errors = [ref - value for ref, value in zip(refs, decoupled)]
-        tracking = [(scale / TRIG_ONE - 1) * q_value(before[index]) for index in OUTPUTS]
+        dv_d, dv_q, saturated, backstop = feedback
+        tracking = (q_value(dv_d), q_value(dv_q), 0.0, 0.0)
+        voltages = tuple(vp_dq) + tuple(vn_dq)
         gains = (coef(bank[13], KI_ONE),) * 2 + (coef(bank[22], KI_ONE),) * 2
+        k_ff = coef(bank[15])
+        k_ff_old = k_ff if k_ff_before is None else coef(k_ff_before)
         int_max = q_value(bank[17])
         integrators = []
         for axis in range(4):
             error_flag, output_flag = ((0, 2), (1, 3), (4, 6), (5, 7))[axis]
             held = saturated and flags[error_flag] == flags_before[output_flag]
-            previous = q_value(before[INTEGRATORS[axis]])
+            if axis >= 2:
+                held = held or backstop
             if not run:
-                integrators.append(0.0)
-            elif held:
-                integrators.append(previous)
+                integrators.append(clamp((1 - k_ff) * voltages[axis], int_max))
+                continue
+            moved = clamp(q_value(before[INTEGRATORS[axis]])
+                          + (k_ff_old - k_ff) * voltages[axis], int_max)
+            if held:
+                integrators.append(moved)
             else:
-                integrators.append(clamp(previous + gains[axis] * errors[axis]
+                integrators.append(clamp(moved + gains[axis] * errors[axis]
                                          + coef(bank[27]) * tracking[axis], int_max))
 
         # outputs of both frames
@@ -121,18 +132,41 @@ class CcCheck:
     GROUPS = {DAMPING: "damping term", DECOUPLED: "decoupled currents",
               INTEGRATORS: "integrators", OUTPUTS: "voltage references", FILTERS: "DDSRF filters"}
 
+    EVENTS = ("integrators preset, run low", "first tick with run high",
+              "k_ff changed with run high", "k_ff changed with run low")
+
     def __init__(self):
         self.cc = CcFloat()
         self.worst = dict.fromkeys(self.GROUPS, 0.0)
         self.where = dict.fromkeys(self.GROUPS, "")
+        self.events = dict.fromkeys(self.EVENTS, 0)
         self.ticks = 0
         self.new_run()
+
+    def feedback(self, model):
+        """Modulator feedback of the previous tick, taken only after a running tick."""
+        mod = model.mod
+        if not self.run_before:
+            return 0, 0, 0, 0
+        return mod.dv_d_cur, mod.dv_q_cur, mod.sat_cur, mod.backstop_cur
+
+    def count(self, tick):
+        run = tick.run & 1
+        changed = coef(tick.banks["cc"][15]) != coef(self.k_ff_before)
+        if not run:
+            self.events["integrators preset, run low"] += 1
+        elif not self.run_before:
+            self.events["first tick with run high"] += 1
+        if changed:
+            self.events["k_ff changed with run high" if run else "k_ff changed with run low"] += 1
 
     SETTLE_TICKS = 300
 
     def new_run(self):
         self.before = None
         self.flags_before = None
+        self.k_ff_before = None
+        self.run_before = 0
         self.settling = 0
 
     def __call__(self, tick, model, out):
@@ -150,6 +184,8 @@ class CcCheck:
             self.compare(tick, model, out, words, flags)
         self.before = words
         self.flags_before = flags
+        self.k_ff_before = tick.banks["cc"][15]
+        self.run_before = tick.run & 1
 
     def compare(self, tick, model, out, words, flags):
         cc = model.cc
@@ -163,8 +199,9 @@ class CcCheck:
             trig=(sync.cos_cur, sync.sin_cur), omega=sync.omega_cur,
             vp_dq=(q_value(sync.regs[27]), q_value(sync.regs[28])),
             vn_dq=(q_value(sync.regs[29]), q_value(sync.regs[30])), refs=refs,
-            scale=model.mod.scale_cur, saturated=model.mod.sat_cur, run=cc.run_r,
-            before=self.before, flags=flags, flags_before=self.flags_before)
+            feedback=self.feedback(model), run=tick.run & 1, before=self.before, flags=flags,
+            flags_before=self.flags_before, k_ff_before=self.k_ff_before)
+        self.count(tick)
         for group, values in expected.items():
             for index, value in zip(group, values):
                 error = abs(value - q_value(words[index])) / max(1.0, abs(value))

@@ -240,16 +240,21 @@ module tb_cc;
   real cos_used;
 
   // Modulator feedback of the previous tick
-  real scale;
+  real dv_d;
+  real dv_q;
+  bit  backstop;
   bit  sat;
 
   task automatic set_mod();
     mod_exp = '0;
-    mod_exp.scale_cur = coef_t'(round_real(scale * 65536.0));
+    mod_exp.dv_d_cur = q_t'(q_word(dv_d));
+    mod_exp.dv_q_cur = q_t'(q_word(dv_q));
+    mod_exp.backstop_cur = backstop;
     mod_exp.sat_cur = sat;
-    mod_exp.limit_cur = sat || (mod_exp.scale_cur != TRIG_ONE);
+    mod_exp.limit_cur = sat || backstop || mod_exp.dv_d_cur != '0 || mod_exp.dv_q_cur != '0;
     mod_exp.limit_cur_valid = 1'b1;
-    scale = real'(mod_exp.scale_cur) / 65536.0;
+    dv_d = to_real(mod_exp.dv_d_cur);
+    dv_q = to_real(mod_exp.dv_q_cur);
   endtask
 
   // Pick the 1/R^3 mantissa and shift for an OSR
@@ -319,10 +324,17 @@ module tb_cc;
   real model_damp_alpha;
   real model_damp_beta;
 
+  bit  model_run_last;
+  bit  model_k_ff_seen;
+  real model_k_ff_last;
+
   task automatic model_reset();
     model_x = '{0.0, 0.0, 0.0, 0.0};
     model_u = '{0.0, 0.0, 0.0, 0.0};
     model_f = '{0.0, 0.0, 0.0, 0.0};
+    model_run_last = 1'b0;
+    model_k_ff_seen = 1'b0;
+    model_k_ff_last = 0.0;
   endtask
 
   // Axes are d+, q+, d-, q- in this order
@@ -333,10 +345,13 @@ module tb_cc;
     real cos2;
     real ref_axis[4];
     real gain_i[4];
-    real track;
+    real track[4];
+    real voltage[4];
+    real k_ff_old;
     real error_filtered_d;
     real error_filtered_q;
     bit  push;
+    bit  held;
     model_alpha = (2.0 * current[0] - current[1] - current[2]) / 3.0;
     model_beta = (current[1] - current[2]) / SQRT3;
     ic_alpha = (2.0 * current[3] - current[4] - current[5]) / 3.0;
@@ -364,15 +379,29 @@ module tb_cc;
     error_filtered_d = ref_axis[2] - model_f[2];
     error_filtered_q = ref_axis[3] - model_f[3];
 
-    // Integrators with back-calculation and the backstop rule
+    // Preset or gain move, then integrators with tracking and the hold rules
     gain_i = '{ki_ts, ki_ts, ki_ts_n, ki_ts_n};
+    track = '{dv_d, dv_q, 0.0, 0.0};
+    voltage = '{to_real(q_t'(q_word(vp_d))), to_real(q_t'(q_word(vp_q))),
+                to_real(q_t'(q_word(vn_d))), to_real(q_t'(q_word(vn_q)))};
+    k_ff_old = model_k_ff_seen ? model_k_ff_last : k_ff;
     for (int axis = 0; axis < 4; axis++) begin
-      track = (scale - 1.0) * model_u[axis];
       push = (model_e[axis] < 0.0) == (model_u[axis] < 0.0);
-      if (!run_tick) model_x[axis] = 0.0;
-      else if (!(sat && push))
-        model_x[axis] = clip(model_x[axis] + gain_i[axis] * model_e[axis] + k_track * track, int_max);
+      held = model_run_last && sat && push;
+      if (axis >= 2) held = held || (model_run_last && backstop);
+      if (!run_tick) begin
+        model_x[axis] = clip((1.0 - k_ff) * voltage[axis], int_max);
+      end else begin
+        model_x[axis] = clip(model_x[axis] + (k_ff_old - k_ff) * voltage[axis], int_max);
+        if (!held) begin
+          model_x[axis] = clip(model_x[axis] + gain_i[axis] * model_e[axis]
+                               + (model_run_last ? k_track * track[axis] : 0.0), int_max);
+        end
+      end
     end
+    model_run_last = run_tick;
+    model_k_ff_seen = 1'b1;
+    model_k_ff_last = k_ff;
 
     // Outputs
     model_u[0] = clip(kp * model_e[0] + model_x[0] + k_ff * vp_d - x_dec * omega * model_i[1],
@@ -404,9 +433,10 @@ module tb_cc;
       $fwrite(log_fd, " %08h", coef[32*word+:32]);
     end
     $fwrite(log_fd, "\n");
-    $fwrite(log_fd, "X %08h %05h %05h %08h %08h %08h %08h %05h %0d\n", sync_exp.omega_cur,
-            sync_exp.sin_cur, sync_exp.cos_cur, q_word(vp_d), q_word(vp_q), q_word(vn_d),
-            q_word(vn_q), mod_exp.scale_cur, mod_exp.sat_cur);
+    $fwrite(log_fd, "X %08h %05h %05h %08h %08h %08h %08h %08h %08h %0d %0d\n",
+            sync_exp.omega_cur, sync_exp.sin_cur, sync_exp.cos_cur, q_word(vp_d), q_word(vp_q),
+            q_word(vn_d), q_word(vn_q), mod_exp.dv_d_cur, mod_exp.dv_q_cur, mod_exp.backstop_cur,
+            mod_exp.sat_cur);
     $fwrite(log_fd, "O %08h %08h %08h %08h\n", outer_exp.id_p_ref, outer_exp.iq_p_ref,
             outer_exp.id_n_ref, outer_exp.iq_n_ref);
   endtask
@@ -533,9 +563,11 @@ module tb_cc;
   // Inductive plant in alpha-beta
   // The voltage computed in tick k is applied during tick k+1 at the
   // modulation angle, so the loop sees one tick of transport delay. The
-  // vector limit scales both sequences together, like imb_mod. The state is
-  // the alpha-beta current, and ig_d, ig_q carry all of it into the next
-  // frame.
+  // limit gives the negative sequence its share first and cuts the positive
+  // vector to the rest with d priority, and a radial limit of the total is
+  // the backstop, like imb_mod without the charging reserve and the damping
+  // term. The state is the alpha-beta current, and ig_d, ig_q carry all of
+  // it into the next frame.
   localparam int unsigned SUBSTEPS = 8;
   localparam int unsigned CYCLE_TICKS = 320;
 
@@ -548,6 +580,7 @@ module tb_cc;
   real grid_nq;
   real vector_limit;
   real request_size;
+  bit  limited;
   real history_p[CYCLE_TICKS][2];
   real history_n[CYCLE_TICKS][2];
   int  history_count;
@@ -560,7 +593,11 @@ module tb_cc;
     real v_alpha;
     real v_beta;
     real request[4];
+    real applied[4];
     real angle;
+    real negative_size;
+    real positive_limit;
+    real scale;
     int  slot;
     g = TS * OMEGA_BASE / plant_x / real'(SUBSTEPS);
     i_alpha = ig_d * $cos(theta) - ig_q * $sin(theta) + ign_d * $cos(theta) + ign_q * $sin(theta);
@@ -573,18 +610,34 @@ module tb_cc;
       i_beta = i_beta + g * (applied_beta - v_beta);
     end
 
-    // Limit the new request as imb_mod does
+    // Limit the new request and report the differences for the next tick
     request = '{to_real(cc_exp.vref_pd), to_real(cc_exp.vref_pq), to_real(cc_exp.vref_nd),
                 to_real(cc_exp.vref_nq)};
+    applied = request;
     angle = theta + 1.5 * omega * OMEGA_BASE * TS;
     v_alpha = request[0] * $cos(angle) - request[1] * $sin(angle) + request[2] * $cos(angle)
         + request[3] * $sin(angle);
     v_beta = request[0] * $sin(angle) + request[1] * $cos(angle) - request[2] * $sin(angle)
         + request[3] * $cos(angle);
     request_size = $sqrt(v_alpha * v_alpha + v_beta * v_beta);
-    scale = (request_size > vector_limit) ? vector_limit / request_size : 1.0;
-    applied_alpha = scale * v_alpha;
-    applied_beta = scale * v_beta;
+    negative_size = $sqrt(request[2] * request[2] + request[3] * request[3]);
+    backstop = 1'b0;
+    if (negative_size >= vector_limit) begin
+      scale = (request_size > vector_limit) ? vector_limit / request_size : 1.0;
+      for (int axis = 0; axis < 4; axis++) applied[axis] = scale * request[axis];
+      backstop = scale < 1.0;
+    end else begin
+      positive_limit = vector_limit - negative_size;
+      applied[0] = clip(request[0], positive_limit);
+      applied[1] = clip(request[1], $sqrt(positive_limit ** 2 - applied[0] ** 2));
+    end
+    dv_d = applied[0] - request[0];
+    dv_q = applied[1] - request[1];
+    limited = backstop || dv_d != 0.0 || dv_q != 0.0;
+    applied_alpha = applied[0] * $cos(angle) - applied[1] * $sin(angle) + applied[2] * $cos(angle)
+        + applied[3] * $sin(angle);
+    applied_beta = applied[0] * $sin(angle) + applied[1] * $cos(angle) - applied[2] * $sin(angle)
+        + applied[3] * $cos(angle);
 
     // Move to the next tick and keep one grid cycle of both projections
     theta = theta + omega * OMEGA_BASE * TS;
@@ -636,7 +689,10 @@ module tb_cc;
     end
     plant_x = 0.14;
     vector_limit = 10.0;
-    scale = 1.0;
+    dv_d = 0.0;
+    dv_q = 0.0;
+    backstop = 1'b0;
+    limited = 1'b0;
     sat = 1'b0;
     osr = 256;
   endtask
@@ -935,16 +991,34 @@ module tb_cc;
     check_close({label, " xq-"}, to_real(regs[CC_R_XQ_N]), model_x[3], 5.0e-6);
   endtask
 
-  function automatic bit integrators_zero();
-    return regs[CC_R_XD_P] == '0 && regs[CC_R_XQ_P] == '0 && regs[CC_R_XD_N] == '0
-        && regs[CC_R_XQ_N] == '0;
+  function automatic real integrator(input int axis);
+    return to_real(regs[axis < 2 ? CC_R_XD_P + axis : (axis == 2 ? CC_R_XD_N : CC_R_XQ_N)]);
   endfunction
 
-  task automatic case_hold();
-    $display("cc: integrators of both frames held while run is low");
+  // Independent preset value of one axis, rounded as the engine rounds it
+  function automatic real preset_value(input int axis);
+    real voltage[4];
+    longint product;
+    voltage = '{vp_d, vp_q, vn_d, vn_q};
+    product = longint'(q_t'(q_word(voltage[axis]))) * longint'(coef_t'(coef_word(1.0 - k_ff, 14)));
+    return clip(real'((product + 8192) >>> 14) * LSB, int_max);
+  endfunction
+
+  task automatic check_preset(input string label);
+    for (int axis = 0; axis < 4; axis++) begin
+      check_close($sformatf("%s integrator %0d", label, axis), integrator(axis),
+                  preset_value(axis), 0.5 * LSB);
+    end
+  endtask
+
+  // Integrators preset to (1 - k_ff) v-dq while run is low
+  task automatic case_preset();
+    real first_vd;
+    real first_vq;
+    $display("cc: integrators preset to (1 - k_ff) v-dq every tick while run is low");
     ki_ts  = 0.005;
     ki_ts_n = 0.005;
-    k_ff   = 1.0;
+    k_ff   = 0.5;
     icap_d = 0.0;
     icap_q = 0.0;
     ig_d   = 0.02;
@@ -952,43 +1026,70 @@ module tb_cc;
     ign_d  = 0.03;
     ign_q  = -0.01;
     build_bank();
+
+    // feedback of a stopped tick must be ignored at the release
+    dv_d = -0.2;
+    dv_q = 0.1;
+    backstop = 1'b1;
+    sat = 1'b1;
     for (int index = 0; index < 300; index++) begin
+      vp_d = 0.95 + 0.1 * $sin(0.05 * index);
+      vp_q = 0.05 * $cos(0.07 * index);
+      vn_d = 0.1 * $sin(0.03 * index);
+      vn_q = -0.08 + 0.02 * $cos(0.11 * index);
+      if (index == 150) begin
+        k_ff = 0.75;
+        build_bank();
+      end
       do_tick(1'b0);
       turn();
-      if (!integrators_zero()) fail($sformatf("integrator moved while stopped in tick %0d", tick));
+      check_preset($sformatf("tick %0d", tick));
     end
+    $display("cc: preset xd+ %f xq+ %f xd- %f xq- %f for v+ (%f, %f) v- (%f, %f)", integrator(0),
+             integrator(1), integrator(2), integrator(3), vp_d, vp_q, vn_d, vn_q);
 
-    $display("cc: release on the first tick with run high");
+    $display("cc: first tick with run high applies the grid voltage");
     do_tick(1'b1);
     turn();
-    check_integrators("released");
-    check_close("released xd+ size", to_real(regs[CC_R_XD_P]), -ki_ts * 0.02, 0.05 * ki_ts * 0.02);
-    check_close("released xd- size", to_real(regs[CC_R_XD_N]), -ki_ts_n * 0.03,
-                0.05 * ki_ts_n * 0.03);
+    check_integrators("first tick");
+    first_vd = to_real(cc_exp.vref_pd) - kp * model_e[0] + x_dec * omega * model_i[1];
+    first_vq = to_real(cc_exp.vref_pq) - kp * model_e[1] - x_dec * omega * model_i[0];
+    $display("cc: first vref+ less kp e and decoupling (%f, %f) against v+ (%f, %f)", first_vd,
+             first_vq, vp_d, vp_q);
+    check_close("first vref d+ at the grid voltage", first_vd, vp_d, 0.001);
+    check_close("first vref q+ at the grid voltage", first_vq, vp_q, 0.001);
+    check_close("first tick xd+ from the preset", integrator(0),
+                preset_value(0) + ki_ts * model_e[0], 2.0e-5);
+    check_close("first tick xd- from the preset", integrator(2),
+                preset_value(2) + ki_ts_n * model_e[2], 2.0e-5);
     do_tick(1'b1);
     turn();
     check_integrators("second tick");
 
     $display("cc: run sampled at the frame strobe");
+    dv_d = 0.0;
+    dv_q = 0.0;
+    backstop = 1'b0;
+    sat = 1'b0;
     toggle_run = 1'b1;
     do_tick(1'b1);
     turn();
     toggle_run = 1'b0;
     check_integrators("run dropped mid-tick");
-    if (integrators_zero()) fail("integrators cleared by a run change after F");
     do_tick(1'b0);
     turn();
-    if (!integrators_zero()) fail("integrator not back to zero");
+    check_preset("stopped again");
     toggle_run = 1'b1;
     do_tick(1'b0);
     turn();
     toggle_run = 1'b0;
-    if (!integrators_zero()) fail("integrator moved in a stopped tick");
+    check_preset("run raised mid-tick");
   endtask
 
-  // Compare backstop: freeze when pushing, as the old limit rule did
+  // Compare backstop on both frames, radial backstop on the negative frame
   task automatic case_backstop();
     q_t held[4];
+    q_t previous[4];
     $display("cc: compare backstop held, integrators of both frames frozen while pushing");
     kp = 0.5;
     ki_ts = 0.01;
@@ -1025,6 +1126,26 @@ module tb_cc;
     end
     sat = 1'b0;
 
+    $display("cc: radial backstop holds the negative frame only");
+    do_tick(1'b1);
+    backstop = 1'b1;
+    for (int index = 0; index < 30; index++) begin
+      previous = '{regs[CC_R_XD_P], regs[CC_R_XQ_P], regs[CC_R_XD_N], regs[CC_R_XQ_N]};
+      do_tick(1'b1);
+      if (regs[CC_R_XD_N] != previous[2] || regs[CC_R_XQ_N] != previous[3]) begin
+        fail($sformatf("negative integrator moved after the radial backstop in tick %0d", tick));
+      end
+      if (regs[CC_R_XD_P] == previous[0] || regs[CC_R_XQ_P] == previous[1]) begin
+        fail($sformatf("positive integrator held by the radial backstop in tick %0d", tick));
+      end
+    end
+    backstop = 1'b0;
+    previous = '{regs[CC_R_XD_P], regs[CC_R_XQ_P], regs[CC_R_XD_N], regs[CC_R_XQ_N]};
+    do_tick(1'b1);
+    if (regs[CC_R_XD_N] == previous[2] || regs[CC_R_XQ_N] == previous[3]) begin
+      fail("negative integrator still held after the radial backstop cleared");
+    end
+
     $display("cc: integrator clamp");
     id_ref  = 1.0;
     iq_ref  = -1.0;
@@ -1041,15 +1162,16 @@ module tb_cc;
     if (regs[CC_R_XQ_N] != ~q_t'(q_word(int_max))) fail("xq- not at its low clamp");
   endtask
 
-  // Back-calculation against the scale of imb_mod
+  // Back-calculation against the per-axis differences of imb_mod
   task automatic case_tracking();
     real x_before[4];
-    real request[4];
     real expected;
     real gain_i[4];
+    real track[4];
+    real dv_set[6][2];
     real peak;
-    real worst_excess;
-    $display("cc: tracking term against a fixed limit scale");
+    int  limited_ticks;
+    $display("cc: tracking term against fixed differences in both axes");
     kp = 0.5;
     ki_ts = 0.01;
     kp_n = 0.5;
@@ -1063,23 +1185,22 @@ module tb_cc;
     ign_q = -0.1;
     build_bank();
     gain_i = '{ki_ts, ki_ts, ki_ts_n, ki_ts_n};
+    dv_set = '{'{-0.3, 0.0}, '{0.0, 0.25}, '{-0.1, -0.2}, '{0.15, 0.05}, '{-0.6, 0.4}, '{0.0, 0.0}};
     for (int index = 0; index < 4; index++) do_tick(1'b1);
     for (int index = 0; index < 6; index++) begin
-      scale = 0.25 + 0.15 * index;
-      x_before = '{to_real(regs[CC_R_XD_P]), to_real(regs[CC_R_XQ_P]), to_real(regs[CC_R_XD_N]),
-                 to_real(regs[CC_R_XQ_N])};
-      request = '{to_real(regs[CC_R_VREF_PD]), to_real(regs[CC_R_VREF_PQ]),
-                  to_real(regs[CC_R_VREF_ND]), to_real(regs[CC_R_VREF_NQ])};
+      dv_d = dv_set[index][0];
+      dv_q = dv_set[index][1];
+      x_before = '{integrator(0), integrator(1), integrator(2), integrator(3)};
       do_tick(1'b1);
+      track = '{dv_d, dv_q, 0.0, 0.0};
       for (int axis = 0; axis < 4; axis++) begin
-        expected = x_before[axis] + gain_i[axis] * model_e[axis]
-            + k_track * (scale - 1.0) * request[axis];
-        check_close($sformatf("scale %4.2f axis %0d integrator", scale, axis),
-                    to_real(regs[axis < 2 ? CC_R_XD_P + axis : CC_R_XD_N + axis - 2]), expected,
-                    2.0e-5);
+        expected = x_before[axis] + gain_i[axis] * model_e[axis] + k_track * track[axis];
+        check_close($sformatf("dv (%5.2f, %5.2f) axis %0d integrator", dv_d, dv_q, axis),
+                    integrator(axis), expected, 2.0e-5);
       end
     end
-    scale = 1.0;
+    dv_d = 0.0;
+    dv_q = 0.0;
 
     $display("cc: step into the vector limit with the reset gains, and recovery");
     model_reset();
@@ -1099,21 +1220,21 @@ module tb_cc;
       do_tick(1'b1);
       plant_step();
     end
-    id_ref = 1.0;
+    iq_ref = -0.8;
     build_bank();
-    worst_excess = 0.0;
     peak = 0.0;
+    limited_ticks = 0;
     for (int index = 0; index < 300; index++) begin
       do_tick(1'b1);
       plant_step();
-      if (request_size - vector_limit > worst_excess) worst_excess = request_size - vector_limit;
+      if (limited) limited_ticks++;
       for (int axis = 0; axis < 4; axis++) begin
         if (abs_real(model_x[axis]) > peak) peak = abs_real(model_x[axis]);
       end
     end
-    $display("cc: at the limit id+ %f iq+ %f, scale %f, request up to %f pu above the limit, integrators within %f pu",
-             cycle_mean(1'b0, 0), cycle_mean(1'b0, 1), scale, worst_excess, peak);
-    if (!(scale < 1.0)) fail("the step did not hold the vector limit");
+    $display("cc: at the limit id+ %f iq+ %f, dv (%f, %f), limited in %0d of 300 ticks, integrators within %f pu",
+             cycle_mean(1'b0, 0), cycle_mean(1'b0, 1), dv_d, dv_q, limited_ticks, peak);
+    if (!limited) fail("the step did not hold the vector limit");
     if (peak > int_max) fail("integrator beyond int_max");
 
     $display("cc: limit raised, recovery");
@@ -1122,12 +1243,125 @@ module tb_cc;
     for (int index = 0; index < 400; index++) begin
       do_tick(1'b1);
       plant_step();
-      if (ig_d > peak) peak = ig_d;
+      if (-ig_q > peak) peak = -ig_q;
     end
-    $display("cc: id+ settles at %f, peak %f", cycle_mean(1'b0, 0), peak);
-    check_close("recovered id+", cycle_mean(1'b0, 0), id_ref, 0.02);
-    if (peak > id_ref * 1.05) fail("overshoot above 5 % after the limit");
-    if (scale < 1.0) fail("still limited at the end");
+    $display("cc: iq+ settles at %f, peak %f", cycle_mean(1'b0, 1), -peak);
+    check_close("recovered iq+", cycle_mean(1'b0, 1), iq_ref, 0.02);
+    if (peak > -iq_ref * 1.05) fail("overshoot above 5 % after the limit");
+    if (limited) fail("still limited at the end");
+  endtask
+
+  // Commit of a new k_ff: move by (old - new) v-dq in the first tick after it
+  task automatic commit_k_ff(input real value, input bit run_tick, input string label);
+    real x_before[4];
+    real v_before[4];
+    real old_k_ff;
+    real voltage[4];
+    real expected;
+    real gain_i[4];
+    gain_i = '{ki_ts, ki_ts, ki_ts_n, ki_ts_n};
+    voltage = '{to_real(q_t'(q_word(vp_d))), to_real(q_t'(q_word(vp_q))),
+                to_real(q_t'(q_word(vn_d))), to_real(q_t'(q_word(vn_q)))};
+    x_before = '{integrator(0), integrator(1), integrator(2), integrator(3)};
+    v_before = '{to_real(cc_exp.vref_pd), to_real(cc_exp.vref_pq), to_real(cc_exp.vref_nd),
+                 to_real(cc_exp.vref_nq)};
+    old_k_ff = k_ff;
+    k_ff = value;
+    build_bank();
+    do_tick(run_tick);
+    turn();
+    $display("cc: %s, k_ff %4.2f to %4.2f: vref+ (%f, %f) to (%f, %f), xd+ %f to %f", label,
+             old_k_ff, k_ff, v_before[0], v_before[1], to_real(cc_exp.vref_pd),
+             to_real(cc_exp.vref_pq), x_before[0], integrator(0));
+    for (int axis = 0; axis < 4; axis++) begin
+      if (run_tick) begin
+        expected = x_before[axis] + (old_k_ff - k_ff) * voltage[axis] + gain_i[axis] * model_e[axis];
+        check_close($sformatf("%s integrator %0d", label, axis), integrator(axis), expected, 2.0e-5);
+      end else begin
+        check_close($sformatf("%s integrator %0d", label, axis), integrator(axis),
+                    preset_value(axis), 0.5 * LSB);
+      end
+    end
+  endtask
+
+  // Request of the last tick and its change from the tick before
+  real request_last[4];
+  real request_step[4];
+
+  task automatic note_request();
+    real seen[4];
+    seen = '{to_real(cc_exp.vref_pd), to_real(cc_exp.vref_pq), to_real(cc_exp.vref_nd),
+             to_real(cc_exp.vref_nq)};
+    for (int axis = 0; axis < 4; axis++) request_step[axis] = seen[axis] - request_last[axis];
+    request_last = seen;
+  endtask
+
+  task automatic case_gain();
+    real step_before[4];
+    $display("cc: bumpless k_ff change");
+    kp = 0.5;
+    ki_ts = 0.002;
+    kp_n = 0.5;
+    ki_ts_n = 0.002;
+    k_ff = 0.5;
+    host_ref = 1'b1;
+    id_ref = 0.2;
+    iq_ref = -0.6;
+    id_n_ref = 0.05;
+    iq_n_ref = 0.0;
+    ig_d = 0.2;
+    ig_q = -0.6;
+    ign_d = 0.05;
+    vp_d = 1.0;
+    vp_q = 0.02;
+    vn_d = 0.12;
+    vn_q = -0.05;
+    build_bank();
+    for (int index = 0; index < 20; index++) begin
+      do_tick(1'b0);
+      turn();
+    end
+    for (int index = 0; index < 300; index++) begin
+      do_tick(1'b1);
+      turn();
+      note_request();
+    end
+
+    // the request keeps moving by its slow drift and takes no step
+    for (int pass = 0; pass < 2; pass++) begin
+      step_before = request_step;
+      commit_k_ff(pass == 0 ? 1.0 : 0.5, 1'b1, "commit while running");
+      note_request();
+      for (int axis = 0; axis < 4; axis++) begin
+        check_close($sformatf("request step of axis %0d at the commit", axis), request_step[axis],
+                    step_before[axis], 1.0e-4);
+      end
+      step_before = request_step;
+      do_tick(1'b1);
+      turn();
+      note_request();
+      check_integrators("tick after the commit");
+      for (int axis = 0; axis < 4; axis++) begin
+        check_close($sformatf("request step of axis %0d after the commit", axis),
+                    request_step[axis], step_before[axis], 1.0e-4);
+      end
+    end
+
+    $display("cc: trip in the tick of a commit");
+    commit_k_ff(0.8, 1'b0, "commit with a trip");
+    do_tick(1'b0);
+    turn();
+    check_preset("tick after the tripped commit");
+
+    $display("cc: gates enabled in the first tick after a commit");
+    commit_k_ff(0.6, 1'b1, "commit at enable");
+    check_close("enabled xd+ at (1 - new k_ff) v", integrator(0),
+                (1.0 - k_ff) * vp_d + ki_ts * model_e[0], 2.0e-5);
+    check_close("enabled xd- at (1 - new k_ff) v", integrator(2),
+                (1.0 - k_ff) * vn_d + ki_ts_n * model_e[2], 2.0e-5);
+
+    $display("cc: commit that keeps k_ff");
+    commit_k_ff(0.6, 1'b1, "same k_ff");
   endtask
 
   // Reference source: imb_outer by default, the bank with host_ref
@@ -1210,9 +1444,10 @@ module tb_cc;
       "decoupling": case_decoupling();
       "step": case_step();
       "nseq_step": case_nseq_step();
-      "hold": case_hold();
+      "preset": case_preset();
       "backstop": case_backstop();
       "tracking": case_tracking();
+      "gain": case_gain();
       "refs": case_refs();
       default: fail($sformatf("unknown case %s", test_case));
     endcase

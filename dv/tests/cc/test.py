@@ -13,8 +13,8 @@ N_FLAGS = 8
 Q_W = 32
 COEF_W = 18
 OMEGA_SHIFT = 6
-TRIG_ONE = 1 << 16
 TRIG_PAD = 4
+GAIN_ONE = 1 << 14
 
 # step_t fields from the most significant bit down
 STEP_LAYOUT = (
@@ -26,6 +26,7 @@ STEP_LAYOUT = (
 STEP_W = sum(width for _, width in STEP_LAYOUT)
 
 # bank words read by the side logic
+K_FF = 15
 K_INT_MAX = 17
 K_OUT_MAX = 18
 K_REFS = (19, 20, 23, 24)
@@ -160,17 +161,28 @@ def doc_bank(text):
     return words
 
 
+class SideState:
+    """Side-logic registers that cross ticks: run_last_r, k_ff_last_r, k_ff_seen_r."""
+
+    def __init__(self):
+        self.run_r = 0
+        self.run_last = 0
+        self.k_ff_last = 0
+        self.k_ff_seen = 0
+
+
 class TickEnv:
     """Engine inputs and side logic of one tick, as doc/cc.rst gives them."""
 
-    def __init__(self, eng, pending):
+    def __init__(self, eng, pending, state):
         self.eng = eng
         frame = pending["frame"]
         raw = [signed(word, 26) for word in frame[:12]]
         norm = frame[12]
         self.shift = (norm >> 27) & 0x1F
         mant = (norm >> 9) & 0x3FFFF
-        omega, sin_cur, cos_cur, vp_d, vp_q, vn_d, vn_q, scale, sat = pending["side"]
+        omega, sin_cur, cos_cur, vp_d, vp_q, vn_d, vn_q, dv_d, dv_q, backstop, sat = \
+            pending["side"]
         sin_cur = signed(sin_cur, COEF_W)
         cos_cur = signed(cos_cur, COEF_W)
         self.run = pending["run"]
@@ -180,14 +192,28 @@ class TickEnv:
             refs = [signed(self.bank[word], Q_W) for word in K_REFS]
         else:
             refs = [signed(word, Q_W) for word in pending["outer"]]
+
+        # feedback of the modulator, taken only after a running tick
+        state.run_last, state.run_r = state.run_r, self.run
+        if not state.run_last:
+            dv_d = dv_q = backstop = sat = 0
         self.a_words = raw[3:9] + [signed(word, Q_W) for word in (vp_d, vp_q, vn_d, vn_q)]
-        self.a_words += [sin_cur << TRIG_PAD] + refs
+        self.a_words += [sin_cur << TRIG_PAD] + refs + [signed(dv_d, Q_W), signed(dv_q, Q_W)]
         omega = signed(omega, Q_W)
         omega_b = engine.sat((omega + (1 << (OMEGA_SHIFT - 1))) >> OMEGA_SHIFT, COEF_W)
         omega_neg = engine.sat(-omega_b, COEF_W)
-        scale_diff = signed(scale, COEF_W) - TRIG_ONE
-        self.b_words = [mant, cos_cur, sin_cur, omega_b, omega_neg, scale_diff]
+
+        # preset while stopped, gain move while running
+        k_ff = signed(self.bank[K_FF], COEF_W)
+        if not self.run:
+            keep, move = 0, engine.sat(GAIN_ONE - k_ff, COEF_W)
+        else:
+            keep = GAIN_ONE
+            move = engine.sat(state.k_ff_last - k_ff, COEF_W) if state.k_ff_seen else 0
+        state.k_ff_last, state.k_ff_seen = k_ff, 1
+        self.b_words = [mant, cos_cur, sin_cur, omega_b, omega_neg, keep, move]
         self.sat = sat
+        self.backstop = backstop
 
     def coef(self, index):
         return self.bank[index]
@@ -216,13 +242,17 @@ class TickEnv:
             return self.run
         if index in C_AXES:
             error, output = C_AXES[index]
-            return self.run and not (self.sat and flags[error] == flags[output])
+            held = self.sat and flags[error] == flags[output]
+            if index >= 3:
+                held = held or self.backstop
+            return int(self.run and not held)
         return 0
 
 
 def replay(path, table, n_regs):
     """Run every complete tick of a log through the engine model."""
     eng = engine.Engine(table, [0] * n_regs, name="cc")
+    state = SideState()
     ticks = 0
     pending = {}
     for line_number, line in enumerate(path.read_text().splitlines(), 1):
@@ -232,6 +262,7 @@ def replay(path, table, n_regs):
         kind = fields[0]
         if kind == "Z":
             eng.reset()
+            state = SideState()
             pending = {}
         elif kind == "T":
             pending = {"run": int(fields[2]), "host": int(fields[3])}
@@ -240,11 +271,12 @@ def replay(path, table, n_regs):
         elif kind == "B":
             pending["bank"] = [int(word, 16) for word in fields[1:]]
         elif kind == "X":
-            pending["side"] = [int(word, 16) for word in fields[1:9]] + [int(fields[9])]
+            pending["side"] = [int(word, 16) for word in fields[1:10]] + [int(fields[10]),
+                                                                          int(fields[11])]
         elif kind == "O":
             pending["outer"] = [int(word, 16) for word in fields[1:5]]
         elif kind == "R":
-            env = TickEnv(eng, pending)
+            env = TickEnv(eng, pending, state)
             eng.run(env)
             seen = [int(word, 16) for word in fields[1:1 + n_regs]]
             seen_flags = int(fields[1 + n_regs], 16)
