@@ -1045,10 +1045,14 @@ module imb_tb_top;
     $fclose(notes_fd);
   endtask
 
-  // Anti-windup rule of imb_cc, checked on every tick on the four axes:
-  // x = clamp(x + ki e + k_track (s - 1) v(k-1), int_max), with s the vector
-  // scale that imb_mod applied to v(k-1). Under the compare backstop an axis
-  // whose error has the sign of its previous output keeps its integrator.
+  // Anti-windup, preset and gain-move rules of imb_cc, checked on every tick on
+  // the four axes. With the gates off each integrator is clamp((1 - k_ff) v).
+  // With them on it is first moved by (old - new) k_ff v and then becomes
+  // clamp(x + ki e + k_track dv, int_max), where dv is the difference of its
+  // own axis (zero in the negative frame). The negative frame holds after the
+  // radial backstop, and under the compare backstop an axis whose error has
+  // the sign of its previous output holds. Modulator feedback counts only
+  // after a tick with the gates on.
   localparam real AW_TOLERANCE = 2.0e-5;
   localparam int AW_X[4] = '{CC_R_XD_P, CC_R_XQ_P, CC_R_XD_N, CC_R_XQ_N};
   localparam int AW_V[4] = '{CC_R_VREF_PD, CC_R_VREF_PQ, CC_R_VREF_ND, CC_R_VREF_NQ};
@@ -1060,6 +1064,7 @@ module imb_tb_top;
   bit aw_hold = 0;
   bit aw_have_prev = 0;
   bit aw_run_at_frame = 0;
+  bit aw_run_prev = 0;
   int aw_ticks = 0;
   int aw_limited = 0;
   int aw_hold_ticks = 0;
@@ -1067,6 +1072,7 @@ module imb_tb_top;
   q_t aw_x_prev[4];
   q_t aw_v_prev[4];
   q_t aw_x_start[4];
+  real aw_k_ff_prev;
   real aw_drift[4];
   real aw_x_max = 0.0;
   real aw_worst = 0.0;
@@ -1080,7 +1086,9 @@ module imb_tb_top;
     q_t x[4], v[4], e[4];
     logic [31:0] bank[CC_BANK_WORDS];
     mod_exp_t mod;
-    real ki, k_track, scale, want, int_max, miss, drift, size;
+    real ki, k_track, k_ff, k_ff_old, int_max, miss, drift, size, moved, want;
+    real grid[4], dv[4];
+    bit held, feedback;
     mod = u_dut.u_ctrl.o_mod_exp;
     for (int w = 0; w < CC_BANK_WORDS; w++) bank[w] = cc_bank_tap[w];
     for (int a = 0; a < 4; a++) begin
@@ -1088,30 +1096,44 @@ module imb_tb_top;
       v[a] = u_dut.u_ctrl.u_cc.u_eng.o_reg[AW_V[a]];
       e[a] = u_dut.u_ctrl.u_cc.u_eng.o_reg[AW_E[a]];
     end
+    grid = '{q_real(sync_exp.vp_d), q_real(sync_exp.vp_q), q_real(sync_exp.vn_d),
+             q_real(sync_exp.vn_q)};
+    k_track = real'(signed'(bank[CC_K_TRACK][17:0])) / 16384.0;
+    k_ff = real'(signed'(bank[CC_K_K_FF][17:0])) / 16384.0;
+    int_max = q_real(bank[CC_K_INT_MAX]);
+    feedback = aw_have_prev && aw_run_prev;
+    dv = '{feedback ? q_real(mod.dv_d_cur) : 0.0, feedback ? q_real(mod.dv_q_cur) : 0.0, 0.0, 0.0};
+
+    // check the preset while the gates are off
     if (!aw_run_at_frame) begin
-      aw_have_prev = 0;
-      return;
-    end
-    if (aw_have_prev) begin
+      for (int a = 0; a < 4; a++) begin
+        want = clip((1.0 - k_ff) * grid[a], -int_max, int_max);
+        miss = abs_real(q_real(x[a]) - want);
+        if (miss > aw_worst) aw_worst = miss;
+        if (miss > AW_TOLERANCE)
+          fail($sformatf("tick %0d: integrator %0s %f pu with the gates off, preset gives %f pu",
+                         u_dut.u_seq.o_tick, AW_AXIS[a], q_real(x[a]), want));
+      end
+    end else if (aw_have_prev) begin
       aw_ticks++;
       if (mod.limit_cur) aw_limited++;
       if (aw_hold) begin
         aw_hold_ticks++;
         if (mod.limit_cur) aw_hold_limited++;
       end
-      scale = 1.0;
-      k_track = real'(signed'(bank[CC_K_TRACK][17:0])) / 16384.0;
-      int_max = q_real(bank[CC_K_INT_MAX]);
+      k_ff_old = aw_k_ff_prev;
       for (int a = 0; a < 4; a++) begin
         ki = real'(signed'(bank[a < 2 ? CC_K_KI_TS : CC_K_KI_TS_N][17:0])) / 262144.0;
-        if (mod.sat_cur && e[a][31] == aw_v_prev[a][31]) want = q_real(aw_x_prev[a]);
-        else want = clip(q_real(aw_x_prev[a]) + ki * q_real(e[a]) +
-                         k_track * (scale - 1.0) * q_real(aw_v_prev[a]), -int_max, int_max);
+        held = feedback && mod.sat_cur && e[a][31] == aw_v_prev[a][31];
+        if (a >= 2 && feedback && mod.backstop_cur) held = 1;
+        moved = clip(q_real(aw_x_prev[a]) + (k_ff_old - k_ff) * grid[a], -int_max, int_max);
+        if (held) want = moved;
+        else want = clip(moved + ki * q_real(e[a]) + k_track * dv[a], -int_max, int_max);
         miss = abs_real(q_real(x[a]) - want);
         if (miss > aw_worst) aw_worst = miss;
         if (miss > AW_TOLERANCE)
-          fail($sformatf("tick %0d: integrator %0s %f pu, back-calculation gives %f pu (scale %f)",
-                         u_dut.u_seq.o_tick, AW_AXIS[a], q_real(x[a]), want, scale));
+          fail($sformatf("tick %0d: integrator %0s %f pu, back-calculation gives %f pu (dv %f)",
+                         u_dut.u_seq.o_tick, AW_AXIS[a], q_real(x[a]), want, dv[a]));
         if (aw_hold) begin
           drift = abs_real(q_real(x[a]) - q_real(aw_x_start[a]));
           if (drift > aw_drift[a]) aw_drift[a] = drift;
@@ -1122,6 +1144,8 @@ module imb_tb_top;
     end
     aw_x_prev = x;
     aw_v_prev = v;
+    aw_k_ff_prev = k_ff;
+    aw_run_prev = aw_run_at_frame;
     aw_have_prev = 1;
   endfunction
 

@@ -392,6 +392,16 @@ module tb_ctrl_random;
     legalize_banks();
   endtask
 
+  // imb_cc: commit a new feedforward gain now and then, with the gates on or off
+  int k_ff_commits = 0;
+
+  task automatic commit_k_ff();
+    cc_coef_t cc = cc_coef_t'(cc_bank);
+    cc.k_ff = 32'($urandom_range(16384, 4096));
+    cc_bank = cc;
+    k_ff_commits++;
+  endtask
+
   function automatic real q_value(logic [31:0] word);
     return real'(signed'(word)) / 1048576.0;
   endfunction
@@ -795,6 +805,7 @@ module tb_ctrl_random;
       // apex: banks and half period change here, as at a commit
       apex <= 1'b1;
       if (k > 0 && disturb(0.01)) change_banks();
+      if (k > 8 && chance(0.02)) commit_k_ff();
       if (k > 0 && (chance(0.005) || disturb(0.003))) change_outer_bank();
       if (k > 0 && !in_episode && (chance(0.002) || disturb(0.002))) change_outer_cfg();
       if (in_episode) step_episode();
@@ -838,6 +849,7 @@ module tb_ctrl_random;
         seq_stat.cause_mod, seq_stat.frame_lost, seq_stat.apex_lost);
     $display("outer runs per phase: %0d %0d %0d %0d, stage trips %0d", outer_runs[0],
              outer_runs[1], outer_runs[2], outer_runs[3], trip_count);
+    $display("k_ff commits %0d", k_ff_commits);
     line = "episodes completed:";
     for (int i = 0; i < EP_KINDS; i++)
     line = {line, $sformatf(" %s %0d,", episode_name(episode_e'(i)), episodes[i])};

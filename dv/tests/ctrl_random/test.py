@@ -180,6 +180,10 @@ for group, name in CcCheck.GROUPS.items():
 if cc_check.ticks == 0:
     print("  no tick compared")
     failures += 1
+for name, count in cc_check.events.items():
+    print(f"  {name:40s} {count:5d}{'' if count else '  never seen'}")
+    if not count:
+        failures += 1
 
 # outer references against the real-number equations, reported here and
 # checked by model_outer
