@@ -242,6 +242,14 @@ outcome is fixed as below. The unit pages give the full rules.
      - Merged into the pending one. One copy, one ``COMMIT_APPLIED`` event.
    * - Commit pending while the stage is tripped
      - Applied at the next apex as usual.
+   * - Commit that changes ``k_ff`` of imb_cc while the gates are on
+     - In the first tick after the apex, each current-controller integrator
+       moves by the old minus the new ``k_ff`` times the grid voltage of its
+       sequence, so the applied voltage does not step (doc/cc.rst).
+   * - Commit that changes ``k_ff`` with the gates off, or in the tick of a
+       trip
+     - The integrators are preset with the new ``k_ff``. The gates enabled
+       at the next frame start from that preset.
    * - Auto-offset result and a host write to the same pending offset word
      - The host value goes to the pending copy and the offset to the active
        copy.

@@ -259,6 +259,11 @@ The copy does not depend on the trip state. A commit requested while the
 gates are tripped is applied at the next apex as usual, because imb_pwm keeps
 the carrier and its apexes running while tripped.
 
+The new gains act from the frame that follows the apex. imb_cc compensates
+a change of ``k_ff`` in that tick by moving its integrators, so a new
+feedforward gain does not step the applied voltage. Every other gain takes
+effect without compensation (doc/cc.rst).
+
 A commit in mid-set
 ^^^^^^^^^^^^^^^^^^^
 

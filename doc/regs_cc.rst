@@ -50,6 +50,12 @@ from the positive-sequence ones.
 The four reference words are read only while ``OUTER_MODE.HOST_REF`` is 1.
 By default the references come from imb_outer.
 
+``k_track`` multiplies the difference between the applied and the requested
+positive-frame voltage that imb_mod returns, once per tick. Useful values lie
+between 0 and 1 (doc/cc.rst). A commit that changes ``k_ff`` moves the
+integrators in the first tick after the apex, so the applied voltage does
+not step.
+
 The DDSRF filter is a first-order low pass, ``f = k_lpf_keep * f + k_lpf *
 i`` per tick. The reset values place its corner at omega / sqrt 2 for a 50 Hz
 grid and the 62.5 us tick (``k_lpf = 1 - exp(-2 pi 50 Ts / sqrt 2)``), the

@@ -637,12 +637,15 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        link is lowered to 2 x 540 V and a reactive reference of -0.8 pu is
        held at the vector limit for 100 ticks. The limit is released by
        raising the link to 2 x 600 V, taken again at 2 x 540 V for 100 ticks
-       and released by a zero reference. On every tick with the gates on,
-       each of the four integrators must equal
-       ``clamp(x + ki e + k_track (s - 1) v(k-1), int_max)`` within 2e-5 pu
-       (doc/cc.rst), or keep its value while the compare backstop is set and
-       its error has the sign of its previous output. This rule is checked
-       in the windup cases only. After each release the
+       and released by a zero reference. On every tick each of the four
+       integrators must follow the rules of doc/cc.rst within 2e-5 pu: the
+       preset ``(1 - k_ff) v`` with the gates off, and with them on the move
+       by the old minus the new ``k_ff`` times v, then
+       ``clamp(x + ki e + k_track dv, int_max)`` with the difference of its
+       own axis (none in the negative frame), a hold of the negative frame
+       after the radial backstop and a hold of an axis whose error has the
+       sign of its previous output after the compare backstop. This rule is
+       checked in the windup cases only. After each release the
        grid current must pass the step from its value at the release to the
        reference by at most 5 %, come within 20 % of the step in 40 ticks (a
        linear step at SCR 6 takes 27 ticks to 90 %) and leave the limit
