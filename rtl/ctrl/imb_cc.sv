@@ -136,7 +136,7 @@ module imb_cc
   coef_t                  move_b;
 
   always_comb begin
-    rest_wide = (COEF_W + 1)'(GAIN_ONE) - (COEF_W + 1)'(k_ff_b);
+    rest_wide   = (COEF_W + 1)'(GAIN_ONE) - (COEF_W + 1)'(k_ff_b);
     change_wide = (COEF_W + 1)'(k_ff_last_r) - (COEF_W + 1)'(k_ff_b);
     if (rest_wide > (COEF_W + 1)'(COEF_MAX)) begin
       rest_b = COEF_MAX;
