@@ -403,11 +403,16 @@ overcorrects, and a negative value winds the integrator up. The format
 covers [-8, 8) and resolves 6.1e-5, so the reset value has four significant
 bits.
 
-The compare backstop does not change the dq voltage in a way that imb_mod
-can report, so it acts through the old rule on all four axes. In a tick
-after ``sat_cur``, an axis whose error has the sign of its previous output
-keeps its integrator, and an axis whose error opposes it integrates, which
-moves the output back towards the linear range. A held positive axis skips
+The compare backstop clips a phase voltage, which cuts both sequences in a
+way that imb_mod cannot report per axis, so it acts through the
+conditional-integration rule on all four axes. In a tick after ``sat_cur``,
+an axis whose error has the sign of its previous output keeps its
+integrator, and an axis whose error opposes it integrates, which moves the
+output back towards the linear range. This is the one case in which the
+negative frame holds without the radial backstop. The compare backstop does
+not act while the vector limit and the zero-sequence clamp of imb_mod work,
+so it does not bring back the frozen negative frame of a long positive
+limit. A held positive axis skips
 its tracking term in that tick as well. The preset and the ``k_ff`` move
 below are separate writes and are never held.
 
