@@ -280,6 +280,7 @@ class ModUnit(Unit):
         self.limit_cur = self.limit_next
         self.sat_cur = self.sat_next
         self.scale_cur = self.scale_next
+        # imb_mod reports no per-axis differences yet and flags every limit as the backstop
         self.dv_d_cur = 0
         self.dv_q_cur = 0
         self.backstop_cur = self.limit_cur
