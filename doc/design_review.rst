@@ -6,10 +6,9 @@ set of cases was raised against the plan later (rows 12 to 16). Rows 17 to 19
 came from a code review of the landed design, and rows from 20 on from a review
 of the specification of imb_outer, imb_prot, the negative-sequence controller
 and the recorder. Each row gives the failing case, its severity, the fix and
-the test or run that covers it. The fixes of rows 1 to 19 are part of the
-specification, and those from row 20 on are proposed. A row whose unit or case
-is not built yet names the test that the test plan holds for it, marked as
-planned.
+the test or run that covers it. The fixes of rows 1 to 26 are part of the
+specification. A row whose unit or case is not built yet names the test that
+the test plan holds for it, marked as planned.
 
 .. list-table::
    :header-rows: 1
@@ -217,13 +216,15 @@ planned.
        ``OUTER_SAG_ENTER`` above ``|V+|`` gives SAG in the unit and NORMAL in
        the model in the same way.
      - medium
-     - imb_outer latches ``i_tripped`` and its configuration words at F
-       together with ``run_r``, as imb_cc and imb_mod latch their own
+     - Fixed. imb_outer latches ``i_tripped`` and its configuration words
+       at F together with ``run_r``, as imb_cc and imb_mod latch their own
        inputs, so the logged values are the ones the unit uses.
-     - ``make test-outer`` (``+case=supervisor``, planned clear and
-       configuration write between F and S), ``make test-ctrl_random``
-       (planned random clears and writes inside outer ticks), ``make
-       test-top_sup_trip``
+     - ``make test-outer`` (``+case=supervisor``: a clear at F+40 and a
+       threshold write at F+100 take effect at the next F),
+       ``make test-ctrl_random`` (host clears and configuration writes
+       between F and S of random outer ticks), ``make test-model_compare``
+       (a clear inside a tick leaves the supervisor in TRIP until the next
+       F), ``make test-top_sup_trip``
    * - 21
      - With ``OUTER_RAMP`` = 0 the ramp divide gets N = D = 0 in the single
        RECOVERY tick and returns 65536. That tick has w = 1 and takes the
@@ -231,9 +232,10 @@ planned.
        ``OUTER_RAMP`` = 1 the same tick has w = 0 and keeps ``iq_hold`` and
        ``K_NEG`` times v-dq, although the page says that 0 behaves like 1.
      - low
-     - In RECOVERY the helper divides by the larger of ``OUTER_RAMP`` and 1.
+     - Fixed. In RECOVERY the helper divides by the larger of
+       ``OUTER_RAMP`` and 1, in the RTL and in the model.
      - ``make test-outer`` (``+case=supervisor``, ``OUTER_RAMP`` of 0 and 1
-       compared tick by tick with the model)
+       with a negative-sequence gain, compared tick by tick with the model)
    * - 22
      - The shadow load is checked only against F, never against the next
        apex. With T_HALF 512 and OSR 42, whose 504-clock window fits in the
@@ -243,12 +245,14 @@ planned.
        overrun. When F trails the apex by more than 264 clocks, the next copy
        of imb_outer (complete at F+247) misses its apex too.
      - medium
-     - imb_seq counts an apex between F and the load as a late overrun. The
-       measurement page states which pairs of T_HALF and OSR keep the load
+     - Fixed. imb_seq counts an apex in any clock from F to the load as a
+       late overrun and holds ``o_shadow_wr`` low in an apex clock. The
+       sequencer page states which pairs of T_HALF and OSR keep the load
        before the next apex (T_HALF at least the delay of F plus the latency
        limit and one clock).
-     - ``make test-seq`` (planned case with an apex before the request),
-       ``make test-top_osr`` (planned case at T_HALF 512 and OSR 42)
+     - ``make test-seq`` (``+case=apex`` and the port-level checker),
+       ``make formal`` (``seq_overrun``, unbounded), ``make test-top_osr``
+       (``+case=osr_short`` at T_HALF 512 and OSR 42)
    * - 23
      - After a reset the trip input is ignored for the reset value of
        ``SETTLE`` (64 clocks), whatever the host had set. On a board whose
@@ -258,11 +262,13 @@ planned.
        the echo holds the bus low until about clock 83, so the stage latches
        ``FLT_TRIP_IN`` on its own echo.
      - low
-     - After a reset the trip input is ignored for 65,535 clocks (0.8 ms),
-       the longest ``SETTLE``. This costs nothing, because ``GATE_EN`` is 0
-       after a reset.
-     - ``make test-prot`` (planned case with an 80-clock looped bus and a
-       reset while tripped), ``make test-top_prot_loop``
+     - Fixed. After a reset the trip input is ignored and the gates are
+       blocked for 65,535 clocks (0.8 ms), the longest ``SETTLE``. This
+       costs nothing in service, because ``GATE_EN`` is 0 after a reset, but
+       the gates can be enabled 0.8 ms after a reset at the earliest.
+     - ``make test-prot`` (``+case=reset``: a three-clock reset while tripped
+       on an 80-clock looped bus with ``SETTLE`` 200), ``make
+       test-top_prot_loop``, ``make test-top_dual``
    * - 24
      - After a fault the recorder is in DONE and ``REC_CTRL`` still reads
        ``ARM`` = 1. A driver that clears ``TRIG_SUPERVISOR`` by a
@@ -271,10 +277,12 @@ planned.
        ``TRIG_INDEX`` return to 0 and the next apex overwrites position 0, so
        the captured fault can no longer be read in order.
      - low
-     - ``ARM`` clears itself when the recorder enters DONE. A read-modify-write
-       then writes ``ARM`` = 0, which only moves DONE to IDLE and keeps the
-       ring, and arming again takes a deliberate write of ``ARM`` = 1.
-     - ``make test-rec`` (planned case), ``make test-regs`` (``map``)
+     - Fixed. ``ARM`` clears itself when the recorder enters DONE. A
+       read-modify-write then writes ``ARM`` = 0, which only moves DONE to
+       IDLE and keeps the ring, and arming again takes a deliberate write of
+       ``ARM`` = 1. A write in the clock that enters DONE is applied after
+       the clear.
+     - ``make test-rec`` (``arm`` case), ``make test-regs``
    * - 25
      - The recorder is ARMED with ``TRIG_FAULT`` set and sees an ``ARM`` = 0
        write in an apex clock that also carries a fault event. The apex is
@@ -283,16 +291,18 @@ planned.
        final state, ``TRIG_INDEX`` and the ``REC_TRIGGER`` event are not
        defined for this clock.
      - low
-     - The record and the trigger of that clock are handled in the old state
-       (``TRIG_INDEX`` stored, ``REC_TRIGGER`` raised), then ``ARM`` = 0 takes
-       the state to IDLE. The collision tables get this row.
-     - ``make test-rec`` (planned case), ``make test-regs`` (``random``)
+     - Fixed. The record and the trigger of that clock are handled in the
+       old state (``TRIG_INDEX`` stored, ``REC_TRIGGER`` raised), then
+       ``ARM`` = 0 takes the state to IDLE. The collision tables of the
+       interface and recorder pages have this row.
+     - ``make test-rec`` (``arm`` case, which repeats until the write meets
+       a trigger record)
    * - 26
      - The modulator page says that r36 to r63 are unused and stay zero, which
        describes a 64-entry register file, although the schedule uses only r0
        to r35. The 28 extra entries cost 896 flops against the sizing rule of
        row 19, and the width of the logged ``u_mod.u_eng.o_reg`` is left open.
      - low
-     - ``MOD_N_REGS`` = 36, stated on the page like ``CC_N_REGS`` and
-       ``OUTER_N_REGS``.
+     - Fixed. ``MOD_N_REGS`` = 36 in the RTL, stated on the page like
+       ``CC_N_REGS`` and ``OUTER_N_REGS``.
      - ``make synth`` (area per unit), ``make test-mod``

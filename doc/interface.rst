@@ -265,6 +265,14 @@ outcome is fixed as below. The unit pages give the full rules.
        low and returns the record after the write (doc/regs.rst).
    * - Recorder trigger in a record write clock
      - That record is the trigger record (doc/regs.rst).
+   * - ``REC_CTRL`` write in the clock in which the recorder enters DONE
+     - The write is applied after ``ARM`` clears itself, so ``ARM`` = 1 arms
+       the recorder again (doc/regs_rec.rst).
+   * - ``ARM`` = 0 reaching the recorder in an apex clock that writes the
+       trigger record
+     - The record and the trigger are handled first (``TRIG_INDEX`` stored,
+       ``REC_TRIGGER`` set), then the recorder goes to IDLE
+       (doc/regs_rec.rst).
    * - Host clear in the same clock as a new forbidden gate request
      - The interlock error stays set.
    * - Host clear and a fault event, or a clear and a host trip in one
@@ -303,7 +311,7 @@ instantiates ``imb_ctrl`` as ``u_ctrl`` so the same paths apply below it.
      - Run state, outer-loop phase and half period
    * - ``u_ctrl.i_tripped``
      - at F and in every clock in which it changes
-     - Trip state that the supervisor reads
+     - Trip state, which imb_outer latches at F
    * - ``u_ctrl.i_sync_coef``, ``u_ctrl.i_cc_coef``, ``u_ctrl.i_mod_coef``,
        ``u_ctrl.i_outer_coef``
      - at F

@@ -280,7 +280,9 @@ Registers
      - ``CMP_A`` to ``CMP_C``
      - compare values in clocks
 
-Registers r36 to r63 are not used and stay zero.
+The register file has 36 entries (``MOD_N_REGS``), one more than the highest
+register of the schedule, so the logged ``u_mod.u_eng.o_reg`` holds r0 to
+r35.
 
 Schedule
 --------

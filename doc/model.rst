@@ -107,11 +107,9 @@ What the model covers
      - Results and their clocks for every slot
      - Requests outside a slot, which stop the model with an error
    * - Inputs
-     - Values at F (``run``, banks, T_HALF, configuration), and ``tripped``
-       in the supervisor clock from its value at F and its logged changes
-     - A change of the configuration inside a tick. The model applies the
-       words logged at F to the whole tick, so a test changes them only at
-       the apex
+     - Values at F (``run``, ``tripped``, banks, T_HALF, configuration)
+     - Changes of ``tripped`` and of the configuration inside a tick, which
+       imb_outer latches at F, so they take effect in the next tick
    * - Timing
      - Clocks from F
      - The apex position, which the model takes as after the last outer

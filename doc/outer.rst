@@ -52,13 +52,12 @@ Ports
    * - ``i_tripped``
      - in
      - logic
-     - Fault latch of imb_prot. Sampled in the evaluation clock S.
+     - Fault latch of imb_prot. Latched at F.
    * - ``i_cfg``
      - in
      - ``outer_cfg_t``
-     - Configuration region (doc/regs_outer.rst). Read in clock S, and
-       ``ramp`` also in S+1. ``host_ref`` is for imb_cc and is not read
-       here.
+     - Configuration region (doc/regs_outer.rst). Latched at F.
+       ``host_ref`` is for imb_cc and is not read here.
    * - ``i_coef``
      - in
      - ``outer_coef_t``
@@ -104,7 +103,11 @@ Ports
 Timing
 ------
 
-At F the unit latches ``run_r`` from ``i_run``. When ``i_outer_phase`` is 1
+At F the unit latches ``run_r`` from ``i_run``, the trip state from
+``i_tripped`` and the configuration words from ``i_cfg``, and the whole tick
+uses these copies. A host clear or a configuration write that lands after F
+therefore takes effect at the next F, and the values that the tick log
+records at F are the ones the unit uses. When ``i_outer_phase`` is 1
 at F, the tick is an outer tick and the engine starts with the other engines.
 This happens in every fourth tick. The phase is the apex count of imb_seq,
 and in the chip the first frame comes with the second apex after reset
@@ -357,7 +360,8 @@ the state changed and ``o_sup_trip_evt`` when it changed to TRIP.
 
 RECOVERY thus lasts ``OUTER_RAMP`` outer ticks, with w = 0, 1/RAMP and so on
 up to (RAMP - 1)/RAMP, and the following NORMAL tick has w = 1.
-``OUTER_RAMP`` = 0 behaves like 1. The integrator is held at 0 in TRIP,
+``OUTER_RAMP`` = 0 behaves exactly like 1, because the helper divides by
+the larger of ``OUTER_RAMP`` and 1. The integrator is held at 0 in TRIP,
 and while tripped ``run_r`` is low as well, so the loop restarts from a zero
 integrator after the trip is cleared and the gates are enabled again. When
 imb_prot does not latch the event (its supervisor source disabled), the
@@ -402,7 +406,7 @@ The operands of the three operations are:
      - Operands
    * - F+160
      - Divide
-     - N = ``ticks``, D = ``OUTER_RAMP`` in RECOVERY, N = 0, D = 1 in SAG,
+     - N = ``ticks``, D = max(``OUTER_RAMP``, 1) in RECOVERY, N = 0, D = 1 in SAG,
        N = D = 1 in NORMAL and TRIP, all after the evaluation
    * - F+188
      - Divide
@@ -582,7 +586,9 @@ bit.
        values and 4,000 random operands, with its fixed clock count
    * - ``supervisor``
      - Every transition of the table, the envelope of each breakpoint,
-       ``OUTER_RAMP`` of 0 and 1, ``SUP_EN`` and run low, and both events
+       ``OUTER_RAMP`` of 0 and 1 with a negative-sequence gain, ``SUP_EN``
+       and run low, both events, and a host clear (F+40) and a threshold
+       write (F+100) between F and S, which take effect at the next F
    * - ``limit``
      - Reactive priority with and without the negative sequence, the scale
        of both reactive parts and ``id_max``, the bound on ``|I+| + |I-|``,

@@ -65,10 +65,6 @@ Ports
      - in
      - logic
      - Gates enabled and not blocked. Qualifies the under-voltage source.
-   * - ``i_gate_en``
-     - in
-     - logic
-     - Host gate enable. Not used by the unit.
    * - ``i_sd_clk_missing``, ``i_stuck``, ``i_sat``
      - in
      - logic, 12 bits, 12 bits
@@ -109,6 +105,12 @@ Ports
      - out
      - logic
      - One clock, with a refused clear.
+
+The unit has no gate-enable input. The host gate enable reaches it only
+through ``i_run`` (``GATE_EN`` and not ``o_gate_block``, formed in imb_top),
+which qualifies the under-voltage source. Every other source and the trip
+path must act whatever the host has enabled, and the gate stage takes
+``GATE_EN`` directly, so a second copy of it here would have no reader.
 
 Fault sources
 -------------
@@ -352,7 +354,7 @@ high in clocks t+1 to t+S, and the trip input is ignored until clock t+S.
 In clock t+S the trip input counts again, so if the bus is still held it
 latches there and ``o_gate_block`` stays high without a gap. If the bus is
 free, ``o_gate_block`` falls in clock t+S+1 and the gates follow
-``i_gate_en``. You must set ``SETTLE`` longer than the loop of the trip
+``GATE_EN``. You must set ``SETTLE`` longer than the loop of the trip
 bus, which is the board delay from ``o_trip`` back to ``i_trip_n``, two
 synchronizer clocks and ``TRIP_GLITCH`` + 1, or the stage trips again on
 the echo of its own ``o_trip``. Other sources latch during the settling time
@@ -372,17 +374,20 @@ Reset
 
 A reset empties the latch, sets ``FIRST`` to 0, lowers ``o_trip``,
 restarts the filters and clears every comparator, deglitch and blanking
-count. The unit leaves reset in a settling time of 64 clocks (the reset
-value of ``SETTLE``), as after an accepted clear, so the echo of an
-``o_trip`` that the reset has just released cannot trip the stage again.
-The same 64 clocks cover the pin synchronizer of imb_top, which reads the
-trip input as held during the reset and for two clocks after it.
-This also holds for a reset during a settling time, which starts the 64
-clocks afresh. The gate stage keeps its own turn-off order and internal
-reset (doc/pwm.rst), so the gates stay low until the host enables them
-again. A fault that is still present latches again after the reset once its
-path has seen it: a pin source after the synchronizer and deglitch, the
-trip input in the last of the 64 clocks, a comparator at the first filter value 2R
+count. The unit leaves reset in a settling time of 65,535 clocks (0.8 ms),
+the longest ``SETTLE``, as after an accepted clear. ``SETTLE`` itself
+returns to its reset value of 64, so a reset forgets the loop time that you
+chose for the board, and only the longest value keeps the echo of an
+``o_trip`` that the reset has just released from tripping the stage again.
+The same time covers the pin synchronizer of imb_top, which reads the trip
+input as held during the reset and for two clocks after it. A reset during a
+settling time starts the 65,535 clocks afresh. ``o_gate_block`` stays high
+for the whole time, so you can enable the gates 0.8 ms after a reset at the
+earliest. The gate stage keeps its own turn-off order and internal reset
+(doc/pwm.rst), so the gates stay low until the host enables them again. A
+fault that is still present latches again after the reset once its path has
+seen it: a pin source after the synchronizer and deglitch, the trip input in
+the last of the 65,535 clocks, a comparator at the first filter value 2R
 bits after the reset, and a measurement flag as soon as imb_sdm raises it.
 
 Assertions and formal proof
@@ -450,7 +455,9 @@ case also checks its own expectations directly.
        desat pin to the outer gates with every leg in P.
    * - reset
      - Reset under a held desat, in the settling time, under a held bus,
-       and one- to four-clock resets at random points.
+       a three-clock reset while tripped on an 80-clock looped bus with
+       ``SETTLE`` at 200 (no latch on the echo), and one- to four-clock
+       resets at random points.
    * - random
      - Episodes of random sources, clears, thresholds, timing fields,
        decimation, gate enable and resets, each starting released.

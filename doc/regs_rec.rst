@@ -24,7 +24,8 @@ Registers
      - ``REC_CTRL``
      - see bits
      - 0
-     - [0] ``ARM`` (RW), see the state rules below. [1] ``TRIGGER`` (W1P),
+     - [0] ``ARM`` (RW), see the state rules below. It clears itself when
+       the recorder enters DONE. [1] ``TRIGGER`` (W1P),
        host trigger, reads 0. [8] ``TRIG_FAULT``, [9] ``TRIG_SUPERVISOR``
        and [10] ``TRIG_HOST`` (RW), enables of the three trigger sources.
    * - 0x304
@@ -140,7 +141,7 @@ earlier is handled in the old state.
    * - The same write
      - ARMED, TRIGGERED
      - No change. The recording goes on.
-   * - ``ARM`` = 0
+   * - Write of ``REC_CTRL`` with byte 0 strobed and ``ARM`` = 0
      - any
      - IDLE. ``NEXT``, ``WRAPPED`` and ``TRIG_INDEX`` keep their values,
        so a stopped ring can still be read.
@@ -155,7 +156,32 @@ earlier is handled in the old state.
      - TRIGGERED, or DONE at once when it completes the ring.
    * - Last record written
      - TRIGGERED
-     - DONE. No further record is written.
+     - DONE. No further record is written, and ``ARM`` clears itself at
+       the end of the same clock.
+
+Because ``ARM`` reads 0 in DONE, a driver that changes another field of
+``REC_CTRL`` by a read-modify-write writes ``ARM`` = 0. That write only
+moves DONE to IDLE and keeps the ring, so you must write ``ARM`` = 1 on
+purpose to record again.
+
+Two requests can meet in one clock:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in the same clock
+     - Outcome
+   * - Host write of ``REC_CTRL`` byte 0 in its access clock, and the last
+       record, which clears ``ARM``
+     - The write is applied after the clear. ``ARM`` = 1 arms the recorder
+       again in the next clock, from DONE, and ``ARM`` = 0 leaves it in
+       IDLE.
+   * - ``ARM`` = 0 seen by the recorder (the clock after the access clock)
+       in an apex clock that also writes the trigger record
+     - The record and the trigger are handled in the old state:
+       ``TRIG_INDEX`` is stored and ``GLB_STATUS.REC_TRIGGER`` is set. Then
+       the state becomes IDLE.
 
 A trigger is any of the following, each counted only while its enable is
 set:

@@ -97,8 +97,14 @@ Shadow load and latency
 
 The first ``i_shadow_req`` of an open tick, in clock r, is its request. If the
 tick has not overrun, ``o_shadow_wr`` is high in clock r + 1 with
-``o_shadow`` holding the ``i_shadow`` of clock r. ``o_shadow`` keeps its value
-until the next load.
+``o_shadow`` holding the ``i_shadow`` of clock r. ``o_shadow`` changes only in
+clock r + 1 and is valid while ``o_shadow_wr`` is high.
+
+imb_pwm moves the shadow set to the active set at every apex, and a shadow
+write in the apex clock itself lands in the following tick. The load must
+therefore come before the next apex. An apex in any clock from F to r + 1 is
+an overrun, and ``o_shadow_wr`` is held low in an apex clock, so a compare set
+is never applied one tick late.
 
 The latency of the tick is r + 1, the clock of ``o_shadow_wr`` counted from F.
 It is recorded in ``LAT_LAST`` from clock r + 1, also when the load is
@@ -107,6 +113,25 @@ clear. Both are 16 bits and saturate.
 
 A load needs r + 1 <= ``LAT_LIMIT``. ``LAT_LIMIT`` is read in every clock, so
 a new value applies to the open tick at once.
+
+Half period and OSR
+-------------------
+
+The frame strobe comes 6R + 16 clocks after the apex that centres its window
+(doc/sdm.rst), and the next apex comes T_HALF clocks after that apex. A load
+of latency L therefore reaches imb_pwm before the next apex when
+
+  T_HALF >= 6R + 17 + L
+
+To keep every load that meets the latency limit, you must set
+T_HALF >= 6R + 17 + ``LAT_LIMIT``, which is 6R + 497 at the reset limit of
+480. The present schedules load at L = 261 (``make test-ctrl_random``), so
+they need T_HALF >= 6R + 278. At the default T_HALF of 5,000 every OSR from
+32 to 256 meets both bounds. At T_HALF 512 the reset limit allows no OSR, and
+the present schedules allow OSR 39 or less. The decimator rule
+T_HALF >= 6 (R_k + R_k+1) + 56 of doc/sdm.rst applies as well. A pair that
+breaks the bound is reported as a late overrun on every tick, as the
+``osr_short`` case of ``make test-top_osr`` shows at T_HALF 512 and OSR 42.
 
 Completion checks
 -----------------
@@ -140,8 +165,9 @@ An open tick overruns on any of these causes:
      - Latched in
    * - Late
      - No request by clock ``LAT_LIMIT`` - 1, detected in clock
-       ``LAT_LIMIT``, or the next F arrives before any request. Reported once
-       per tick.
+       ``LAT_LIMIT``, the next F or an apex arrives before any request, an
+       apex comes in the clock of F, or an apex comes in the clock of the
+       load (r + 1). Reported once per tick.
      - ``CAUSE_LATE``
    * - Unit error
      - A done of that unit in a wrong clock, or missing in its clock.
@@ -210,7 +236,13 @@ Collisions
      - Late overrun of that tick. The new tick opens as usual.
    * - Apex and F
      - The frame satisfies the previous apex, and the new apex starts its
-       own frame wait.
+       own frame wait. The new tick is late, because its load cannot come
+       before this apex.
+   * - Apex and the request
+     - Late overrun, the request is not loaded.
+   * - Apex and ``o_shadow_wr``
+     - Late overrun. ``o_shadow_wr`` is held low, so imb_pwm keeps the
+       previous compare set.
    * - Request after a late overrun of its tick
      - Measured in ``LAT_LAST``, not loaded, not counted again.
 
@@ -253,6 +285,34 @@ every clock.
    * - ``reset``
      - Resets of one to five clocks at random points of a tick, and the first
        partial tick after reset.
+   * - ``apex``
+     - An apex 100 clocks and one clock before the request, in the request
+       clock, in the load clock and in the clock of F (each a late overrun
+       without a load), and one clock after the load (no overrun).
    * - ``random``
      - 600 ticks with random unit errors, missing frames, short ticks, limit
        changes and clears (two seeds).
+
+The testbench also binds a port-level checker (``dv/tests/seq/seq_check.sv``)
+that follows each tick from the ports alone and holds two properties as
+concurrent assertions in every run:
+
+* ``o_shadow_wr`` is high only in the clock after the first request of an
+  open tick, when that tick has not failed up to and including the request
+  clock, and never in an apex clock;
+* the first failure of a tick raises ``o_overrun_evt`` in the next clock.
+
+A tick fails when a unit raises done outside its clock or misses it, when
+the latency limit passes without a request, or when an apex or the next F
+comes before the load. A unit that is due after the request (imb_sync and
+imb_mod with the present schedules) raises the event in its own clock but
+does not take back a load that was already made.
+
+Formal proof
+------------
+
+``make formal`` runs ``formal/seq/seq_overrun.sby``, which proves the same two
+properties, written as one-expression assertions, on imb_seq with every
+input free (configuration included) after a reset. The engine is abc pdr,
+so the proof is unbounded. It passes in about 30 s. With the sequencer of the
+previous release, which did not check the apex, the proof fails at step 4.

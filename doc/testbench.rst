@@ -1066,8 +1066,9 @@ Cases
        time. A reset under a desat trip leaves ``PROT_FAULT`` at 0x400
        (settling) in the first clock after the reset and no echo. A desat
        held through a reset latches again. A reset during a settling time of
-       3,000 clocks starts the 64 clocks afresh. A bus held through a reset
-       latches after those 64 clocks. The stage restarts at the end.
+       3,000 clocks starts the 65,535 clocks of a reset afresh. A bus held
+       through a reset latches after those 65,535 clocks. The stage restarts
+       at the end.
    * - ``top_dual``
      - Two chips, each with its own host, modulators, plant and gate
        monitor, on one bus: ``i_trip_n`` of both is low while either

@@ -17,6 +17,7 @@
   localparam real FILT_FS = 4096.0;
   localparam int unsigned TRIP_BOUND = 16;
   localparam int unsigned SETTLE_RESET = 64;
+  localparam int unsigned RESET_HOLD = 65535;
 
   function automatic logic [11:0] prot_addr(int word);
     return PROT_BASE + 12'(4 * word);
@@ -1009,7 +1010,7 @@
     apb_read(prot_addr(PROT_FAULT_WORD), data);
     if (data != 32'h400) fail($sformatf("PROT_FAULT %08x in the first clock after the reset", data));
     if (trip) fail("o_trip high after the reset");
-    wait_clocks(SETTLE_RESET + 8);
+    wait_clocks(RESET_HOLD + 8);
     #1;
     if (prot_stat.latched != 0) fail("echo of the released o_trip latched after the reset");
     $display("  the reset released the trip, no echo of the own o_trip");
@@ -1039,10 +1040,10 @@
     settle_time = SETTLE_RESET;
     apb_read(prot_addr(PROT_FAULT_WORD), data);
     if (data != 32'h400) fail($sformatf("PROT_FAULT %08x in the first clock after the reset", data));
-    wait_clocks(SETTLE_RESET + 8);
+    wait_clocks(RESET_HOLD + 8);
     prot_read(PROT_FAULT_WORD, data);
-    if (data != 0) fail($sformatf("PROT_FAULT %08x after the 64 clocks", data));
-    $display("  reset started a settling time of 64 clocks afresh");
+    if (data != 0) fail($sformatf("PROT_FAULT %08x after the settling time", data));
+    $display("  reset started a settling time of %0d clocks afresh", RESET_HOLD);
 
     // The bus is held through the reset: the trip input latches once the
     // settling time after the reset has run out.
@@ -1050,12 +1051,12 @@
     expect_trip(FLT_TRIP_IN, "bus held before the reset", -1, at, FLT_NONE, -1, 1);
     pulse_reset(10);
     released = cycle;
-    wait_clocks(SETTLE_RESET + 16);
+    wait_clocks(RESET_HOLD + 16);
     #1;
     if (!prot_stat.latched[FLT_TRIP_IN]) fail("held bus not latched after the reset");
     $display("  held bus latched %0d clocks after the reset pin rose",
              latched_clock[FLT_TRIP_IN] - released);
-    if (latched_clock[FLT_TRIP_IN] - released < SETTLE_RESET)
+    if (latched_clock[FLT_TRIP_IN] - released < RESET_HOLD)
       fail("trip input latched inside the settling time after the reset");
 
     // turn the grid to the PLL again, as the bring-up does after a reset
@@ -1348,6 +1349,7 @@
     // take the current references from the cc bank where imb_outer exists
     host_try(1'b1, OUTER_CFG_BASE, 32'h1, data, err);
     apb_write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
+    wait_reset_hold();
     write_gates(1);
     wait_frames(2);
     expect_running("bring-up");

@@ -9,6 +9,7 @@ module imb_tb_dual;
   localparam int unsigned N_STAGE = 2;
   localparam int unsigned TRIP_BOUND = 16;
   localparam int unsigned SETTLE_RESET = 64;
+  localparam int unsigned RESET_HOLD = 65535;
   localparam int unsigned GLITCH_RESET = 8;
 
   // drive the clock
@@ -315,6 +316,9 @@ module imb_tb_dual;
     g_stage[1].u_plant.set_grid_angle(2.0 * PI * 50.0 * (6.0 * 128.0 + 16.0) * T_CLK_NS * 1.0e-9);
     wait_frames(0, 2);
 
+    // wait out the settling time that imb_prot starts at a reset
+    wait_clocks(RESET_HOLD);
+
     // Desat blanking is turned off, so the source clock follows the pin.
     for (int s = 0; s < N_STAGE; s++) begin
       apb_write(s, prot_addr(4), 32'h0000_0040);
@@ -432,11 +436,11 @@ module imb_tb_dual;
     wait_latched(1, FLT_DESAT, "stage 1 desat");
     wait_latched(0, FLT_TRIP_IN, "bus");
     pulse_reset(0, 20);
-    wait_clocks(SETTLE_RESET + 32);
+    wait_clocks(RESET_HOLD + 32);
     if (!prot_stat[0].latched[FLT_TRIP_IN]) fail("stage 0 did not latch the held bus after the reset");
     $display("  stage 0 latched the held bus %0d clocks after the reset pin rose",
              latched_clock[0][FLT_TRIP_IN] - release_clock[0]);
-    if (latched_clock[0][FLT_TRIP_IN] - release_clock[0] < SETTLE_RESET)
+    if (latched_clock[0][FLT_TRIP_IN] - release_clock[0] < RESET_HOLD)
       fail("stage 0 latched the bus inside the settling time after the reset");
     if (trip[0]) fail("stage 0 drives the bus after the reset");
     #1 desat[1][2] = 1'b0;

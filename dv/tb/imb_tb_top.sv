@@ -231,6 +231,11 @@ module imb_tb_top;
     glb_ctrl = '0;
   endtask
 
+  // wait out the trip-bus settling time that imb_prot starts at a reset
+  task automatic wait_reset_hold();
+    while (u_dut.u_prot.o_gate_block && !u_dut.u_prot.o_tripped) @(posedge clk);
+  endtask
+
   task automatic glb_read_stat(output glb_stat_t st);
     logic [31:0] data;
     u_apb.read(glb_addr(GLB_STAT_WORD), data);
@@ -308,6 +313,7 @@ module imb_tb_top;
     else configure_outer();
     glb_read_stat(st);
     if (st.tripped) $display("  tripped before the gates ran (sequencer %0s)", seq_causes());
+    wait_reset_hold();
     u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
     set_gates(1);
     wait_frames(2);
@@ -545,6 +551,7 @@ module imb_tb_top;
 
         // drive the legs into P and N
         set_current_ref(0.5, 0.0);
+        wait_reset_hold();
         set_gates(1);
         wait_frames(3);
         check_running();
@@ -581,6 +588,7 @@ module imb_tb_top;
                      CC_BANK_RESET[CC_K_KP], pending));
     $display("  reset in mid-traffic: bank at reset values, KP %08x after the transfer in flight",
              data);
+    wait_reset_hold();
     set_gates(1);
     wait_frames(4);
     check_running();
@@ -615,6 +623,31 @@ module imb_tb_top;
       $display("  OSR %0d: Vp %f full scale, |V+| %f pu, no step", osr_list[i], vp_after, mag_after);
       wait_frames(8);
     end
+  endtask
+
+  // At T_HALF 512 and OSR 42 the frame trails the apex by 268 clocks, so the
+  // shadow load of F+261 falls after the next apex and must overrun and trip.
+  task automatic case_osr_short();
+    glb_stat_t st;
+    logic [31:0] word;
+    int overruns;
+    u_plant.dc_stiff = 1;
+    bring_up(0);
+    set_current_ref(0.2, 0.0);
+    wait_frames(20);
+    check_running();
+    overruns = int'(seq_stat.overrun_count);
+    set_osr(42);
+    u_apb.read(PWM_BASE, word);
+    u_apb.write(PWM_BASE, {word[31:16], 16'd512});
+    t_half = 512;
+    wait_frames(12);
+    glb_read_stat(st);
+    $display("  T_HALF 512, OSR 42: sequencer %0s, stat %08x", seq_causes(), 32'(st));
+    if (!seq_stat.overrun || !seq_stat.cause_late || int'(seq_stat.overrun_count) == overruns)
+      fail("no late overrun with the load after the next apex");
+    if (!st.tripped || st.first_fault != FLT_OVERRUN || st.run || !st.gates_off || gate != '0)
+      fail($sformatf("stage not safe after the overrun (stat %08x, gates %03x)", 32'(st), gate));
   endtask
 
   function automatic string seq_causes();
@@ -1333,6 +1366,7 @@ module imb_tb_top;
       "overshoot": case_overshoot();
       "reset": case_reset();
       "osr": case_osr();
+      "osr_short": case_osr_short();
       "overmod": case_overmod();
       "dclink": case_dclink();
       "watchdog": case_watchdog();

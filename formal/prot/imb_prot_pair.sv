@@ -61,7 +61,6 @@ module imb_prot_pair
       .i_gate             (o_gate),
       .i_desat_s          (i_desat_s),
       .i_trip_n_s         (i_trip_n_s),
-      .i_gate_en          (i_gate_en),
       .i_run              (run),
       .i_sd_clk_missing   (i_sd_clk_missing),
       .i_stuck            (i_stuck),

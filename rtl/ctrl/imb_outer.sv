@@ -58,14 +58,22 @@ module imb_outer
     $fatal(1, "imb_outer: a step reads the helper outside its result window");
   end
 
-  // Latch run at F
-  logic run_r;
+  // Latch run, the trip state and the configuration at F
+  // A host clear or configuration write later in the tick then waits for the
+  // next F, as the inputs of imb_cc and imb_mod do.
+  logic       run_r;
+  logic       tripped_r;
+  outer_cfg_t cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r <= 1'b0;
+      run_r     <= 1'b0;
+      tripped_r <= 1'b0;
+      cfg_r     <= outer_cfg_t'(OUTER_CFG_RESET);
     end else if (i_start) begin
-      run_r <= i_run;
+      run_r     <= i_run;
+      tripped_r <= i_tripped;
+      cfg_r     <= i_cfg;
     end
   end
 
@@ -110,9 +118,9 @@ module imb_outer
       .i_rst_n     (i_rst_n),
       .i_eval      (eval),
       .i_run       (run_r),
-      .i_tripped   (i_tripped),
+      .i_tripped   (tripped_r),
       .i_vm        (i_sync_exp.vp_mag),
-      .i_cfg       (i_cfg),
+      .i_cfg       (cfg_r),
       .o_state     (state),
       .o_ticks     (state_ticks),
       .o_trip_evt  (o_sup_trip_evt),
@@ -126,7 +134,7 @@ module imb_outer
     if (!i_rst_n) begin
       droop_r <= 1'b0;
     end else if (eval) begin
-      droop_r <= i_cfg.droop;
+      droop_r <= cfg_r.droop;
     end
   end
 
@@ -144,12 +152,16 @@ module imb_outer
 
   // Choose the helper operation
   // The ramp weight is ticks / RAMP in RECOVERY, 0 in SAG and 1 otherwise,
-  // and a numerator at or above the denominator yields exactly 1.0.
+  // and a numerator at or above the denominator yields exactly 1.0. A RAMP
+  // of 0 divides by 1, so that it gives the same weights as a RAMP of 1.
   q_t   [OUTER_N_REGS-1:0] regs;
+  q_t                      ramp_den;
   logic                    help_start;
   logic                    help_root;
   q_t                      help_num;
   q_t                      help_den;
+
+  assign ramp_den = (cfg_r.ramp == '0) ? q_t'(1) : q_t'(cfg_r.ramp);
 
   always_comb begin
     help_start = ramp_start || limit_start || root_start;
@@ -160,7 +172,7 @@ module imb_outer
       unique case (state)
         SUP_RECOVERY: begin
           help_num = q_t'(state_ticks);
-          help_den = q_t'(i_cfg.ramp);
+          help_den = ramp_den;
         end
         SUP_SAG: help_num = '0;
         default: help_num = q_t'(1);
@@ -191,8 +203,8 @@ module imb_outer
   // Q2.16 would saturate d + |iq+| above 2 pu, which an IMAX above 1 pu reaches.
   logic signed [FACTOR_W-1:0] minus_rounded;
   logic signed [FACTOR_W-1:0] plus_rounded;
-  coef_t                    minus_b;
-  coef_t                    plus_b;
+  coef_t                      minus_b;
+  coef_t                      plus_b;
 
   function automatic coef_t sat_coef(input logic signed [FACTOR_W-1:0] value);
     if (value > FACTOR_W'(COEF_MAX)) begin

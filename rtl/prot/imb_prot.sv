@@ -12,7 +12,6 @@ module imb_prot
     input  logic       [N_GATE-1:0] i_gate,
     input  logic       [2*N_PH-1:0] i_desat_s,
     input  logic                    i_trip_n_s,
-    input  logic                    i_gate_en,
     input  logic                    i_run,
     input  logic                    i_sd_clk_missing,
     input  logic       [  N_CH-1:0] i_stuck,
@@ -72,7 +71,6 @@ module imb_prot
 
   logic unused;
   assign unused = ^{
-    i_gate_en,
     i_stuck[N_CH-1],
     i_sat[N_CH-1],
     i_bits[N_CH-1:CH_VN+1],
@@ -206,9 +204,12 @@ module imb_prot
   // start the settling time when a clear releases a trip
   assign settle_load = (i_cfg.settle == '0) ? PROT_SETTLE_W'(1) : i_cfg.settle;
 
+  // A reset forgets the SETTLE that the host chose for its bus, so the unit
+  // leaves reset in the longest settling time to avoid latching the echo of
+  // the o_trip that the reset released.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      settle_r <= PROT_SETTLE_W'(PROT_SETTLE_RESET);
+      settle_r <= '1;
     end else if (clear_ok && tripped) begin
       settle_r <= settle_load;
     end else if (settle_r != '0) begin

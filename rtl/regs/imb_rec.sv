@@ -7,6 +7,7 @@ module imb_rec
     input  logic                        i_rst_n,
     input  rec_cfg_t                    i_cfg,
     input  logic                        i_start,
+    input  logic                        i_stop,
     input  logic                        i_apex,
     input  logic                        i_fault_evt,
     input  sup_state_e                  i_sup_state,
@@ -44,7 +45,7 @@ module imb_rec
   logic       [ REC_IDX_W-1:0] ram_addr;
 
   logic                        unused_cfg;
-  assign unused_cfg = ^{i_cfg.reserved_pre, i_cfg.reserved_trig, i_cfg.reserved_ctrl};
+  assign unused_cfg = ^{i_cfg.reserved_pre, i_cfg.reserved_trig, i_cfg.reserved_ctrl, i_cfg.arm};
 
   // pick the recorded bits of each slot
   always_comb begin
@@ -119,8 +120,9 @@ module imb_rec
         state_r <= REC_TRIGGERED;
       end
 
-      // disarm or start over, after the record of this clock
-      if (!i_cfg.arm) begin
+      // Disarm or start over, after the record and trigger of this clock.
+      // ARM reads 0 in DONE, so only a write of ARM = 0 leaves DONE for IDLE.
+      if (i_stop) begin
         state_r     <= REC_IDLE;
         trig_seen_r <= 1'b0;
       end else if (i_start && (state_r == REC_IDLE || state_r == REC_DONE)) begin

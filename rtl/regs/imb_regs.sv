@@ -34,6 +34,7 @@ module imb_regs
     output outer_coef_t                  o_outer_coef,
     output rec_cfg_t                     o_rec_cfg,
     output logic                         o_rec_start,
+    output logic                         o_rec_stop,
     input  rec_stat_t                    i_rec_stat,
     output logic                         o_rec_rd,
     output logic        [ REC_IDX_W-1:0] o_rec_index,
@@ -163,6 +164,9 @@ module imb_regs
   evt_t                                  evt_in;
 
   logic                                  rec_start_r;
+  logic                                  rec_stop_r;
+  logic                                  rec_arm_r;
+  logic                                  rec_ctrl_wr;
   logic                                  rec_trigger_r;
   logic     [       REC_IDX_W-1:0]       rec_index_r;
   logic                                  rec_index_wr;
@@ -188,6 +192,7 @@ module imb_regs
   logic     [  PROT_CFG_WORDS-1:0][31:0] prot_cfg_words;
   logic     [ OUTER_CFG_WORDS-1:0][31:0] outer_cfg_words;
   logic     [   REC_CFG_WORDS-1:0][31:0] rec_cfg_words;
+  logic     [   REC_CFG_WORDS-1:0][31:0] rec_view;
 
   logic     [ SYNC_BANK_WORDS-1:0][31:0] sync_pending;
   logic     [ SYNC_BANK_WORDS-1:0][31:0] sync_active;
@@ -374,7 +379,7 @@ module imb_regs
           own = 32'(region_word) != REC_STATUS_WORD;
           for (int w = 0; w < REC_CFG_WORDS; w++) begin
             if (32'(region_word) == w) begin
-              rdata = rec_cfg_words[w];
+              rdata = rec_view[w];
               rdata_reset = REC_CFG_RESET[w];
             end
           end
@@ -585,11 +590,30 @@ module imb_regs
       .o_cfg  (rec_cfg_words)
   );
 
-  assign o_seq_cfg = seq_cfg_words;
-  assign o_sdm_cfg = sdm_cfg_words;
-  assign o_pwm_cfg = pwm_cfg_words;
-  assign o_prot_cfg = prot_cfg_words;
+  assign o_seq_cfg   = seq_cfg_words;
+  assign o_sdm_cfg   = sdm_cfg_words;
+  assign o_pwm_cfg   = pwm_cfg_words;
+  assign o_prot_cfg  = prot_cfg_words;
   assign o_outer_cfg = outer_cfg_words;
+
+  // ARM clears itself when the recorder enters DONE. A write of REC_CTRL
+  // byte 0 in that clock is applied after the clear, so it can arm again.
+  assign rec_ctrl_wr = wr && region == REC_REGION && 32'(region_word) == REC_CTRL_WORD;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_arm_r <= 1'b0;
+    end else if (rec_ctrl_wr && i_pstrb[0]) begin
+      rec_arm_r <= i_pwdata[0];
+    end else if (i_evt.rec_done) begin
+      rec_arm_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    rec_view = rec_cfg_words;
+    rec_view[REC_CTRL_WORD][0] = rec_arm_r;
+  end
 
   // arm, trigger and step through the recorder
   assign rec_index_wr = wr && region == REC_REGION && 32'(region_word) == REC_INDEX_WORD;
@@ -599,13 +623,13 @@ module imb_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_start_r   <= 1'b0;
+      rec_stop_r    <= 1'b0;
       rec_trigger_r <= 1'b0;
       rec_index_r   <= '0;
     end else begin
-      rec_start_r <= wr && region == REC_REGION && 32'(region_word) == REC_CTRL_WORD &&
-          i_pstrb[0] && i_pwdata[0];
-      rec_trigger_r <= wr && region == REC_REGION && 32'(region_word) == REC_CTRL_WORD &&
-          |(i_pwdata & strb_mask & REC_CTRL_PULSE);
+      rec_start_r <= rec_ctrl_wr && i_pstrb[0] && i_pwdata[0];
+      rec_stop_r <= rec_ctrl_wr && i_pstrb[0] && !i_pwdata[0];
+      rec_trigger_r <= rec_ctrl_wr && |(i_pwdata & strb_mask & REC_CTRL_PULSE);
       if (rec_index_wr) begin
         rec_index_r <= (rec_index_r & ~strb_mask[REC_IDX_W-1:0]) |
             (i_pwdata[REC_IDX_W-1:0] & strb_mask[REC_IDX_W-1:0]);
@@ -616,11 +640,12 @@ module imb_regs
   end
 
   always_comb begin
-    o_rec_cfg = rec_cfg_words;
+    o_rec_cfg = rec_view;
     o_rec_cfg.trigger = rec_trigger_r;
   end
 
   assign o_rec_start = rec_start_r;
+  assign o_rec_stop  = rec_stop_r;
   assign o_rec_index = rec_index_r;
 
   // route an auto-offset result to the offset word of its channel

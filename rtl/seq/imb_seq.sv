@@ -43,6 +43,7 @@ module imb_seq
   logic                     req_seen_r;
   logic                     tick_overrun_r;
   logic                     late_seen_r;
+  logic                     apex_at_frame_r;
   logic    [     AGE_W-1:0] lat_last_r;
   logic    [     AGE_W-1:0] lat_max_r;
   logic    [   COUNT_W-1:0] overrun_count_r;
@@ -71,6 +72,7 @@ module imb_seq
   logic                     first_req;
   logic                     extra_req;
   logic                     late;
+  logic                     apex_at_load;
   logic                     overrun_now;
   logic                     new_overrun;
   logic                     load;
@@ -97,10 +99,14 @@ module imb_seq
   assign extra_req = i_shadow_req && !first_req;
   assign lat = (age_r == '1) ? age_r : age_r + 1'b1;
 
-  // The tick is late once a load could no longer meet the limit, and also
-  // when the next frame arrives before the request. Either is reported once.
-  assign late = in_tick_r && !req_seen_r && !late_seen_r &&
-      (32'(age_r) >= 32'(i_cfg.lat_limit) || i_frame_valid);
+  // The tick is late once a load could no longer meet the limit, when the
+  // next frame or an apex arrives before the request, and when an apex
+  // meets the load itself. Any of them is reported once.
+  // imb_pwm takes a shadow write in an apex clock into the following tick,
+  // so that load is dropped here.
+  assign apex_at_load = shadow_wr_r && i_apex;
+  assign late = in_tick_r && !late_seen_r && (apex_at_load || (!req_seen_r &&
+      (32'(age_r) >= 32'(i_cfg.lat_limit) || i_frame_valid || i_apex || apex_at_frame_r)));
 
   // charge a stray request to imb_mod, which raises it
   always_comb begin
@@ -115,22 +121,25 @@ module imb_seq
   // track the open tick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_r          <= '0;
-      in_tick_r      <= 1'b0;
-      req_seen_r     <= 1'b0;
-      tick_overrun_r <= 1'b0;
-      late_seen_r    <= 1'b0;
+      age_r           <= '0;
+      in_tick_r       <= 1'b0;
+      req_seen_r      <= 1'b0;
+      tick_overrun_r  <= 1'b0;
+      late_seen_r     <= 1'b0;
+      apex_at_frame_r <= 1'b0;
     end else if (i_frame_valid) begin
-      age_r          <= AGE_W'(1);
-      in_tick_r      <= 1'b1;
-      req_seen_r     <= 1'b0;
-      tick_overrun_r <= 1'b0;
-      late_seen_r    <= 1'b0;
+      age_r           <= AGE_W'(1);
+      in_tick_r       <= 1'b1;
+      req_seen_r      <= 1'b0;
+      tick_overrun_r  <= 1'b0;
+      late_seen_r     <= 1'b0;
+      apex_at_frame_r <= i_apex;
     end else begin
       if (age_r != '1) age_r <= age_r + 1'b1;
-      req_seen_r     <= req_seen_r || first_req;
-      tick_overrun_r <= tick_overrun_r || overrun_now;
-      late_seen_r    <= late_seen_r || late;
+      req_seen_r      <= req_seen_r || first_req;
+      tick_overrun_r  <= tick_overrun_r || overrun_now;
+      late_seen_r     <= late_seen_r || late;
+      apex_at_frame_r <= 1'b0;
     end
   end
 
@@ -220,7 +229,7 @@ module imb_seq
     end
   end
 
-  assign o_shadow_wr = shadow_wr_r;
+  assign o_shadow_wr = shadow_wr_r && !i_apex;
   assign o_shadow = shadow_r;
   assign o_tick = tick_r;
   assign o_outer_phase = tick_r[1:0];
@@ -252,6 +261,9 @@ module imb_seq
 
   a_load_after_request :
   assert property (disable iff (!i_rst_n) o_shadow_wr |-> $past(i_shadow_req));
+
+  a_no_load_at_apex :
+  assert property (disable iff (!i_rst_n) i_apex |-> !o_shadow_wr);
 
   a_load_within_limit :
   assert property (disable iff (!i_rst_n) load |-> 32'(lat) <= 32'(i_cfg.lat_limit));

@@ -55,6 +55,7 @@ module imb_top
   rec_cfg_t rec_cfg;
   rec_stat_t rec_stat;
   logic rec_start;
+  logic rec_stop;
   logic rec_rd;
   logic [REC_IDX_W-1:0] rec_index;
   logic rec_busy;
@@ -173,6 +174,7 @@ module imb_top
       .o_outer_coef(outer_coef),
       .o_rec_cfg  (rec_cfg),
       .o_rec_start(rec_start),
+      .o_rec_stop (rec_stop),
       .i_rec_stat (rec_stat),
       .o_rec_rd   (rec_rd),
       .o_rec_index(rec_index),
@@ -309,7 +311,6 @@ module imb_top
       .i_gate             (o_gate),
       .i_desat_s          (desat_s),
       .i_trip_n_s         (trip_n_s),
-      .i_gate_en          (glb_cfg.gate_en),
       .i_run              (run),
       .i_sd_clk_missing   (clk_missing),
       .i_stuck            (stuck),
@@ -385,6 +386,7 @@ module imb_top
       .i_rst_n      (rst_n),
       .i_cfg        (rec_cfg),
       .i_start      (rec_start),
+      .i_stop       (rec_stop),
       .i_apex       (apex),
       .i_fault_evt  (fault_evt),
       .i_sup_state  (outer_stat.state),

@@ -575,7 +575,6 @@ class OuterUnit(Unit):
         super().reset()
         self.cfg = [0] * 12
         self.tripped = 0
-        self.tripped_changes = []
         self.reads = {}
         self.active_tick = False
         self.state = SUP_NORMAL
@@ -592,7 +591,6 @@ class OuterUnit(Unit):
         super().start(inputs)
         self.cfg = list(inputs.outer_cfg) if inputs.outer_cfg else [0] * 12
         self.tripped = inputs.tripped & 1
-        self.tripped_changes = list(inputs.tripped_changes)
         self.active_tick = inputs.outer_phase == self.OUTER_PHASE
         self.events = [0, 0]
         self.reads = {}
@@ -666,18 +664,10 @@ class OuterUnit(Unit):
             return self.state == SUP_SAG
         return 0
 
-    def tripped_at(self, clock):
-        """i_tripped in a clock of the tick, from its value at F and its logged changes."""
-        value = self.tripped
-        for change, level in self.tripped_changes:
-            if change <= clock:
-                value = level
-        return value
-
     def supervise(self, clock):
         """The evaluation in clock S."""
         vm = self.ctrl.sync.vp_mag()
-        tripped = self.tripped_at(clock)
+        tripped = self.tripped
         self.reads["vm"] = vm
         self.reads["tripped"] = tripped
         state = self.state
@@ -732,7 +722,7 @@ class OuterUnit(Unit):
             self.supervise(clock)
         elif clock == self.clocks["ramp"]:
             if self.state == SUP_RECOVERY:
-                numerator, denominator = self.state_ticks, self.ramp
+                numerator, denominator = self.state_ticks, max(self.ramp, 1)
             elif self.state == SUP_SAG:
                 numerator, denominator = 0, 1
             else:

@@ -92,7 +92,7 @@ class OuterFloat:
             s.env_count = [0, 0, 0, 0]
         s.state = following
         if s.state == RECOVERY:
-            return min(1.0, s.ticks / ramp) if ramp else 1.0
+            return min(1.0, s.ticks / max(ramp, 1))
         return 0.0 if s.state == SAG else 1.0
 
     def tick(self, inputs):

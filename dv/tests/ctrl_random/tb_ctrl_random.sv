@@ -598,6 +598,31 @@ module tb_ctrl_random;
     end
   endtask
 
+  // Host clears and outer configuration writes between F and the supervisor
+  // clock of outer ticks. imb_outer latches both at F, so the model replays
+  // the values logged at F. A seed of its own keeps the main stimulus as it was.
+  int host_seed = 7;
+  int unsigned host_writes;
+
+  function automatic real host_uniform(real low, real high);
+    return low + (high - low) * (real'($unsigned($random(host_seed)) % 65536) / 65536.0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && start && outer_phase == OUTER_PHASE && !in_episode && host_uniform(0, 1) < 0.15) begin
+      outer_cfg_t cfg = outer_cfg_t'(outer_cfg);
+      repeat (1 + $unsigned($random(host_seed)) % OUTER_STEP_SUP) @(posedge clk);
+      if (tripped) begin
+        tripped <= 1'b0;
+      end else begin
+        cfg.sag_enter = q_word(host_uniform(0.5, 0.9));
+        cfg.sag_exit = q_word(q_value(cfg.sag_enter) + host_uniform(0.02, 0.05));
+        outer_cfg <= cfg;
+      end
+      host_writes++;
+    end
+  end
+
   // count supervisor transitions and outer runs per phase
   int unsigned transitions[4] [4];
   int unsigned outer_runs [4];
@@ -838,6 +863,8 @@ module tb_ctrl_random;
         seq_stat.cause_mod, seq_stat.frame_lost, seq_stat.apex_lost);
     $display("outer runs per phase: %0d %0d %0d %0d, stage trips %0d", outer_runs[0],
              outer_runs[1], outer_runs[2], outer_runs[3], trip_count);
+    $display("host clears and configuration writes inside outer ticks: %0d", host_writes);
+    if (host_writes == 0) error("no host write inside an outer tick");
     line = "episodes completed:";
     for (int i = 0; i < EP_KINDS; i++)
     line = {line, $sformatf(" %s %0d,", episode_name(episode_e'(i)), episodes[i])};

@@ -126,8 +126,9 @@ run_case("short", edit(tick_line(10, "F "), lambda line: [line[:-9]]), "F needs"
 run_case("empty", "", "no ticks")
 
 # Write a second log in which an armed envelope trips the supervisor and the
-# trip state falls before the evaluation clock of tick 16, so only the K
-# record lets the supervisor return to NORMAL there.
+# trip state falls inside tick 16, before its evaluation clock. imb_outer
+# latches the trip state at F, so the supervisor stays in TRIP in tick 16,
+# returns to NORMAL in tick 20, and the K record changes nothing.
 print("writing a log with a supervisor trip and a clear inside a tick")
 model = CtrlModel()
 armed = outer_cfg[:7] + [0x180000] + outer_cfg[8:11] + [1]
@@ -141,12 +142,12 @@ for tick in range(24):
                         tripped=tripped if tick != 16 else 1, tripped_changes=changes)
     lines += format_tick(tick, inputs, model.run_tick(inputs), latency=261)
 states = [line.split()[1] for line in lines if line.startswith("E ")]
-if states[8] != "3" or states[16] != "0":
+if states[8] != "3" or states[16] != "3" or states[20] != "0":
     failures += 1
-    print(f"  FAIL supervisor states {' '.join(states)}, TRIP expected in tick 8 and NORMAL "
-          f"in tick 16")
+    print(f"  FAIL supervisor states {' '.join(states)}, TRIP expected in ticks 8 and 16 and "
+          f"NORMAL in tick 20")
 run_case("trip_clean", "\n".join(lines) + "\n", None)
-run_case("no_trip_change", edit(tick_line(16, "K "), lambda line: []), "supervisor state")
+run_case("no_trip_change", edit(tick_line(16, "K "), lambda line: []), None)
 
 print(f"wall time {time.time() - started:.1f} s")
 if failures:

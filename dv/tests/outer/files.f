@@ -1,3 +1,4 @@
+-Werror-USERFATAL
 +incdir+rtl/pkg
 rtl/pkg/imb_pkg.sv
 rtl/pkg/imb_reg_pkg.sv

@@ -173,7 +173,7 @@ module tb_outer;
     foreach (m_cur[i]) m_cur[i] = '0;
   endtask
 
-  task automatic model_tick(input bit run_tick, input bit tripped_tick);
+  task automatic model_tick(input bit run_tick, input bit tripped_tick, input outer_cfg_t cfg);
     sup_state_e next;
     int inc[4];
     bit active;
@@ -189,6 +189,7 @@ module tb_outer;
     real d;
     real radicand;
     real vm;
+    int ramp;
     vm = vp_mag;
 
     // supervisor
@@ -222,7 +223,8 @@ module tb_outer;
 
     // ramp weight
     if (m_state == SUP_RECOVERY) begin
-      w = (m_ticks >= int'(cfg.ramp)) ? 1.0 : real'(m_ticks) / real'(cfg.ramp);
+      ramp = (cfg.ramp == 0) ? 1 : int'(cfg.ramp);
+      w = (m_ticks >= ramp) ? 1.0 : real'(m_ticks) / real'(ramp);
     end else begin
       w = (m_state == SUP_SAG) ? 0.0 : 1.0;
     end
@@ -317,15 +319,22 @@ module tb_outer;
   bit reset_in_tick;
   int reset_clock;
 
+  // Host write planned inside the next outer tick
+  int         host_clock = -1;
+  bit         host_tripped;
+  outer_cfg_t host_cfg;
+
   task automatic do_tick(input bit outer);
     int  done_clock;
     int  change_clock;
     int  trip_clock;
     bit  run_tick;
     bit  tripped_tick;
+    outer_cfg_t cfg_tick;
     real id_tol;
     run_tick = run;
     tripped_tick = tripped;
+    cfg_tick = cfg;
     phase = outer ? OUTER_PHASE : OUTER_PHASE + 2'd1;
     log_inputs(outer, run_tick, tripped_tick);
     start = 1'b1;
@@ -350,6 +359,11 @@ module tb_outer;
         sync_exp.vp_mag = q_word(vp_mag);
         sync_exp.vn_mag = q_word(vn_mag);
         sync_exp.mag_valid = 1'b1;
+      end
+      if (outer && n == host_clock) begin
+        tripped = host_tripped;
+        cfg = host_cfg;
+        host_clock = -1;
       end
       apex = (n == APEX_CLOCK);
       if (reset_in_tick && n == reset_clock) begin
@@ -389,7 +403,7 @@ module tb_outer;
     end
 
     // Compare with the floating-point model
-    model_tick(run_tick, tripped_tick);
+    model_tick(run_tick, tripped_tick, cfg_tick);
     if (stat.state != m_state)
       fail($sformatf("tick %0d: state %s expected %s", tick, stat.state.name(), m_state.name()));
     if (int'(stat.state_ticks) != m_ticks)
@@ -588,7 +602,11 @@ module tb_outer;
     outer_ticks(8);
     expect_state(SUP_NORMAL, "after the second sag");
 
-    // RAMP of 0 and 1
+    // RAMP of 0 and 1, with a negative-sequence gain so that w shows
+    coef.k_neg = coef_word(0.5, 14);
+    vn_d = 0.1;
+    vn_q = -0.05;
+    vn_mag = 0.112;
     for (int ramp = 0; ramp < 2; ramp++) begin
       cfg.ramp = 16'(ramp);
       vp_mag   = 0.5;
@@ -596,10 +614,54 @@ module tb_outer;
       vp_mag = 1.0;
       outer_ticks(1);
       expect_state(SUP_RECOVERY, "short ramp");
+      if (regs[OUTER_R_ID_N_REF] == '0)
+        fail($sformatf("RAMP %0d: no negative sequence in the recovery tick", ramp));
       outer_ticks(1);
       expect_state(SUP_NORMAL, "short ramp done");
     end
+    coef.k_neg = '0;
+    nominal_grid();
     cfg.ramp = 16'd5;
+
+    // Host clear between F and S, latched at F
+    cfg.env_v = '0;
+    cfg.env_t = '0;
+    cfg.env_v[0] = q_word(0.3);
+    cfg.env_t[0] = 32'd2;
+    vp_mag = 0.25;
+    outer_ticks(1);
+    tripped = 1'b1;
+    outer_ticks(1);
+    expect_state(SUP_TRIP, "trip before the clear");
+    run = 1'b0;
+    host_clock = 40;
+    host_tripped = 1'b0;
+    host_cfg = cfg;
+    outer_ticks(1);
+    expect_state(SUP_TRIP, "clear at F+40 waits for the next F");
+    outer_ticks(1);
+    expect_state(SUP_NORMAL, "clear seen at F");
+    run = 1'b1;
+    cfg.env_t[0] = 32'd0;
+    vp_mag = 0.85;
+    cfg.sag_enter = q_word(0.8);
+    cfg.sag_exit = q_word(0.82);
+    outer_ticks(1);
+    expect_state(SUP_NORMAL, "above a lowered threshold");
+
+    // Configuration write between F and S, latched at F
+    host_clock = 100;
+    host_tripped = 1'b0;
+    host_cfg = cfg;
+    host_cfg.sag_enter = q_word(0.9);
+    host_cfg.sag_exit = q_word(0.95);
+    outer_ticks(1);
+    expect_state(SUP_NORMAL, "threshold written at F+100 waits for the next F");
+    outer_ticks(1);
+    expect_state(SUP_SAG, "threshold seen at F");
+    vp_mag = 1.0;
+    outer_ticks(7);
+    expect_state(SUP_NORMAL, "after the host writes");
 
     // Envelope of each breakpoint, then trip, hold and clear
     for (int i = 0; i < 4; i++) begin

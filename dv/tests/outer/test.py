@@ -227,7 +227,7 @@ class Supervisor:
         self.env = [0] * 4 if state == TRIP else counts
         self.state = state
         if state == RECOVERY:
-            weight = divide(self.ticks, ramp)
+            weight = divide(self.ticks, max(ramp, 1))
         else:
             weight = divide(0, 1) if state == SAG else divide(1, 1)
         return change, trip, weight

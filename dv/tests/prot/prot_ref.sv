@@ -98,7 +98,7 @@ module prot_ref
   task automatic reset_state();
     latched = '0;
     first = 0;
-    settle = 64;
+    settle = 65535;
     trip_q = 0;
     clear_refused = 0;
     gate_prev = '0;

@@ -56,6 +56,9 @@ module tb_prot;
   int spacing_min = 4;
   int spacing_max = 4;
   int loop_delay = 3;
+
+  // the unit leaves reset in the longest settling time
+  localparam int RESET_HOLD = 65535;
   string test_case = "random";
   int errors = 0;
   logic compare = 0;
@@ -79,8 +82,8 @@ module tb_prot;
 
   // trip bus: another stage pulls it low through ext_trip_n, and this
   // stage's own o_trip comes back after the board delay when looped
-  logic [15:0] trip_delay_r = '0;
-  always @(posedge clk) trip_delay_r <= {trip_delay_r[14:0], trip_out};
+  logic [127:0] trip_delay_r = '0;
+  always @(posedge clk) trip_delay_r <= {trip_delay_r[126:0], trip_out};
   assign trip_n_pin = ext_trip_n && !(loop_en && trip_delay_r[loop_delay-1]);
 
   imb_cdc_sync #(
@@ -136,7 +139,6 @@ module tb_prot;
       .i_gate             (gate),
       .i_desat_s          (desat_s),
       .i_trip_n_s         (trip_n_s),
-      .i_gate_en          (gate_en),
       .i_run              (run),
       .i_sd_clk_missing   (sd_clk_missing),
       .i_stuck            (stuck),
@@ -762,32 +764,56 @@ module tb_prot;
     clear_all("reset desat");
     $display("  held desat latched again after a reset");
 
-    // reset during the settling time starts 64 clocks afresh
+    // reset during the settling time starts the longest settling time
     pulse_event(4);
     wait_clocks(5);
     host_clear();
     wait_clocks(30);
     do_reset(1);
-    for (int k = 1; k <= 66; k++) begin
+    for (int k = 1; k <= RESET_HOLD + 2; k++) begin
       @(negedge clk);
-      if ((k <= 64) != stat.settling)
+      if ((k <= RESET_HOLD) != stat.settling)
         error($sformatf("reset in settling: clock %0d settling %0d", k, stat.settling));
     end
 
-    // a bus held across a reset is sampled at the end of the 64 clocks
+    // a bus held across a reset is sampled at the end of the settling time
     @(posedge clk) ext_trip_n <= 1'b0;
     wait_clocks(10);
     do_reset(2);
-    for (int k = 1; k <= 66; k++) begin
+    for (int k = 1; k <= RESET_HOLD + 2; k++) begin
       @(negedge clk);
-      if (k < 64 && tripped) error($sformatf("reset with held bus: latched %0d clocks after", k));
+      if (k < RESET_HOLD && tripped)
+        error($sformatf("reset with held bus: latched %0d clocks after", k));
       if (!gate_block) error("reset with held bus: gate block gap");
     end
-    if (!stat.latched[FLT_TRIP_IN]) error("reset with held bus: no trip after 64 clocks");
+    if (!stat.latched[FLT_TRIP_IN]) error("reset with held bus: no trip after the settling time");
     @(posedge clk) ext_trip_n <= 1'b1;
     wait_clocks(10);
     clear_all("reset held bus");
-    $display("  settling time of 64 clocks after a reset, held bus sampled at its end");
+    $display("  settling time of %0d clocks after a reset, held bus sampled at its end",
+             RESET_HOLD);
+
+    // Reset while tripped on a bus whose loop takes 80 clocks, with SETTLE
+    // at 200. The echo of the released o_trip must not latch.
+    cfg_next.settle = 16'd200;
+    loop_delay = 80;
+    loop_en = 1;
+    wait_clocks(200);
+    pulse_event(4);
+    wait_clocks(120);
+    if (!trip_out || !stat.latched[FLT_TRIP_IN]) error("80-clock loop: no echo before the reset");
+    do_reset(3);
+    for (int k = 1; k <= RESET_HOLD + 2; k++) begin
+      @(negedge clk);
+      if (tripped) error($sformatf("80-clock loop: latched %0d clocks after the reset", k));
+      if (trip_out) error("80-clock loop: o_trip high after the reset");
+      if ((k <= RESET_HOLD) != gate_block)
+        error($sformatf("80-clock loop: gate block %0d in clock %0d", gate_block, k));
+      if (tripped || trip_out) break;
+    end
+    loop_en = 0;
+    loop_delay = 3;
+    $display("  80-clock loop: no latch on the echo of the reset o_trip");
 
     // one-clock resets at random points of a busy run
     for (int k = 0; k < 20; k++) begin
@@ -856,7 +882,7 @@ module tb_prot;
         if ($urandom_range(0, 3000) == 0) interlock_req <= 1'b1;
         if ($urandom_range(0, 2000) == 0) gate_en <= 1'($urandom);
         if ($urandom_range(0, 2000) == 0) random_cfg();
-        if ($urandom_range(0, 20000) == 0) do_reset($urandom_range(1, 5));
+        if ($urandom_range(0, 400000) == 0) do_reset($urandom_range(1, 5));
         if (n % 20 == 0) begin
           for (int c = 0; c < NF; c++) begin
             x[c] = amplitude * $sin(6.2832 * real'(cycle) / real'(2000 + 500 * c) + real'(c));
@@ -886,7 +912,7 @@ module tb_prot;
 
     do_reset(4);
     compare = 1;
-    wait_clocks(100);
+    wait_clocks(RESET_HOLD + 100);
 
     case (test_case)
       "filter": run_filter();

@@ -31,6 +31,7 @@ module tb_rec;
   rec_cfg_t rec_cfg;
   rec_stat_t rec_stat;
   logic rec_start;
+  logic rec_stop;
   logic rec_rd;
   logic [REC_IDX_W-1:0] rec_index;
   logic rec_busy;
@@ -105,6 +106,7 @@ module tb_rec;
       .o_outer_coef(outer_coef),
       .o_rec_cfg   (rec_cfg),
       .o_rec_start (rec_start),
+      .o_rec_stop  (rec_stop),
       .i_rec_stat  (rec_stat),
       .o_rec_rd    (rec_rd),
       .o_rec_index (rec_index),
@@ -122,6 +124,7 @@ module tb_rec;
       .i_rst_n      (rst_n),
       .i_cfg        (rec_cfg),
       .i_start      (rec_start),
+      .i_stop       (rec_stop),
       .i_apex       (apex),
       .i_fault_evt  (fault_evt),
       .i_sup_state  (sup_state),
@@ -149,6 +152,7 @@ module tb_rec;
   int m_pre;
   int m_index;
   bit m_start_pulse;
+  bit m_stop_pulse;
   bit m_trigger_pulse;
   logic [63:0] m_ring[REC_DEPTH];
   bit m_written[REC_DEPTH];
@@ -192,6 +196,7 @@ module tb_rec;
     m_pre = int'(REC_CFG_RESET[2]);
     m_index = 0;
     m_start_pulse = 1'b0;
+    m_stop_pulse = 1'b0;
     m_trigger_pulse = 1'b0;
     t_sampled = 1'b0;
     t_wait = 1'b0;
@@ -290,6 +295,9 @@ module tb_rec;
         end else if (!pwrite && word == REC_INDEX_WORD) begin
           t_check = 1'b1;
           t_data  = 32'(m_index);
+        end else if (!pwrite && word == REC_CTRL_WORD) begin
+          t_check = 1'b1;
+          t_data  = {21'd0, m_trig_en, 7'd0, m_arm};
         end else if (data_read && write) begin
           t_wait = 1'b1;
           t_collisions++;
@@ -334,7 +342,7 @@ module tb_rec;
       end else if (trig_now) begin
         m_trig_seen = 1'b1;
       end
-      if (!m_arm) begin
+      if (m_stop_pulse) begin
         m_state = REC_IDLE;
         m_trig_seen = 1'b0;
       end else if (m_start_pulse && (m_state == REC_IDLE || m_state == REC_DONE)) begin
@@ -348,13 +356,17 @@ module tb_rec;
       m_sup_normal = sup_state == SUP_NORMAL;
 
 
-      // register writes take effect at the end of the access clock
+      // Register writes take effect at the end of the access clock. ARM
+      // clears itself in the clock that enters DONE unless written there.
       m_start_pulse = 1'b0;
+      m_stop_pulse = 1'b0;
       m_trigger_pulse = 1'b0;
+      if (last) m_arm = 1'b0;
       if (complete && pwrite && pstrb[0] && word == REC_CTRL_WORD) begin
         m_arm = pwdata[0];
         m_trig_en = pwdata[10:8];
         m_start_pulse = pwdata[0];
+        m_stop_pulse = !pwdata[0];
         m_trigger_pulse = pwdata[1];
       end
       if (complete && pwrite && word == 1) begin
@@ -623,6 +635,67 @@ module tb_rec;
     expect_status(REC_IDLE, 0);
   endtask
 
+  // count the two collisions of the arm case
+  int arm_in_done = 0;
+  int stop_at_trigger = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_regs.rec_ctrl_wr && pstrb[0] && pwdata[0] && rec_done_evt) arm_in_done++;
+    if (rst_n && rec_stop && rec_trigger_evt) stop_at_trigger++;
+  end
+
+  // ARM clears itself in DONE, and a read-modify-write keeps the ring
+  task automatic case_arm();
+    logic [31:0] data;
+    int trig_index;
+    $display("[rec] arm: ARM reads 0 in DONE, a read-modify-write of REC_CTRL keeps the ring");
+    arm(30, 3'b011);
+    wait_ticks(40);
+    pulse_fault();
+    wait_state(REC_DONE, 520);
+    rd(REC_CTRL_WORD, data);
+    if (data[0]) report($sformatf("REC_CTRL %h: ARM still set in DONE", data));
+    trig_index = int'(m_trig_index);
+    wr(REC_CTRL_WORD, data & ~32'h0000_0200);
+    wait_ticks(3);
+    expect_status(REC_IDLE, trig_index);
+    if (rec_stat.next != REC_IDX_W'(m_trig_pos + REC_DEPTH - trig_index))
+      report("the read-modify-write moved the ring");
+    read_ring();
+
+    $display("[rec] arm: write of ARM = 1 in the clock that enters DONE arms again");
+    for (int lead = 1; lead <= TICK && arm_in_done == 0; lead++) begin
+      arm(5, 3'b001);
+      wait_ticks(8);
+      pulse_fault();
+      while (!(rec_stat.state == REC_TRIGGERED && u_rec.next_pos == u_rec.oldest_r)) step();
+      while (apex_phase != (TICK - lead) % TICK) step();
+      wr(REC_CTRL_WORD, 32'h0000_0101);
+      wait_ticks(2);
+    end
+    if (arm_in_done == 0) report("no ARM = 1 write met the last record");
+    else if (rec_stat.state != REC_ARMED) report("ARM = 1 in the DONE clock did not arm");
+
+    $display("[rec] arm: ARM = 0 seen in the apex clock of a fault trigger");
+    for (int lead = 1; lead <= TICK && stop_at_trigger == 0; lead++) begin
+      arm(5, 3'b001);
+      wait_ticks(3);
+      while (apex_phase != (TICK - lead) % TICK) step();
+      fork
+        wr(REC_CTRL_WORD, 32'h0000_0100);
+        begin
+          while (apex_phase != 0) step();
+          fault_evt = 1'b1;
+          step();
+          fault_evt = 1'b0;
+        end
+      join
+      wait_ticks(2);
+    end
+    if (stop_at_trigger == 0) report("no ARM = 0 met a trigger record");
+    expect_status(REC_IDLE, int'(m_trig_index));
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -643,6 +716,7 @@ module tb_rec;
     case_collide();
     case_reset();
     case_events();
+    case_arm();
     u_host.idle(4);
 
     $display("[rec] %0d records, %0d triggers, %0d rings done, %0d reads checked, %0d collisions",

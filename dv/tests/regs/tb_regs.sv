@@ -570,6 +570,9 @@ module tb_regs;
         end
       end
 
+      // ARM clears itself when the recorder enters DONE, a write of the clock wins
+      if (evt_t'(evt_w).rec_done) m_cfg[REC][REC_CTRL_WORD][0] = 1'b0;
+
       // host write
       n_irq = |(m_status & m_irq_en);
       m_pulse = '0;

@@ -19,6 +19,7 @@ module tb_seq;
     int req_age;
     int req2_age;
     int clear_age;
+    int apex_age;
     int period;
   } plan_t;
 
@@ -65,6 +66,18 @@ module tb_seq;
       .o_stat        (stat)
   );
 
+  seq_check u_check (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_apex       (apex),
+      .i_frame_valid(frame),
+      .i_done       (done),
+      .i_shadow_req (req),
+      .i_shadow_wr  (shadow_wr),
+      .i_overrun_evt(overrun_evt)
+  );
+
   // expected state, stepped mid-cycle
   int done_age[N_UNITS];
   bit model_valid = 1'b0;
@@ -73,6 +86,7 @@ module tb_seq;
   bit m_req_seen;
   bit m_tick_ovr;
   bit m_late_seen;
+  bit m_apex_at_frame;
   int m_lat_last;
   int m_lat_max;
   int m_count;
@@ -110,6 +124,7 @@ module tb_seq;
     m_req_seen   = 1'b0;
     m_tick_ovr   = 1'b0;
     m_late_seen  = 1'b0;
+    m_apex_at_frame = 1'b0;
     m_lat_last   = 0;
     m_lat_max    = 0;
     m_count      = 0;
@@ -140,8 +155,8 @@ module tb_seq;
   endtask
 
   task automatic check_outputs();
-    if (shadow_wr !== m_shadow_wr)
-      report($sformatf("o_shadow_wr %b, expected %b", shadow_wr, m_shadow_wr));
+    if (shadow_wr !== (m_shadow_wr && !apex))
+      report($sformatf("o_shadow_wr %b, expected %b", shadow_wr, m_shadow_wr && !apex));
     if (shadow_out !== m_shadow) report("o_shadow differs");
     if (tick !== m_tick) report($sformatf("o_tick %0d, expected %0d", tick, m_tick));
     if (outer_phase !== m_tick[1:0]) report("o_outer_phase differs from tick mod 4");
@@ -217,7 +232,9 @@ module tb_seq;
       extra_req = req && !first_req;
       if (extra_req) unit_bad[2] = 1'b1;
       for (int u = 0; u < N_UNITS; u++) any_unit |= unit_bad[u];
-      late = m_in_tick && !m_req_seen && !m_late_seen && (m_age >= int'(cfg.lat_limit) || frame);
+      late = m_in_tick && !m_late_seen && ((m_shadow_wr && apex) || (!m_req_seen &&
+          (m_age >= int'(cfg.lat_limit) || frame || apex || m_apex_at_frame)));
+      if (m_shadow_wr && !apex) loads++;
       ovr = late || any_unit;
       load = first_req && !ovr && !m_tick_ovr;
       lat = m_age + 1;
@@ -233,10 +250,7 @@ module tb_seq;
         m_lat_max = 0;
       end
       m_shadow_wr = load;
-      if (load) begin
-        m_shadow = shadow_in;
-        loads++;
-      end
+      if (load) m_shadow = shadow_in;
       m_ovr_evt = ovr;
       if (ovr && !m_tick_ovr) begin
         if (m_count < 65535) m_count++;
@@ -258,11 +272,13 @@ module tb_seq;
         m_req_seen = 1'b0;
         m_tick_ovr = 1'b0;
         m_late_seen = 1'b0;
+        m_apex_at_frame = apex;
       end else begin
         if (m_age < 65535) m_age++;
         m_req_seen |= first_req;
         m_tick_ovr |= ovr;
         m_late_seen |= late;
+        m_apex_at_frame = 1'b0;
       end
 
       // watchdog timers restart at the apex
@@ -295,6 +311,7 @@ module tb_seq;
     p.req_age = req_age;
     p.req2_age = NONE;
     p.clear_age = NONE;
+    p.apex_age = NONE;
     p.period = PERIOD;
     return p;
   endfunction
@@ -304,7 +321,7 @@ module tb_seq;
     for (int k = 0; k < p.period; k++) begin
       int age;
       age   = k - FRAME_DELAY;
-      apex  = p.apex && k == 0;
+      apex  = (p.apex && k == 0) || (p.frame && age >= 0 && age == p.apex_age);
       frame = p.frame && age == 0;
       for (int u = 0; u < N_UNITS; u++) begin
         done[u] = p.frame && age >= 0 && (age == p.done_age[u] || (u == 2 && age == p.extra_done_age));
@@ -543,6 +560,43 @@ module tb_seq;
     run_tick(normal_plan(req_default));
   endtask
 
+  // An apex between F and the load, the request clock and the write clock
+  // included, is a late overrun and drops the load. One clock later is fine.
+  task automatic case_apex();
+    plan_t p;
+    int unsigned loads_before;
+    int offsets[5] = '{-100, -1, 0, 1, 2};
+    foreach (offsets[i]) begin
+      $display("[seq] apex: apex at clock %0d relative to the request", offsets[i]);
+      p = normal_plan(req_default);
+      p.apex_age = req_default + offsets[i];
+      loads_before = loads;
+      run_tick(p);
+      if (offsets[i] <= 1) begin
+        expect_true(loads == loads_before && fault && stat.overrun && stat.cause_late,
+                    "apex before the load not flagged as a late overrun");
+      end else begin
+        expect_true(loads == loads_before + 1 && !stat.overrun, "load before the apex refused");
+      end
+      clear_faults();
+      run_tick(normal_plan(req_default));
+      run_tick(normal_plan(req_default));
+      expect_true(!fault, "fault after clean ticks");
+    end
+
+    $display("[seq] apex: apex in the clock of F");
+    p = normal_plan(req_default);
+    p.apex_age = 0;
+    loads_before = loads;
+    run_tick(p);
+    expect_true(loads == loads_before && fault && stat.cause_late,
+                "apex in the clock of F not flagged as a late overrun");
+    clear_faults();
+    run_tick(normal_plan(req_default));
+    run_tick(normal_plan(req_default));
+    expect_true(!fault, "fault after clean ticks");
+  endtask
+
   task automatic case_random(input int unsigned ticks);
     plan_t p;
     int fault_kind;
@@ -615,6 +669,7 @@ module tb_seq;
     if (name == "watchdog" || name == "all") case_watchdog();
     if (name == "clear" || name == "all") case_clear();
     if (name == "reset" || name == "all") case_reset();
+    if (name == "apex" || name == "all") case_apex();
     if (name == "random" || name == "all") case_random(count);
 
     $display("[seq] %0d loads, %0d overruns, %0d watchdog events, %0d clocks", loads, overruns,

@@ -339,6 +339,56 @@ module tb_sync;
     first_los_model = -1;
   endtask
 
+  // Valid bits and next-copy written bits against the clocks of doc/sync.rst,
+  // counted from F, in every clock of every case
+  localparam int VP_VALID_FROM = 53;
+  localparam int VN_VALID_FROM = 57;
+  localparam int MAG_VALID_FROM = 159;
+  localparam int OMEGA_WRITTEN_FROM = 136;
+  localparam int TRIG_WRITTEN_FROM = 263;
+  localparam int TRIG_MOD_WRITTEN_FROM = 291;
+
+  logic start_q = 1'b0;
+  int   since_f = -1;
+  int   valid_errors = 0;
+
+  always @(posedge clk) start_q <= start;
+
+  task automatic check_bit(string name, logic seen, logic expected);
+    if (seen !== expected) begin
+      valid_errors++;
+      if (valid_errors <= 10)
+        fail($sformatf("%s %b in clock F+%0d, expected %b", name, seen, since_f, expected));
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) since_f = -1;
+    else if (start_q) since_f = 1;
+    else if (since_f > 0) since_f++;
+    if (rst_n && since_f < 0) begin
+      check_bit("vp_dq_valid after reset", exp_out.vp_dq_valid, 1'b0);
+      check_bit("vn_dq_valid after reset", exp_out.vn_dq_valid, 1'b0);
+      check_bit("mag_valid after reset", exp_out.mag_valid, 1'b0);
+      check_bit("omega_cur_valid after reset", exp_out.omega_cur_valid, 1'b1);
+      check_bit("trig_cur_valid after reset", exp_out.trig_cur_valid, 1'b1);
+      check_bit("trig_mod_cur_valid after reset", exp_out.trig_mod_cur_valid, 1'b1);
+      check_bit("omega written after reset", u_sync.omega_nxt_wr_r, 1'b1);
+      check_bit("trig written after reset", u_sync.trig_nxt_wr_r, 1'b1);
+      check_bit("trig_mod written after reset", u_sync.trig_mod_nxt_wr_r, 1'b1);
+    end else if (rst_n) begin
+      check_bit("vp_dq_valid", exp_out.vp_dq_valid, since_f >= VP_VALID_FROM);
+      check_bit("vn_dq_valid", exp_out.vn_dq_valid, since_f >= VN_VALID_FROM);
+      check_bit("mag_valid", exp_out.mag_valid, since_f >= MAG_VALID_FROM);
+      check_bit("omega_cur_valid", exp_out.omega_cur_valid, 1'b1);
+      check_bit("trig_cur_valid", exp_out.trig_cur_valid, 1'b1);
+      check_bit("trig_mod_cur_valid", exp_out.trig_mod_cur_valid, 1'b1);
+      check_bit("omega written", u_sync.omega_nxt_wr_r, since_f >= OMEGA_WRITTEN_FROM);
+      check_bit("trig written", u_sync.trig_nxt_wr_r, since_f >= TRIG_WRITTEN_FROM);
+      check_bit("trig_mod written", u_sync.trig_mod_nxt_wr_r, since_f >= TRIG_MOD_WRITTEN_FROM);
+    end
+  end
+
   // Run one tick: strobe, wait for done, compare with both models
   task automatic do_tick();
     real va, vb, vc, got;

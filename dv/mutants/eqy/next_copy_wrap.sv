@@ -1,0 +1,56 @@
+// Next-copy tracking of imb_outer on its own
+module `NEXT_COPY_NAME
+  import imb_pkg::*;
+  import imb_sched_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_apex,
+    input  logic                         i_start,
+    input  logic                         i_wb,
+    input  logic [            IDX_W-1:0] i_wb_idx,
+    input  q_t   [     OUTER_N_REGS-1:0] i_regs,
+    output q_t   [                  3:0] o_ref
+);
+
+  localparam int unsigned N_REF = 4;
+
+  logic                    eng_start;
+  logic                    wb;
+  logic [       IDX_W-1:0] wb_idx;
+  q_t   [OUTER_N_REGS-1:0] regs;
+  logic                    ran_r;
+
+  // The engine register file leaves reset at zero and is written only by a
+  // schedule that a start has begun.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ran_r <= 1'b0;
+    else if (i_start) ran_r <= 1'b1;
+  end
+
+  assign eng_start = i_start;
+  assign wb = i_wb && ran_r;
+  assign wb_idx = i_wb_idx;
+  assign regs = ran_r ? i_regs : '0;
+
+`include "next_copy.svh"
+
+  assign o_ref = ref_cur_r;
+
+  // Start from a reset clock, and keep every apex out of a started run
+  logic init_r = 1'b1;
+  logic open_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    if (!i_rst_n) open_r <= 1'b0;
+    else if (i_start) open_r <= 1'b1;
+    else if (wb && wb_idx == IDX_W'(OUTER_R_ID_P_REF)) open_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+    assume (!(i_apex && open_r));
+  end
+
+endmodule
