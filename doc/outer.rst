@@ -613,8 +613,9 @@ bit.
      - none (helper alone)
      - 4,110 operations exact, 16 and 26 clocks
    * - ``supervisor``
-     - 107
-     - every transition as the table gives it
+     - 121
+     - every transition as the table gives it, host writes after F used
+       from the next F
    * - ``limit``
      - 100
      - ``|I+| + |I-|`` above ``IMAX`` by at most 1.5e-6 pu

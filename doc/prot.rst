@@ -462,8 +462,8 @@ case also checks its own expectations directly.
      - Episodes of random sources, clears, thresholds, timing fields,
        decimation, gate enable and resets, each starting released.
 
-The last run (8 runs, 2.69 million clocks, 11 s of simulation) passed with
-these figures:
+The last run of ``make test-prot`` (8 runs, 3.28 million clocks, 85 s of
+simulation on a shared machine) passed with these figures:
 
 .. list-table::
    :header-rows: 1
@@ -473,13 +473,13 @@ these figures:
      - Measured
      - Required
    * - Clocks from a source to every outer gate low
-     - 3 (469 trips with an outer gate high)
+     - 3 (436 trips with an outer gate high)
      - 16 or fewer
    * - Clocks from a desat pin to every outer gate low, deglitch 6
      - 11
      - N + 5
    * - Filter values compared with the reference
-     - 465,768, no mismatch
+     - 488,056, no mismatch
      - all equal
    * - Shortest pulse that trips, deglitch 6
      - 7 clocks

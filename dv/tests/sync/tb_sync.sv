@@ -358,7 +358,9 @@ module tb_sync;
     if (seen !== expected) begin
       valid_errors++;
       if (valid_errors <= 10)
-        fail($sformatf("%s %b in clock F+%0d, expected %b", name, seen, since_f, expected));
+        fail($sformatf("%s %b %s, expected %b", name, seen,
+                       since_f < 0 ? "before the first F" : $sformatf("in clock F+%0d", since_f),
+                       expected));
     end
   endtask
 
@@ -367,15 +369,15 @@ module tb_sync;
     else if (start_q) since_f = 1;
     else if (since_f > 0) since_f++;
     if (rst_n && since_f < 0) begin
-      check_bit("vp_dq_valid after reset", exp_out.vp_dq_valid, 1'b0);
-      check_bit("vn_dq_valid after reset", exp_out.vn_dq_valid, 1'b0);
-      check_bit("mag_valid after reset", exp_out.mag_valid, 1'b0);
-      check_bit("omega_cur_valid after reset", exp_out.omega_cur_valid, 1'b1);
-      check_bit("trig_cur_valid after reset", exp_out.trig_cur_valid, 1'b1);
-      check_bit("trig_mod_cur_valid after reset", exp_out.trig_mod_cur_valid, 1'b1);
-      check_bit("omega written after reset", u_sync.omega_nxt_wr_r, 1'b1);
-      check_bit("trig written after reset", u_sync.trig_nxt_wr_r, 1'b1);
-      check_bit("trig_mod written after reset", u_sync.trig_mod_nxt_wr_r, 1'b1);
+      check_bit("vp_dq_valid", exp_out.vp_dq_valid, 1'b0);
+      check_bit("vn_dq_valid", exp_out.vn_dq_valid, 1'b0);
+      check_bit("mag_valid", exp_out.mag_valid, 1'b0);
+      check_bit("omega_cur_valid", exp_out.omega_cur_valid, 1'b1);
+      check_bit("trig_cur_valid", exp_out.trig_cur_valid, 1'b1);
+      check_bit("trig_mod_cur_valid", exp_out.trig_mod_cur_valid, 1'b1);
+      check_bit("omega written", u_sync.omega_nxt_wr_r, 1'b1);
+      check_bit("trig written", u_sync.trig_nxt_wr_r, 1'b1);
+      check_bit("trig_mod written", u_sync.trig_mod_nxt_wr_r, 1'b1);
     end else if (rst_n) begin
       check_bit("vp_dq_valid", exp_out.vp_dq_valid, since_f >= VP_VALID_FROM);
       check_bit("vn_dq_valid", exp_out.vn_dq_valid, since_f >= VN_VALID_FROM);

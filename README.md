@@ -127,7 +127,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
-| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
+| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
 | imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells), measured before this release | `make synth-eng` |
 | imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells), measured before this release | `make synth-eng` |
 | Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +0.288 ns (imb_mod engine, `pc_r` to `mul_b_r`), no path from an input port to an output port | `make synth` |
@@ -225,17 +225,17 @@ that are missed, what is not measured and the weaknesses found so far.
 - The overmodulation test with the outer loop never reaches a sagging link,
   because the same d-axis drift raises the link under the limit. The droop
   mode is not tested at the top level.
-- The review of the specification of the new units (doc/design_review.rst,
-  rows 20 to 26) proposed fixes that are not applied yet: imb_outer samples
-  `i_tripped` and its configuration at F+159 while the tick log records them
-  at F, so a host write between the two clocks breaks the model comparison;
-  `OUTER_RAMP` = 0 gives a weight of 1 in its one RECOVERY tick; at T_HALF 512
-  and OSR 42 the shadow load lands after the next apex without an overrun;
-  the recorder's `ARM` stays set in DONE; and the meeting of `ARM` = 0 with a
-  trigger in one apex clock is not defined.
+- After a reset imb_prot blocks the gates and ignores the trip input for
+  65,535 clocks (0.8 ms, design review row 23), so the gates can be enabled
+  0.8 ms after a reset at the earliest. The top-level testbench waits for
+  this before it enables the gates.
+- The Verilator test builds pass `-Wno-fatal`, which turns a `$fatal` in a
+  generate block (USERFATAL) into a warning, so an elaboration check that
+  fails does not stop a unit test build. The outer and sync tests make
+  USERFATAL an error in their file lists; `dv/scripts/run_test` and the other
+  tests do not. `make lint` and `make elab` stop on such a check.
 - The interlock fault source cannot be reached from the pins, so it is
-  covered by the unit and formal tests only. `i_gate_en` of imb_prot has no
-  reader.
+  covered by the unit and formal tests only.
 - `make coverage` does not exist yet.
 - `make pnr` was not run in this release, and `syn/orfs/config.mk` does not
   yet carry the recorder macro (Liberty, LEF, GDS and its power grid). The
@@ -247,19 +247,16 @@ that are missed, what is not measured and the weaknesses found so far.
   hold, so every gate is known when the internal reset ends, but the rule
   that inner gates clear once the reset has lasted the maximum dead time is
   not met from X.
-- Six mutants survive (M01, M12, M27 and M30 in imb_sync, M31 and M34 in
-  imb_outer). Their earlier kills came from a crash of the document check in
-  a mutant copy that did not contain `doc/`. The mutant run now copies the documents and counts a crashed
-  check as an error, not a kill, and the four rows are marked as known
-  survivors, which `make mutants` reports without failing. M12, M27 and M30
-  change valid bits that neither the sync test nor the harness checks
-  directly, so they need a new test. M01 looks equivalent (at the boundary
-  both branches return the same value), but its eqy run over 10,660
-  partitions of imb_sync was stopped unfinished. M31 changes only an
-  elaboration-time check of imb_outer that stays false either way, so the
-  netlist does not change, and M34 sets a flag at reset that only copies
-  the zero reset values at the first apex. No eqy proof has been run for
-  either.
+- M34 (imb_outer) is equivalent from reset. `dv/mutants/eqy/prove_M34`
+  proves it with SymbiYosys (abc pdr, unbounded) on the next-copy block cut
+  from the gold and the mutant file, assuming that the engine register file
+  is zero until the first start and that no apex comes inside a started
+  outer run. eqy compares reset values as they are and cannot prove this
+  row, and `make mutants` runs only eqy proofs, so it still reports M34 as a
+  known survivor. M12, M27 and M30 are killed by the valid-bit checks of the
+  sync test, M01 is proved equivalent by eqy on `trig_round` alone, and M31
+  does not build (its condition makes the elaboration check of imb_outer
+  fire) and is marked gone.
 - Mutants M03 and M40 are waived. M03's line feeds only an elaboration-time
   schedule check, and an eqy run over imb_mod takes about two hours. M40 adds
   a loop pass that reads one word past the observation array, which
