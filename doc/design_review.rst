@@ -252,7 +252,9 @@ the test plan holds for it, marked as planned.
        limit and one clock).
      - ``make test-seq`` (``+case=apex`` and the port-level checker),
        ``make formal`` (``seq_overrun``, unbounded), ``make test-top_osr``
-       (``+case=osr_short`` at T_HALF 512 and OSR 42)
+       (``+case=osr_short``: T_HALF 512 with one window at OSR 42 between
+       windows at OSR 32, because a steady OSR 42 breaks the decimator rule
+       of doc/sdm.rst and gives no frame)
    * - 23
      - After a reset the trip input is ignored for the reset value of
        ``SETTLE`` (64 clocks), whatever the host had set. On a board whose

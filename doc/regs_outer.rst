@@ -10,9 +10,9 @@ Configuration region
 ^^^^^^^^^^^^^^^^^^^^
 
 These words change without a commit, because they select modes and
-supervisor limits rather than loop gains. imb_outer reads them in the
-evaluation clock of an outer tick, so a write takes effect at the next outer
-tick. Unlisted addresses of the region answer with ``o_pslverr``.
+supervisor limits rather than loop gains. imb_outer latches them at the frame
+strobe F of every tick, so a write takes effect at the next outer tick whose
+F comes after it. Unlisted addresses of the region answer with ``o_pslverr``.
 
 .. list-table::
    :header-rows: 1

@@ -625,8 +625,10 @@ module imb_tb_top;
     end
   endtask
 
-  // At T_HALF 512 and OSR 42 the frame trails the apex by 268 clocks, so the
+  // At T_HALF 512 a window of OSR 42 puts F 268 clocks after its apex, so the
   // shadow load of F+261 falls after the next apex and must overrun and trip.
+  // OSR 42 is kept for one window between windows of OSR 32, because the
+  // decimator needs T_HALF >= 6 (R_k + R_k+1) + 56.
   task automatic case_osr_short();
     glb_stat_t st;
     logic [31:0] word;
@@ -634,18 +636,33 @@ module imb_tb_top;
     u_plant.dc_stiff = 1;
     bring_up(0);
     set_current_ref(0.2, 0.0);
+    set_osr(32);
+    wait_frames(4);
+    u_apb.read(PWM_BASE, word);
+    u_apb.write(PWM_BASE, {word[31:16], 16'd512});
+    wait_frames(2);
+    t_half = 512;
     wait_frames(20);
     check_running();
     overruns = int'(seq_stat.overrun_count);
+    if (seq_stat.overrun) fail($sformatf("overrun at T_HALF 512 and OSR 32: %0s", seq_causes()));
+    $display("  T_HALF 512, OSR 32: running, latency %0d", seq_stat.lat_last);
+
+    // One window at OSR 42, in a tick that is not an outer tick, because an
+    // outer tick that late would also miss its apex.
+    do begin
+      @(posedge clk iff u_dut.apex);
+      repeat (2) @(posedge clk);
+    end while (u_dut.u_seq.o_outer_phase == 2'(OUTER_PHASE + 2));
     set_osr(42);
-    u_apb.read(PWM_BASE, word);
-    u_apb.write(PWM_BASE, {word[31:16], 16'd512});
-    t_half = 512;
-    wait_frames(12);
+    @(posedge clk iff u_dut.apex);
+    set_osr(32);
+    wait_frames(6);
     glb_read_stat(st);
-    $display("  T_HALF 512, OSR 42: sequencer %0s, stat %08x", seq_causes(), 32'(st));
-    if (!seq_stat.overrun || !seq_stat.cause_late || int'(seq_stat.overrun_count) == overruns)
-      fail("no late overrun with the load after the next apex");
+    $display("  one window at OSR 42: sequencer %0s, stat %08x, gates %03x", seq_causes(), 32'(st),
+             gate);
+    if (!seq_stat.overrun || !seq_stat.cause_late || int'(seq_stat.overrun_count) != overruns + 1)
+      fail("the load after the next apex was not a late overrun");
     if (!st.tripped || st.first_fault != FLT_OVERRUN || st.run || !st.gates_off || gate != '0)
       fail($sformatf("stage not safe after the overrun (stat %08x, gates %03x)", 32'(st), gate));
   endtask
