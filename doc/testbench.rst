@@ -595,7 +595,11 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
    * - ``top_osr``
      - OSR 128 to 32, 256, 32 and 128 while running. In the four frames after
        each change the normalised Vp of the frame and ``|V+|`` of imb_sync stay
-       within 1 % of the value before. Compared with the model.
+       within 1 % of the value before. Compared with the model. A second run
+       (``osr_short``) sets T_HALF 512 at OSR 32 and one window at OSR 42, whose
+       shadow load would fall after the next apex. That tick must be a late
+       overrun, and the stage must trip with ``FLT_OVERRUN`` and every gate
+       low.
      - 4
    * - ``top_overmod``
      - PLL lock and settled integrators, then halves at 520 V and 440 V on
@@ -1229,10 +1233,11 @@ with the builds.
      - 7 s
      - 20 resets in five leg states, no gate rule broken
    * - ``top_osr``
-     - 354
-     - 1.78 M
-     - 16 s
-     - no step above 1 % at any OSR change
+     - 365 and 47
+     - 1.83 M and 0.11 M
+     - 47 s and 6 s on a shared machine
+     - no step above 1 % at any OSR change, one late overrun at OSR 42 with
+       T_HALF 512 and the gates low after it
    * - ``top_overmod``
      - 1,354
      - 6.77 M

@@ -35,6 +35,7 @@ module tb_regs;
   logic [3:0] ofs_ch = '0;
   logic [31:0] ofs_val = '0;
   logic [31:0] evt_w = '0;
+  evt_t evt_view;
   logic [31:0] glb_stat_w = '0;
   logic [SEQ_STAT_WORDS-1:0][31:0] seq_stat_w = '0;
   logic [SDM_STAT_WORDS-1:0][31:0] sdm_stat_w = '0;
@@ -162,6 +163,7 @@ module tb_regs;
   assign outer_cfg_w = outer_cfg;
   assign outer_coef_w = outer_coef;
   assign rec_cfg_w = rec_cfg;
+  assign evt_view = evt_t'(evt_w);
 
   // The recorder macro is stood in for by a pattern of the index and of the
   // number of record writes so far. The recorder forces position 0 in reset.
@@ -571,7 +573,7 @@ module tb_regs;
       end
 
       // ARM clears itself when the recorder enters DONE, a write of the clock wins
-      if (evt_t'(evt_w).rec_done) m_cfg[REC][REC_CTRL_WORD][0] = 1'b0;
+      if (evt_view.rec_done) m_cfg[REC][REC_CTRL_WORD][0] = 1'b0;
 
       // host write
       n_irq = |(m_status & m_irq_en);
