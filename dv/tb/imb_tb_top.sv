@@ -231,6 +231,11 @@ module imb_tb_top;
     glb_ctrl = '0;
   endtask
 
+  // wait out the trip-bus settling time that imb_prot starts at a reset
+  task automatic wait_reset_hold();
+    while (u_dut.u_prot.o_gate_block && !u_dut.u_prot.o_tripped) @(posedge clk);
+  endtask
+
   task automatic glb_read_stat(output glb_stat_t st);
     logic [31:0] data;
     u_apb.read(glb_addr(GLB_STAT_WORD), data);
@@ -308,6 +313,7 @@ module imb_tb_top;
     else configure_outer();
     glb_read_stat(st);
     if (st.tripped) $display("  tripped before the gates ran (sequencer %0s)", seq_causes());
+    wait_reset_hold();
     u_apb.write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
     set_gates(1);
     wait_frames(2);
@@ -545,6 +551,7 @@ module imb_tb_top;
 
         // drive the legs into P and N
         set_current_ref(0.5, 0.0);
+        wait_reset_hold();
         set_gates(1);
         wait_frames(3);
         check_running();
@@ -581,6 +588,7 @@ module imb_tb_top;
                      CC_BANK_RESET[CC_K_KP], pending));
     $display("  reset in mid-traffic: bank at reset values, KP %08x after the transfer in flight",
              data);
+    wait_reset_hold();
     set_gates(1);
     wait_frames(4);
     check_running();
@@ -615,6 +623,48 @@ module imb_tb_top;
       $display("  OSR %0d: Vp %f full scale, |V+| %f pu, no step", osr_list[i], vp_after, mag_after);
       wait_frames(8);
     end
+  endtask
+
+  // At T_HALF 512 a window of OSR 42 puts F 268 clocks after its apex, so the
+  // shadow load of F+261 falls after the next apex and must overrun and trip.
+  // OSR 42 is kept for one window between windows of OSR 32, because the
+  // decimator needs T_HALF >= 6 (R_k + R_k+1) + 56.
+  task automatic case_osr_short();
+    glb_stat_t st;
+    logic [31:0] word;
+    int overruns;
+    u_plant.dc_stiff = 1;
+    bring_up(0);
+    set_current_ref(0.2, 0.0);
+    set_osr(32);
+    wait_frames(4);
+    u_apb.read(PWM_BASE, word);
+    u_apb.write(PWM_BASE, {word[31:16], 16'd512});
+    wait_frames(2);
+    t_half = 512;
+    wait_frames(20);
+    check_running();
+    overruns = int'(seq_stat.overrun_count);
+    if (seq_stat.overrun) fail($sformatf("overrun at T_HALF 512 and OSR 32: %0s", seq_causes()));
+    $display("  T_HALF 512, OSR 32: running, latency %0d", seq_stat.lat_last);
+
+    // One window at OSR 42, in a tick that is not an outer tick, because an
+    // outer tick that late would also miss its apex.
+    do begin
+      @(posedge clk iff u_dut.apex);
+      repeat (2) @(posedge clk);
+    end while (u_dut.u_seq.o_outer_phase == 2'(OUTER_PHASE + 2));
+    set_osr(42);
+    @(posedge clk iff u_dut.apex);
+    set_osr(32);
+    wait_frames(6);
+    glb_read_stat(st);
+    $display("  one window at OSR 42: sequencer %0s, stat %08x, gates %03x", seq_causes(), 32'(st),
+             gate);
+    if (!seq_stat.overrun || !seq_stat.cause_late || int'(seq_stat.overrun_count) != overruns + 1)
+      fail("the load after the next apex was not a late overrun");
+    if (!st.tripped || st.first_fault != FLT_OVERRUN || st.run || !st.gates_off || gate != '0)
+      fail($sformatf("stage not safe after the overrun (stat %08x, gates %03x)", 32'(st), gate));
   endtask
 
   function automatic string seq_causes();
@@ -1357,6 +1407,7 @@ module imb_tb_top;
       "overshoot": case_overshoot();
       "reset": case_reset();
       "osr": case_osr();
+      "osr_short": case_osr_short();
       "overmod": case_overmod();
       "dclink": case_dclink();
       "watchdog": case_watchdog();
