@@ -11,7 +11,7 @@ SIM_TESTS := $(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f))
 PY_TESTS := $(patsubst dv/tests/%/test.py,%,$(wildcard dv/tests/*/test.py))
 ALL_TESTS := $(sort $(SIM_TESTS) $(PY_TESTS))
 
-.PHONY: all lint elab test formal mutants synth-eng synth pnr clean $(addprefix test-,$(ALL_TESTS))
+.PHONY: all lint elab test coverage formal mutants synth-eng synth pnr clean $(addprefix test-,$(ALL_TESTS))
 
 all: lint elab test formal
 
@@ -31,6 +31,15 @@ test:
 
 $(addprefix test-,$(ALL_TESTS)): test-%:
 	@dv/scripts/run_test $* $(BUILD)
+
+# COV=1 builds every simulator with line, branch and cover point counting
+ifeq ($(COV),1)
+test $(addprefix test-,$(ALL_TESTS)): export COV_FLAGS = --coverage-line --coverage-user -f dv/coverage/imb_cov.f
+endif
+
+# merge the coverage of the last make COV=1 test and check it
+coverage:
+	dv/coverage/report $(BUILD) $(SIM_TESTS)
 
 # prove the properties under formal/ (the .sby files expect to run two levels below the root)
 FORMAL_SBY := $(wildcard formal/*/*.sby)
