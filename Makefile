@@ -32,7 +32,11 @@ test:
 $(addprefix test-,$(ALL_TESTS)): test-%:
 	@dv/scripts/run_test $* $(BUILD)
 
-# COV=1 builds every simulator with line, branch and cover point counting
+# COV=1 builds every simulator with line, branch and cover point counting,
+# and is the default when coverage is asked for in the same command
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+COV ?= 1
+endif
 ifeq ($(COV),1)
 test $(addprefix test-,$(ALL_TESTS)): export COV_FLAGS = --coverage-line --coverage-user -f dv/coverage/imb_cov.f
 endif

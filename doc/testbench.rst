@@ -1270,3 +1270,188 @@ Not covered yet
   (``ctrl_random``), not in this testbench.
 * The sag matrix is not compared with the model, and the voltage droop
   (``OUTER_MODE.DROOP``) is not run at the top level.
+
+Coverage
+--------
+
+Verilator counts code coverage and cover points in the simulations of
+``make test``. With ``COV=1`` every simulator is built with
+``--coverage-line``, ``--coverage-user`` and the files listed in
+``dv/coverage/imb_cov.f``, and every run writes ``coverage.dat`` into its run
+folder. The coverage build has its own simulator cache key, so it never
+reuses a plain build. ``make coverage`` then merges the data of every run of
+every simulation test, unit and top level, with ``verilator_coverage`` and
+checks the result:
+
+.. code-block:: sh
+
+   make COV=1 test
+   make coverage
+
+Only the files under ``rtl/`` are counted. ``dv/coverage/imb_cov.vlt`` turns
+coverage off in ``dv/tb`` and ``dv/tests``, and the report leaves out the
+cover modules themselves. Counts are summed over the instances of a module
+and over the runs, so a line of imb_eng is hit when any of the four engines
+executed it in any test. The Python-only tests (a ``test.py`` without
+``files.f``) simulate no RTL and add nothing.
+
+.. list-table:: Figures
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Figure
+     - Counted points
+     - Hit when
+   * - Lines
+     - Every source line that Verilator's ``line`` points list, that is the
+       statements of every block and of every decision arm
+     - every point on the line counted at least once
+   * - Branches
+     - Every arm of a decision: the then and the else arm of each ``if``
+       (Verilator's ``branch`` points give the empty else of an ``if``
+       without one), each ``case`` item including ``default``, and both
+       arms of each ``?:``
+     - the arm counted at least once
+
+Expression coverage (``--coverage-expr``) and toggle coverage are not
+measured. A failing run still counts, because the coverage build replaces
+Verilator's ``vl_stop`` (``imb_cov_stop.cpp``, built with ``VL_USER_STOP``)
+so that ``$fatal`` and a failed assertion write ``coverage.dat`` before the
+run ends. A run that times out or crashes leaves no data.
+
+``make coverage`` fails when:
+
+* a run listed in the ``runs`` file of a simulation test has no
+  ``coverage.dat``, its data is older than its simulator build, or the
+  simulator was built without coverage,
+* a line of the merged data cannot be parsed or names a point type other
+  than line, branch or user,
+* the line or the branch figure is under 90 %,
+* a cover point has a count of zero and is not excluded,
+* an exclusion matches no point, or its text is found on more than one line
+  of its file.
+
+The report is printed and written to ``build/coverage/report.txt``, with a
+line and a branch figure for each file and the count of every cover point.
+``build/coverage/uncovered.txt`` lists the missed lines and arms, and
+``build/coverage/annotated`` holds the sources annotated by
+``verilator_coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` and carries its
+reason after `` | ``. A code exclusion names a file and a piece of text that
+must occur on exactly one line of it, so the exclusion follows the line when
+the file is edited. It removes every line and branch point on that line from
+both figures. A cover exclusion names a cover point as ``MODULE.NAME``.
+
+.. code-block:: text
+
+   code rtl/regs/imb_regs.sv default: err = 1'b1; | reason
+   cover imb_sdm_dec.c_lost | reason
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements whose names begin with
+``c_``. The report picks up every one of them in ``rtl/`` and in
+``dv/coverage/``, including those that a module declares in its own
+assertion section (``c_lost`` and ``c_backlog`` of imb_sdm, the ``c_lim_``
+points of the vector limit of imb_mod), and a declared cover point that no
+run reached shows with a count of zero. Verilator's ``get_coverage()``
+returns 0, so the counts come from the coverage data only. The points of the
+test plan are bound into the units from ``dv/coverage/imb_cov_bind.sv``, so
+no RTL file carries them. A count is the number of clocks in which the event
+held, summed over the runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Event
+   * - ``c_sup_normal_to_sag``, ``c_sup_sag_to_recovery``,
+       ``c_sup_recovery_to_normal``, ``c_sup_recovery_to_sag``,
+       ``c_sup_trip_to_normal``
+     - The supervisor takes that step at its evaluation clock
+       (imb_outer_sup).
+   * - ``c_sup_to_trip``
+     - The supervisor enters TRIP from any other state.
+   * - ``c_first_interlock``, ``c_first_desat``, ``c_first_oc``,
+       ``c_first_dc_ov``, ``c_first_trip_in``, ``c_first_sd_clk``,
+       ``c_first_stuck``, ``c_first_sat``, ``c_first_dc_uv``,
+       ``c_first_overrun``, ``c_first_watchdog``, ``c_first_los``,
+       ``c_first_supervisor``, ``c_first_host``
+     - imb_prot records that source as the first fault.
+   * - ``c_clear_refused``
+     - A host clear meets an active measured or external source.
+   * - ``c_clear_and_event``, ``c_clear_and_host_trip``
+     - An accepted clear meets a fault event, or a clear and a host trip
+       come in one ``GLB_CTRL`` write.
+   * - ``c_clear_pass_level``
+     - A clear is accepted while the interlock error or the trip input is
+       active.
+   * - ``c_osr_min``, ``c_osr_max``, ``c_osr_between``
+     - A frame is decimated at OSR 32, at OSR 256, or between them.
+   * - ``c_osr_change``
+     - A frame has another OSR than the frame before it, with no reset
+       between them.
+   * - ``c_rec_idle``, ``c_rec_armed``, ``c_rec_triggered``,
+       ``c_rec_done``
+     - The recorder is in that state.
+   * - ``c_rec_start``, ``c_rec_restart``
+     - A start arms the recorder from IDLE, or from DONE.
+   * - ``c_rec_trigger``, ``c_rec_last``, ``c_rec_disarm``
+     - The trigger record is written, the last record is written, or
+       ``ARM`` is cleared while recording.
+   * - ``c_rec_trig_fault``, ``c_rec_trig_supervisor``,
+       ``c_rec_trig_host``
+     - An armed recorder sees a trigger of that kind.
+   * - ``c_rec_trig_on_write``
+     - A trigger comes in a record write clock.
+   * - ``c_rec_trig_early``, ``c_rec_trig_wrapped``
+     - The trigger record is written before ``PRE`` records exist, or after
+       the ring wrapped.
+   * - ``c_rec_trig_disarm``
+     - ``ARM`` is 0 in a record clock that holds a trigger.
+   * - ``c_rec_start_busy``, ``c_rec_trigger_idle``
+     - A start while recording, or a host trigger while IDLE.
+   * - ``c_apb_bank_locked``
+     - A write to a pending bank is refused because a commit is pending.
+   * - ``c_apb_bank_locked_apex``
+     - Such a refused write has its access clock on the apex that applies
+       the commit.
+   * - ``c_apb_commit_merged``, ``c_apb_commit_merged_apex``
+     - A commit request while one is pending, or in its apex clock.
+   * - ``c_apb_norm_write_apex``
+     - The norm word (OSR) is written in an apex clock.
+   * - ``c_apb_status_event_clear``
+     - An event and a write of 1 meet on a set ``GLB_STATUS`` bit.
+   * - ``c_apb_status_read_event``
+     - A new ``GLB_STATUS`` event comes in the access clock of its read.
+   * - ``c_apb_rec_read_wait``
+     - A recorder data read waits for a record write.
+   * - ``c_apb_lat_limit_clamp``
+     - A latency limit above 480 is written and stored as 480.
+   * - ``c_apb_reset_in_access``
+     - The reset starts while a transfer is in its access phase.
+   * - ``c_bank_ofs_host_word``, ``c_bank_ofs_copy``
+     - An auto-offset result meets a host write to the same word, or the
+       apex copy of a pending commit.
+   * - ``c_shadow_wr_apex``, ``c_shadow_wr_before_apex``,
+       ``c_shadow_two_writes``
+     - A shadow write in the apex clock, in the clock before it, or a
+       second one in the same tick.
+   * - ``c_clear_forbidden``
+     - A host clear meets a new forbidden gate request (imb_pwm).
+   * - ``c_commit_trip_tick``
+     - A commit request and a trip come in one tick, in either order.
+   * - ``c_gain_update_trip_tick``
+     - A trip comes in the tick whose apex loaded a committed bank.
+   * - ``c_commit_tripped``
+     - A pending commit is applied while the stage is tripped.
+
+Every collision row of doc/interface.rst has a cover point except the CORDIC
+requests of imb_sync and imb_mod, which never meet and are checked by an
+assertion instead.
