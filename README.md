@@ -96,7 +96,7 @@ eqy, Python 3 with NumPy and SciPy, and an IHP SG13G2 PDK in `$PDK_ROOT` for
 synthesis. The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -105,6 +105,7 @@ make lint elab test formal mutants
 | `make elab` | Yosys elaboration of `imb_top`, fails on a latch, loop, undriven or multiply driven net |
 | `make test` | Every test under `dv/tests/` in parallel, with the known-issues list applied. Tests with the same file list share one simulator build |
 | `make test-NAME` | One test |
+| `make coverage` | Merges the Verilator line, branch and cover point counts of every run of the last `make test` built with `COV=1`, which is the default when `coverage` is in the same command, and checks them against the targets (doc/testbench.rst, Coverage) |
 | `make formal` | SymbiYosys proofs under `formal/` |
 | `make mutants` | The mutant table against the enabled unit tests |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
