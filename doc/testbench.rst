@@ -1341,15 +1341,31 @@ Exclusions
 ~~~~~~~~~~
 
 Every exclusion is a line of ``dv/coverage/exclusions.txt`` and carries its
-reason after `` | ``. A code exclusion names a file and a piece of text that
-must occur on exactly one line of it, so the exclusion follows the line when
-the file is edited. It removes every line and branch point on that line from
-both figures. A cover exclusion names a cover point as ``MODULE.NAME``.
+reason after `` | ``. An exclusion removes the line and branch points that it
+matches from both figures, and it must match at least one point.
 
-.. code-block:: text
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
-   code rtl/regs/imb_regs.sv default: err = 1'b1; | reason
-   cover imb_sdm_dec.c_lost | reason
+   * - Form
+     - Matches
+   * - ``code FILE TEXT``
+     - The points of the one line of the file that contains the text, so the
+       exclusion follows the line when the file is edited
+   * - ``function FILE NAME``
+     - The points from the ``function`` line of that name to its
+       ``endfunction``
+   * - ``construct KEYWORD``
+     - The points of every block that begins with the keyword, in every file
+   * - ``cover MODULE.NAME``
+     - A cover point that may stay at zero
+
+Two groups are excluded now. The functions that only compute a localparam
+(the schedule tables and their checks) are evaluated by Verilator during
+elaboration, so no run can count them. Verilator also gives each named
+``property`` declaration a line point that never counts, because only the
+assertion that names the property is executed.
 
 Cover points
 ~~~~~~~~~~~~

@@ -14,21 +14,19 @@ module imb_cov_regs (
     input logic i_lat_limit_clamp
 );
 
-  logic access_r;
   logic rst_n_r;
 
-  // The reset row needs the clock before the reset, so these flops run
-  // without a reset of their own.
+  // The reset row needs the clock before the reset, so this flop runs
+  // without a reset of its own.
   always_ff @(posedge i_clk) begin
-    access_r <= i_access;
-    rst_n_r  <= i_rst_n;
+    rst_n_r <= i_rst_n;
   end
 
   default clocking @(posedge i_clk);
   endclocking
 
   c_apb_reset_in_access :
-  cover property (access_r && rst_n_r && !i_rst_n);
+  cover property (i_access && rst_n_r && !i_rst_n);
 
   default disable iff (!i_rst_n);
 
