@@ -217,8 +217,13 @@ isolators delay the clock by ``delay_ret`` (15 ns) and the data by a further
 just after each returned rising edge, as doc/sdm.rst expects. ``jitter`` adds
 a uniform delay of up to that many nanoseconds to every forward edge.
 ``stop_clock`` holds the forward clock low, which stops the returned clock as
-well. Every delayed edge runs in its own process, because a delay longer than
-half a modulator period would otherwise drop edges.
+well. The delayed edges are kept as timed events and applied at the falling
+clock edge before their time. The chip samples its pins at rising edges only,
+so it sees each edge in the same clock as with a true delay, and the plant
+changes its outputs at rising edges only, so each modulator reads the same
+input. The return data delay (``delay_ret`` plus ``delay_data``) must be
+longer than one clock (12.5 ns), because the new bits are read at the falling
+edge after the modulator edge.
 
 Reference decimator
 -------------------

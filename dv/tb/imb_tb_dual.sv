@@ -117,6 +117,7 @@ module imb_tb_dual;
     );
 
     imb_tb_sdm_bank u_sdm (
+        .i_clk    (clk),
         .i_sd_clk (sd_clk_out),
         .i_x      (plant_x),
         .o_sd_clk (sd_clk_ret),

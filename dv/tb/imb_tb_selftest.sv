@@ -34,6 +34,7 @@ module imb_tb_selftest;
   end
 
   imb_tb_sdm_bank u_sdm (
+      .i_clk    (clk),
       .i_sd_clk (sd_clk),
       .i_x      (sd_x),
       .o_sd_clk (sd_clk_ret),
