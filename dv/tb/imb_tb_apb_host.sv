@@ -30,21 +30,33 @@ module imb_tb_apb_host #(
     o_pprot = '0;
   end
 
-  // One transfer. Outputs change 1 ns after a clock edge, and the response
-  // is taken at the falling edge before the edge that completes the access,
-  // so no sampling race with the slave can occur.
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+  // One process makes every transfer, so that its timing code exists once.
+  // A task that waits is inlined at every call site, and the many host
+  // accesses of the top-level cases made one simulator function too large
+  // to compile quickly.
+  bit req = 0;
+  bit req_write;
+  logic [11:0] req_addr;
+  logic [31:0] req_wdata;
+  logic [31:0] req_rdata;
+  logic [3:0] req_strb;
+  logic req_err;
+
+  // Outputs change 1 ns after a clock edge, and the response is taken at
+  // the falling edge before the edge that completes the access, so no
+  // sampling race with the slave can occur.
+  always begin
     int unsigned waited;
+    while (!req) @(req);
 
     // drive the setup phase
     #1;
     o_psel = 1'b1;
     o_penable = 1'b0;
-    o_pwrite = write;
-    o_paddr = addr;
-    o_pwdata = write ? wdata : 32'h0;
-    o_pstrb = write ? strb : 4'h0;
+    o_pwrite = req_write;
+    o_paddr = req_addr;
+    o_pwdata = req_write ? req_wdata : 32'h0;
+    o_pstrb = req_write ? req_strb : 4'h0;
     o_pprot = 3'b000;
     @(posedge i_clk);
     #1;
@@ -56,10 +68,10 @@ module imb_tb_apb_host #(
       @(negedge i_clk);
       if (i_pready === 1'b1) break;
       waited++;
-      if (waited > TIMEOUT) fail($sformatf("APB timeout at 0x%03x", addr));
+      if (waited > TIMEOUT) fail($sformatf("APB timeout at 0x%03x", req_addr));
     end
-    rdata = i_prdata;
-    err = i_pslverr;
+    req_rdata = i_prdata;
+    req_err = i_pslverr;
     @(posedge i_clk);
     #1;
 
@@ -68,8 +80,21 @@ module imb_tb_apb_host #(
     o_penable = 1'b0;
     transfers++;
     if (verbose)
-      $display("  apb %s 0x%03x %08x%s", write ? "wr" : "rd", addr, write ? wdata : rdata,
-               err ? " slverr" : "");
+      $display("  apb %s 0x%03x %08x%s", req_write ? "wr" : "rd", req_addr,
+               req_write ? req_wdata : req_rdata, req_err ? " slverr" : "");
+    req = 0;
+  end
+
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    req_write = write;
+    req_addr = addr;
+    req_wdata = wdata;
+    req_strb = strb;
+    req = 1;
+    while (req) @(req);
+    rdata = req_rdata;
+    err = req_err;
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0);

@@ -67,7 +67,7 @@
   logic [31:0] bus_data = '0;
 
   always begin
-    wait (bus_request != BUS_IDLE);
+    while (bus_request == BUS_IDLE) @(bus_request);
     case (bus_request)
       BUS_WRITE: u_apb.write(bus_addr, bus_data);
       BUS_READ: u_apb.read(bus_addr, bus_data);
@@ -81,19 +81,19 @@
     bus_addr = addr;
     bus_data = data;
     bus_request = BUS_WRITE;
-    wait (bus_request == BUS_IDLE);
+    while (bus_request != BUS_IDLE) @(bus_request);
   endtask
 
   task automatic bus_read(logic [11:0] addr, output logic [31:0] data);
     bus_addr = addr;
     bus_request = BUS_READ;
-    wait (bus_request == BUS_IDLE);
+    while (bus_request != BUS_IDLE) @(bus_request);
     data = bus_data;
   endtask
 
   task automatic bus_commit();
     bus_request = BUS_COMMIT;
-    wait (bus_request == BUS_IDLE);
+    while (bus_request != BUS_IDLE) @(bus_request);
   endtask
 
   task automatic bus_stat(output glb_stat_t st);
@@ -133,7 +133,7 @@
   bit follow_early = 1;
 
   always begin
-    wait (step_request != STEP_NONE);
+    while (step_request == STEP_NONE) @(step_request);
     case (step_request)
       STEP_HOST_REF: write_outer_mode(1, 0, 0);
       STEP_BRING_UP_OUTER: do_bring_up_outer();
@@ -146,7 +146,7 @@
 
   task automatic run_step(step_e step);
     step_request = step;
-    wait (step_request == STEP_NONE);
+    while (step_request != STEP_NONE) @(step_request);
   endtask
 
   task automatic select_host_ref();

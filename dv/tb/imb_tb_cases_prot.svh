@@ -177,7 +177,7 @@
 
   initial
     forever begin
-      wait (host_req);
+      while (!host_req) @(host_req);
       u_apb.transfer(host_write, host_addr, host_wdata, 4'hf, host_rdata, host_err);
       if (host_check && host_err !== host_expect_err)
         fail($sformatf("APB %s 0x%03x: PSLVERR %b, expected %b", host_write ? "write" : "read",
@@ -194,7 +194,7 @@
     host_expect_err = expect_err;
     host_check = check;
     host_req = 1;
-    wait (!host_req);
+    while (host_req) @(host_req);
     rdata = host_rdata;
   endtask
 
@@ -359,12 +359,12 @@
     trip_from_trip = from_trip;
     trip_from_event = from_event;
     trip_req = 1;
-    wait (!trip_req);
+    while (trip_req) @(trip_req);
   endtask
 
   initial
     forever begin
-      wait (trip_req);
+      while (!trip_req) @(trip_req);
       expect_trip_run();
       trip_req = 0;
     end
@@ -460,12 +460,12 @@
     clear_accept = accept;
     clear_label = label;
     clear_req = 1;
-    wait (!clear_req);
+    while (clear_req) @(clear_req);
   endtask
 
   initial
     forever begin
-      wait (clear_req);
+      while (!clear_req) @(clear_req);
       prot_clear_run();
       clear_req = 0;
     end
@@ -512,12 +512,12 @@
   task automatic clear_and_restart(string label);
     restart_label = label;
     restart_req = 1;
-    wait (!restart_req);
+    while (restart_req) @(restart_req);
   endtask
 
   initial
     forever begin
-      wait (restart_req);
+      while (!restart_req) @(restart_req);
       clear_and_restart_run();
       restart_req = 0;
     end
@@ -1308,28 +1308,28 @@
 
   initial
     forever begin
-      wait (prot_case_id == 1);
+      while (prot_case_id != 1) @(prot_case_id);
       case_prot_sources();
       prot_case_id = 0;
     end
 
   initial
     forever begin
-      wait (prot_case_id == 2);
+      while (prot_case_id != 2) @(prot_case_id);
       case_prot_commit();
       prot_case_id = 0;
     end
 
   initial
     forever begin
-      wait (prot_case_id == 3);
+      while (prot_case_id != 3) @(prot_case_id);
       case_prot_loop();
       prot_case_id = 0;
     end
 
   initial
     forever begin
-      wait (prot_case_id == 4);
+      while (prot_case_id != 4) @(prot_case_id);
       case_rec();
       prot_case_id = 0;
     end
@@ -1364,5 +1364,5 @@
       "rec": prot_case_id = 4;
       default: fail($sformatf("unknown case %s", name));
     endcase
-    wait (prot_case_id == 0);
+    while (prot_case_id != 0) @(prot_case_id);
   endtask

@@ -1312,7 +1312,6 @@ module imb_tb_top;
   end
 
   initial begin
-    real wall;
     if (!$value$plusargs("case=%s", test_case)) test_case = "profile";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ticks=%d", ticks));
@@ -1328,30 +1327,36 @@ module imb_tb_top;
     wall_start = wall_seconds();
     $display("top: case %s, seed %0d, %0d ticks", test_case, seed, ticks);
 
+    // Fork the case, so that it and the tasks expanded into it are compiled
+    // as a function of their own. The forked process ends the run.
     case (test_case)
-      "startup": case_startup();
-      "profile": case_profile();
-      "overshoot": case_overshoot();
-      "reset": case_reset();
-      "osr": case_osr();
-      "overmod": case_overmod();
-      "dclink": case_dclink();
-      "watchdog": case_watchdog();
-      "commit_trip": case_commit_trip();
-      "windup": case_windup();
-      "sag_matrix": case_sag_matrix();
-      "outer_windup": case_outer_windup();
-      "nseq_limit": case_nseq_limit();
-      "nseq_zero": case_nseq_zero();
-      "outer_overmod": case_outer_overmod();
-      "precharge": case_precharge();
-      "sup_trip": case_sup_trip();
-      "nseq_step": case_nseq_step();
-      "nseq_windup": case_nseq_windup();
-      "prot_sources", "prot_commit", "prot_loop", "rec": case_prot(test_case);
+      "startup": fork begin case_startup(); end_run(); end join_none
+      "profile": fork begin case_profile(); end_run(); end join_none
+      "overshoot": fork begin case_overshoot(); end_run(); end join_none
+      "reset": fork begin case_reset(); end_run(); end join_none
+      "osr": fork begin case_osr(); end_run(); end join_none
+      "overmod": fork begin case_overmod(); end_run(); end join_none
+      "dclink": fork begin case_dclink(); end_run(); end join_none
+      "watchdog": fork begin case_watchdog(); end_run(); end join_none
+      "commit_trip": fork begin case_commit_trip(); end_run(); end join_none
+      "windup": fork begin case_windup(); end_run(); end join_none
+      "sag_matrix": fork begin case_sag_matrix(); end_run(); end join_none
+      "outer_windup": fork begin case_outer_windup(); end_run(); end join_none
+      "nseq_limit": fork begin case_nseq_limit(); end_run(); end join_none
+      "nseq_zero": fork begin case_nseq_zero(); end_run(); end join_none
+      "outer_overmod": fork begin case_outer_overmod(); end_run(); end join_none
+      "precharge": fork begin case_precharge(); end_run(); end join_none
+      "sup_trip": fork begin case_sup_trip(); end_run(); end join_none
+      "nseq_step": fork begin case_nseq_step(); end_run(); end join_none
+      "nseq_windup": fork begin case_nseq_windup(); end_run(); end join_none
+      "prot_sources", "prot_commit", "prot_loop", "rec":
+      fork begin case_prot(test_case); end_run(); end join_none
       default: fail($sformatf("unknown case %s", test_case));
     endcase
+  end
 
+  task automatic end_run();
+    real wall;
     u_log.close_log();
     if (u_log.ticks > 0 && frames_checked == 0) fail("no frame was checked against the reference sinc3");
     wall = wall_seconds() - wall_start;
@@ -1360,6 +1365,6 @@ module imb_tb_top;
     $display("simulated %0d clocks in %0.1f s (%0.0f clocks/s)", cycle, wall, cycle / wall);
     $display("TEST PASSED");
     $finish;
-  end
+  endtask
 
 endmodule
