@@ -279,13 +279,21 @@ module imb_tb_selftest;
           drive_x[ch] = 0.8 * $sin(2.0 * PI * 50.0 * $realtime * 1.0e-9 + ch * 0.5);
       end
       repeat (20) @(posedge clk);
+
+      // The newest decimated bit belongs to the second or third newest input,
+      // depending on where the isolator edges fall against the clock, so
+      // the closer of the two alignments is taken.
       for (int ch = 0; ch < N_CH; ch++) begin
-        want = 0.0;
-        for (int k = 0; k < 3 * 256 - 2; k++)
-          want += real'(u_sinc3.weight(k, 256)) * x_hist[ch][(x_head + 3 * 256 - 1 - k) % (3 * 256)];
-        want /= 256.0 ** 3;
+        real error_min = 1.0e9;
         got = real'(u_sinc3.word(ch, 256)) / 256.0 ** 3;
-        if (abs_real(got - want) > worst) worst = abs_real(got - want);
+        for (int lag = 1; lag <= 2; lag++) begin
+          want = 0.0;
+          for (int k = 0; k < 3 * 256 - 2; k++)
+            want += real'(u_sinc3.weight(k, 256)) * x_hist[ch][(x_head + 3 * 256 - lag - k) % (3 * 256)];
+          want /= 256.0 ** 3;
+          if (abs_real(got - want) < error_min) error_min = abs_real(got - want);
+        end
+        if (error_min > worst) worst = error_min;
       end
     end
     $display("  50 Hz sine at R 256: worst error %e of full scale", worst);
