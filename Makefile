@@ -24,13 +24,19 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
+# run every line of every runs file as its own job, the longest first
 test:
-	@export TEST_RUN_ID=$$$$-$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(ALL_TESTS)); \
-	dv/scripts/summary $(BUILD) $(ALL_TESTS)
+	@mkdir -p $(BUILD)
+	@dv/scripts/test_jobs $(BUILD) $(ALL_TESTS) >$(BUILD)/jobs.mk
+	@export TEST_RUN_ID=$$$$-$$(date +%s); start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) -f $(BUILD)/jobs.mk jobs; \
+	dv/scripts/summary $(BUILD) $$start $(ALL_TESTS)
 
 $(addprefix test-,$(ALL_TESTS)): test-%:
-	@dv/scripts/run_test $* $(BUILD)
+	@mkdir -p $(BUILD)
+	@dv/scripts/test_jobs $(BUILD) $* >$(BUILD)/jobs-$*.mk
+	@export TEST_RUN_ID=$$$$-$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) -f $(BUILD)/jobs-$*.mk jobs
 
 # prove the properties under formal/ (the .sby files expect to run two levels below the root)
 FORMAL_SBY := $(wildcard formal/*/*.sby)
@@ -61,7 +67,7 @@ pnr:
 
 # apply the mutant table to copies of the tree
 mutants:
-	dv/mutants/run
+	JOBS=$(JOBS) BUILD=$(BUILD) dv/mutants/run
 
 clean:
 	rm -rf $(BUILD)

@@ -1,1 +1,0 @@
--f dv/tb/imb_tb_top.f
