@@ -214,7 +214,7 @@ module imb_tb_plant (
   // advance the plant by one step
   task automatic step();
     int lo[3], hi[3], conn[3];
-    real v, vcm, dt, shift, shift_lo, shift_hi;
+    real v, vcm, vc_cm, e_cm, dt, shift, shift_lo, shift_hi;
     int floating;
     real from_p, from_n;
     real i_old[3];
@@ -268,13 +268,18 @@ module imb_tb_plant (
     end
 
     // remove the common mode
+    // The leg neutral, the capacitor star and the grid neutral are three
+    // separate nodes of a three-wire system, so the zero sequence of the legs,
+    // of the capacitor voltages and of the grid source drives no current.
     vcm = (vleg[0] + vleg[1] + vleg[2]) / 3.0;
+    vc_cm = (vc[0] + vc[1] + vc[2]) / 3.0;
+    e_cm = (e[0] + e[1] + e[2]) / 3.0;
 
     // integrate the LCL filter and grid, semi-implicit Euler
     for (int p = 0; p < 3; p++) begin
       i_old[p] = i1[p];
-      i1[p] += dt / l1 * (vleg[p] - vcm - vc[p] - r1 * i1[p]);
-      if (breaker_closed) i2[p] += dt / (l2 + lg) * (vc[p] - e[p] - (r2 + rg) * i2[p]);
+      i1[p] += dt / l1 * (vleg[p] - vcm - (vc[p] - vc_cm) - r1 * i1[p]);
+      if (breaker_closed) i2[p] += dt / (l2 + lg) * (vc[p] - vc_cm - (e[p] - e_cm) - (r2 + rg) * i2[p]);
       else i2[p] = 0.0;
     end
     for (int p = 0; p < 3; p++) begin
