@@ -55,9 +55,9 @@ synth-eng:
 synth:
 	syn/synth.sh $(BUILD)/syn
 
-# lay out the whole chip and check the routed netlist from X (outside CI)
+# lay out the chip unit by unit and check each layout (outside CI)
 pnr:
-	syn/orfs/pnr.sh $(BUILD)/pnr
+	syn/orfs/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
 # apply the mutant table to copies of the tree
 mutants:

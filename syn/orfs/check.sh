@@ -1,18 +1,20 @@
 #!/usr/bin/env bash
-# Check routing and timing of the imb_top layout
+# Check routing and timing of one unit layout
 set -euo pipefail
-out=${1:-build/pnr}
-results=$out/results/ihp-sg13g2/imb_top/base
-logs=$out/logs/ihp-sg13g2/imb_top/base
-reports=$out/reports/ihp-sg13g2/imb_top/base
-libs=${PDK_ROOT:?PDK_ROOT is not set}/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
+out=${1:?usage: check.sh RUN_FOLDER UNIT}
+unit=${2:?usage: check.sh RUN_FOLDER UNIT}
+results=$out/results/ihp-sg13g2/$unit/base
+logs=$out/logs/ihp-sg13g2/$unit/base
+reports=$out/reports/ihp-sg13g2/$unit/base
+libs=${PDK_ROOT:?PDK_ROOT is not set}/ihp-sg13g2/libs.ref
+macro=RM_IHPSG13_1P_512x64_c2_bm_bist
 fail=0
 
 # Require the routed and extracted design
 for file in "$results/6_final.odb" "$results/6_final.v" "$results/6_final.sdc" \
   "$results/6_final.spef" "$logs/5_2_route.log"; do
   if [[ ! -s $file ]]; then
-    echo "[pnr] missing $file" >&2
+    echo "[pnr] $unit: missing $file" >&2
     exit 1
   fi
 done
@@ -20,61 +22,102 @@ done
 # Count the router's last violations
 drc=$(grep -o "Number of violations = [0-9]*" "$logs/5_2_route.log" | tail -1 | grep -o "[0-9]*$" || true)
 if [[ -z $drc ]]; then
-  echo "[pnr] no violation count in 5_2_route.log" >&2
+  echo "[pnr] $unit: no violation count in 5_2_route.log" >&2
+  exit 1
+fi
+echo "[pnr] $unit: router DRC violations: $drc"
+if ((drc > 0)); then
+  echo "[pnr] $unit: see $reports/5_route_drc.rpt"
   fail=1
-elif ((drc > 0)); then
-  echo "[pnr] router DRC violations: $drc (see $reports/5_route_drc.rpt)"
-  fail=1
-else
-  echo "[pnr] router DRC violations: 0"
 fi
 
-# Check that every net is routed
-cat >"$out/routed.tcl" <<TCL
+# Read routing state, cell count and area from the final database
+cat >"$out/final.tcl" <<TCL
 read_db $results/6_final.odb
-if {[design_is_routed]} { puts "routed: yes" } else { puts "routed: no" }
+set block [ord::get_db_block]
+set unrouted 0
+foreach net [\$block getNets] {
+  if {[\$net getSigType] in {POWER GROUND}} { continue }
+  if {[llength [\$net getITerms]] + [llength [\$net getBTerms]] < 2} { continue }
+  if {[\$net getWire] eq "NULL"} { incr unrouted }
+}
+puts "result unrouted \$unrouted"
+set cells 0
+foreach inst [\$block getInsts] {
+  if {![[\$inst getMaster] isFiller]} { incr cells }
+}
+puts "result cells \$cells"
+set die [\$block getDieArea]
+set dbu [\$block getDbUnitsPerMicron]
+puts "result die [format %.1fx%.1f [expr {[\$die dx] / double(\$dbu)}] [expr {[\$die dy] / double(\$dbu)}]]"
+report_design_area
 exit
 TCL
-if openroad -no_init -no_splash -exit "$out/routed.tcl" 2>&1 | grep -q "^routed: yes"; then
-  echo "[pnr] every net routed"
-else
-  echo "[pnr] unrouted nets in 6_final.odb"
-  fail=1
-fi
+openroad -no_init -no_splash -exit "$out/final.tcl" >"$out/final.log" 2>&1 || true
 
 # Time both corners with the extracted parasitics
+slow_libs="$libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
+fast_libs="$libs/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib"
+if grep -q "^ *$macro " "$results/6_final.v"; then
+  slow_libs="$slow_libs $libs/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib"
+  fast_libs="$fast_libs $libs/sg13g2_sram/lib/${macro}_fast_1p32V_m55C.lib"
+fi
 cat >"$out/corners.tcl" <<TCL
 define_corners slow fast
-read_liberty -corner slow $libs/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty -corner fast $libs/sg13g2_stdcell_fast_1p32V_m40C.lib
+foreach lib {$slow_libs} { read_liberty -corner slow \$lib }
+foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
 read_verilog $results/6_final.v
-link_design imb_top
+link_design $unit
 read_sdc $results/6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 foreach corner {slow fast} {
-  puts "slack \$corner setup [format %.3f [worst_slack -corner \$corner -max]]"
-  puts "slack \$corner hold [format %.3f [worst_slack -corner \$corner -min]]"
+  puts "result \$corner-setup [format %.3f [worst_slack -corner \$corner -max]]"
+  puts "result \$corner-hold [format %.3f [worst_slack -corner \$corner -min]]"
 }
 report_checks -corner slow -path_delay max -digits 3
 report_checks -corner fast -path_delay min -digits 3
 exit
 TCL
 sta -no_splash "$out/corners.tcl" >"$out/corners.log" 2>&1 || true
-slacks=$(grep "^slack " "$out/corners.log" || true)
-if [[ $(wc -l <<<"$slacks") -ne 4 ]]; then
-  echo "[pnr] corner timing did not run (see $out/corners.log)" >&2
-  exit 1
-fi
-while read -r _ corner check value; do
-  echo "[pnr] $corner $check slack: $value ns"
-  if [[ $value == -* ]]; then
-    fail=1
-  fi
-done <<<"$slacks"
 
-if ((fail)); then
-  echo "[pnr] FAIL"
+# Parse every result line and require each one exactly once
+declare -A value
+while read -r _ key number; do
+  if [[ -n ${value[$key]:-} ]]; then
+    echo "[pnr] $unit: result $key given twice" >&2
+    exit 1
+  fi
+  value[$key]=$number
+done < <(grep -h "^result " "$out/final.log" "$out/corners.log" || true)
+for key in unrouted cells die slow-setup slow-hold fast-setup fast-hold; do
+  if [[ -z ${value[$key]:-} ]]; then
+    echo "[pnr] $unit: no $key in $out/final.log or $out/corners.log" >&2
+    exit 1
+  fi
+done
+for key in unrouted cells slow-setup slow-hold fast-setup fast-hold; do
+  if ! [[ ${value[$key]} =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+    echo "[pnr] $unit: cannot read $key '${value[$key]}'" >&2
+    exit 1
+  fi
+done
+area=$(sed -n 's/^Design area \([0-9.]*\) um^2 \([0-9.]*%\) utilization.*/\1 um2 at \2/p' "$out/final.log")
+if [[ -z $area ]]; then
+  echo "[pnr] $unit: no design area in $out/final.log" >&2
   exit 1
 fi
-echo "[pnr] PASS"
+
+# Report and judge
+echo "[pnr] $unit: ${value[cells]} cells, die ${value[die]} um, $area utilization"
+echo "[pnr] $unit: unrouted nets: ${value[unrouted]}"
+((value[unrouted] == 0)) || fail=1
+for key in slow-setup slow-hold fast-setup fast-hold; do
+  echo "[pnr] $unit: $key slack: ${value[$key]} ns"
+  [[ ${value[$key]} != -* ]] || fail=1
+done
+if ((fail)); then
+  echo "[pnr] $unit: FAIL"
+  exit 1
+fi
+echo "[pnr] $unit: PASS"

@@ -1,31 +1,51 @@
 #!/usr/bin/env bash
-# Lay out imb_top with the OpenROAD flow
+# Lay out the chip unit by unit with the OpenROAD flow
 set -euo pipefail
 out=$(mkdir -p "${1:-build/pnr}" && cd "${1:-build/pnr}" && pwd)
-cores=${NUM_CORES:-4}
+shift || true
+units=("$@")
+if ((${#units[@]} == 0)); then
+  units=(imb_cordic imb_sdm imb_prot imb_pwm imb_seq imb_rec imb_regs imb_sync imb_cc imb_outer imb_mod)
+fi
+cores=${NUM_CORES:-3}
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 : "${PDK_ROOT:?PDK_ROOT is not set}"
 export TMPDIR=/tmp
+root=$(pwd)
+commit=$(git -C "$root" rev-parse --short HEAD 2>/dev/null || echo unknown)
+changed=$(git -C "$root" status --porcelain -- rtl syn/orfs 2>/dev/null | awk '{print $2}' | tr '\n' ' ')
 
-# Copy the sources, so edits in the tree cannot reach a running layout
-echo "[pnr] copying the sources to $out/src"
-rm -rf "$out/src"
-mkdir -p "$out/src/syn"
-cp -r rtl "$out/src/"
-cp -r syn/orfs syn/imb_top.sdc "$out/src/syn/"
+fail=0
+for unit in "${units[@]}"; do
+  run=$out/$unit
 
-# Run every stage up to the routed netlist
-echo "[pnr] flow on $cores cores, log in $out/flow.log"
-if ! make -C "$out" -f "$FLOW_HOME/Makefile" \
-  DESIGN_CONFIG="$out/src/syn/orfs/config.mk" NUM_CORES="$cores" \
-  >"$out/flow.log" 2>&1; then
-  echo "[pnr] flow failed, last lines of $out/flow.log:" >&2
-  tail -20 "$out/flow.log" >&2
-  exit 1
-fi
+  # Copy the sources, so edits in the tree cannot reach a running layout
+  echo "[pnr] $unit: copying the sources of $commit to $run/src"
+  rm -rf "$run"
+  mkdir -p "$run/src/syn"
+  cp -r "$root/rtl" "$run/src/"
+  cp -r "$root/syn/orfs" "$run/src/syn/"
+  {
+    echo "commit $commit"
+    echo "changed since the commit: ${changed:-none}"
+  } >"$run/commit.txt"
 
-# Check routing and timing of the final layout
-syn/orfs/check.sh "$out"
+  # Run every stage up to the routed and extracted design
+  echo "[pnr] $unit: flow on $cores cores, log in $run/flow.log"
+  start=$(date +%s)
+  if ! make -C "$run" -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$run/src/syn/orfs/config.mk" IMB_UNIT="$unit" NUM_CORES="$cores" \
+    >"$run/flow.log" 2>&1; then
+    echo "[pnr] $unit: flow failed, last lines of $run/flow.log:" >&2
+    tail -20 "$run/flow.log" >&2
+    fail=1
+    continue
+  fi
+  echo "[pnr] $unit: flow took $((($(date +%s) - start) / 60)) min"
 
-# Leave reset from X in the routed netlist
-syn/netlist_x/run.sh "$out/results/ihp-sg13g2/imb_top/base/6_final.v" "$out/netlist_x"
+  # Check routing and timing of the final layout
+  if ! "$root/syn/orfs/check.sh" "$run" "$unit"; then
+    fail=1
+  fi
+done
+exit $fail
