@@ -30,7 +30,9 @@ Each input is sampled in a fixed clock of the step that uses it:
 
    * - Input
      - Sampled in
-   * - ``i_step``, ``i_a_ext``, ``i_b_ext``, ``i_shift_ext``, ``i_coef``, register operands
+   * - ``i_step``
+     - clock F+k, one clock ahead of the read
+   * - ``i_a_ext``, ``i_b_ext``, ``i_shift_ext``, ``i_coef``, register operands
      - read clock F+1+k
    * - ``i_lim_lo``, ``i_lim_hi``, ``i_cond``, flags used as a predicate
      - write-back clock F+3+k
@@ -48,6 +50,10 @@ table of N steps, ``o_busy`` is asserted from F+1 to F+N+2 and ``o_done``
 for the one clock F+N+3. ``o_wb``, ``o_wb_idx`` and ``o_wb_data`` show the
 write of the step in write-back in the same clock, and the register file
 shows it from the next clock. While the engine is idle ``o_pc`` is 0.
+
+The unit looks its table up with ``o_pc_nxt``, and the engine registers the
+entry, so the table ROM and the operand multiplexers are timed in separate
+clocks. ``o_pc_nxt`` depends combinationally on ``i_start``.
 
 Ports
 -----
@@ -71,10 +77,14 @@ Ports
      - out
      - ``step_idx_t``
      - index of the step in the read stage
+   * - ``o_pc_nxt``
+     - out
+     - ``step_idx_t``
+     - index of the step that enters the read stage in the next clock, 0 when none does
    * - ``i_step``
      - in
      - ``step_t``
-     - the unit's table entry for ``o_pc``, combinational
+     - the unit's table entry for ``o_pc_nxt``, registered inside the engine
    * - ``i_a_ext``
      - in
      - ``q_t [N_A_EXT-1:0]``

@@ -180,12 +180,13 @@ module imb_cc
   localparam int unsigned PC_W = $clog2(CC_N_STEPS);
 
   step_idx_t pc;
+  step_idx_t pc_nxt;
   step_t     step;
 
   always_comb begin
     step = STEP_NOP;
-    if (pc < step_idx_t'(CC_N_STEPS)) begin
-      step = CC_TABLE[pc[PC_W-1:0]];
+    if (pc_nxt < step_idx_t'(CC_N_STEPS)) begin
+      step = CC_TABLE[pc_nxt[PC_W-1:0]];
     end
   end
 
@@ -208,6 +209,7 @@ module imb_cc
       .i_rst_n    (i_rst_n),
       .i_start    (i_start),
       .o_pc       (pc),
+      .o_pc_nxt   (pc_nxt),
       .i_step     (step),
       .i_a_ext    (a_ext),
       .i_b_ext    (b_ext),

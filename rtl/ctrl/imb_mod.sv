@@ -271,13 +271,17 @@ module imb_mod
   // Look up the step
   localparam int unsigned PC_W = $clog2(MOD_N_STEPS);
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the lookup reads the step index, and it reads the next one.
   step_idx_t pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_idx_t pc_nxt;
   step_t     step;
 
   always_comb begin
     step = STEP_NOP;
-    if (pc < step_idx_t'(MOD_N_STEPS)) begin
-      step = MOD_TABLE[pc[PC_W-1:0]];
+    if (pc_nxt < step_idx_t'(MOD_N_STEPS)) begin
+      step = MOD_TABLE[pc_nxt[PC_W-1:0]];
     end
   end
 
@@ -302,6 +306,7 @@ module imb_mod
       .i_rst_n    (i_rst_n),
       .i_start    (i_start),
       .o_pc       (pc),
+      .o_pc_nxt   (pc_nxt),
       .i_step     (step),
       .i_a_ext    (a_ext),
       .i_b_ext    (b_ext),

@@ -78,13 +78,14 @@ module imb_outer
   localparam int unsigned PC_W = $clog2(OUTER_N_STEPS);
 
   step_idx_t pc;
+  step_idx_t pc_nxt;
   step_t     step;
   logic      busy;
 
   always_comb begin
     step = STEP_NOP;
-    if (pc < step_idx_t'(OUTER_N_STEPS)) begin
-      step = OUTER_TABLE[pc[PC_W-1:0]];
+    if (pc_nxt < step_idx_t'(OUTER_N_STEPS)) begin
+      step = OUTER_TABLE[pc_nxt[PC_W-1:0]];
     end
   end
 
@@ -287,6 +288,7 @@ module imb_outer
       .i_rst_n    (i_rst_n),
       .i_start    (eng_start),
       .o_pc       (pc),
+      .o_pc_nxt   (pc_nxt),
       .i_step     (step),
       .i_a_ext    (a_ext),
       .i_b_ext    (b_ext),

@@ -71,7 +71,11 @@ module imb_sync
   end
 
   // Run the schedule on the engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the lookup reads the step index, and it reads the next one.
   step_idx_t pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_idx_t pc_nxt;
   step_t step;
   q_t [SYNC_N_AEXT-1:0] a_ext;
   coef_t [SYNC_N_BEXT-1:0] b_ext;
@@ -87,7 +91,7 @@ module imb_sync
   logic eng_busy;
   logic eng_done;
 
-  assign step = (pc < step_idx_t'(SYNC_N_STEPS)) ? SYNC_TABLE[pc] : STEP_NOP;
+  assign step = (pc_nxt < step_idx_t'(SYNC_N_STEPS)) ? SYNC_TABLE[pc_nxt] : STEP_NOP;
   assign coef_words = i_coef;
 
   always_comb begin
@@ -111,6 +115,7 @@ module imb_sync
       .i_rst_n(i_rst_n),
       .i_start(i_start),
       .o_pc(pc),
+      .o_pc_nxt(pc_nxt),
       .i_step(step),
       .i_a_ext(a_ext),
       .i_b_ext(b_ext),

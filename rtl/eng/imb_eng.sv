@@ -14,6 +14,7 @@ module imb_eng
     input  logic                    i_rst_n,
     input  logic                    i_start,
     output step_idx_t               o_pc,
+    output step_idx_t               o_pc_nxt,
     input  step_t                   i_step,
     input  q_t        [N_A_EXT-1:0] i_a_ext,
     input  coef_t     [N_B_EXT-1:0] i_b_ext,
@@ -66,21 +67,41 @@ module imb_eng
   // Count the steps
   logic      read_valid_r;
   step_idx_t pc_r;
+  step_idx_t pc_nxt;
+
+  always_comb begin
+    if (i_start || !read_valid_r || pc_r == LAST_STEP) begin
+      pc_nxt = '0;
+    end else begin
+      pc_nxt = pc_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
       pc_r <= '0;
-    end else if (i_start) begin
-      read_valid_r <= 1'b1;
-      pc_r <= '0;
-    end else if (read_valid_r) begin
-      read_valid_r <= (pc_r != LAST_STEP);
-      pc_r <= (pc_r == LAST_STEP) ? '0 : pc_r + 1'b1;
+    end else begin
+      read_valid_r <= i_start || (read_valid_r && pc_r != LAST_STEP);
+      pc_r <= pc_nxt;
     end
   end
 
   assign o_pc = pc_r;
+  assign o_pc_nxt = pc_nxt;
+
+  // Register the step that the unit looked up one clock ahead, so the table
+  // ROM and the operand muxes sit in separate clocks. While a schedule runs,
+  // step_r holds the table entry at pc_r.
+  step_t step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= STEP_NOP;
+    end else begin
+      step_r <= i_step;
+    end
+  end
 
   // Hold the register file, sized to the schedule; indices above it read zero
   q_t [N_REGS-1:0] reg_r;
@@ -109,10 +130,10 @@ module imb_eng
   q_t a_operand;
 
   always_comb begin
-    unique case (i_step.a_src)
-      A_REG:   a_operand = reg_pad[i_step.a_idx];
-      A_EXT:   a_operand = a_ext_pad[i_step.a_idx];
-      A_COEF:  a_operand = coef_pad[i_step.a_idx];
+    unique case (step_r.a_src)
+      A_REG:   a_operand = reg_pad[step_r.a_idx];
+      A_EXT:   a_operand = a_ext_pad[step_r.a_idx];
+      A_COEF:  a_operand = coef_pad[step_r.a_idx];
       default: a_operand = Q_ONE;
     endcase
   end
@@ -122,7 +143,7 @@ module imb_eng
   coef_t b_reg_operand;
 
   always_comb begin
-    b_reg_word = reg_pad[i_step.b_idx];
+    b_reg_word = reg_pad[step_r.b_idx];
     if (b_reg_word[Q_W-1:B_REG_SHIFT] == COEF_MAX && b_reg_word[B_REG_SHIFT-1]) begin
       b_reg_operand = COEF_MAX;
     end else begin
@@ -134,11 +155,11 @@ module imb_eng
   coef_t b_operand;
 
   always_comb begin
-    unique case (i_step.b_src)
-      B_IMM:   b_operand = i_step.b_imm;
-      B_COEF:  b_operand = coef_pad[i_step.b_idx][COEF_W-1:0];
+    unique case (step_r.b_src)
+      B_IMM:   b_operand = step_r.b_imm;
+      B_COEF:  b_operand = coef_pad[step_r.b_idx][COEF_W-1:0];
       B_REG:   b_operand = b_reg_operand;
-      default: b_operand = b_ext_pad[i_step.b_idx];
+      default: b_operand = b_ext_pad[step_r.b_idx];
     endcase
   end
 
@@ -151,17 +172,17 @@ module imb_eng
   ctl_t        read_ctl;
 
   always_comb begin
-    read_ctl.mac = i_step.mac;
-    read_ctl.start = i_step.start;
+    read_ctl.mac = step_r.mac;
+    read_ctl.start = step_r.start;
     read_ctl.last = (pc_r == LAST_STEP);
-    read_ctl.wb = i_step.wb;
-    read_ctl.wb_idx = i_step.wb_idx;
-    read_ctl.lim = i_step.lim;
-    read_ctl.pred_en = i_step.pred_en;
-    read_ctl.pred_pol = i_step.pred_pol;
-    read_ctl.pred_idx = i_step.pred_idx;
-    read_ctl.flag_mode = i_step.flag_mode;
-    read_ctl.flag_idx = i_step.flag_idx;
+    read_ctl.wb = step_r.wb;
+    read_ctl.wb_idx = step_r.wb_idx;
+    read_ctl.lim = step_r.lim;
+    read_ctl.pred_en = step_r.pred_en;
+    read_ctl.pred_pol = step_r.pred_pol;
+    read_ctl.pred_idx = step_r.pred_idx;
+    read_ctl.flag_mode = step_r.flag_mode;
+    read_ctl.flag_idx = step_r.flag_idx;
   end
 
   always_ff @(posedge i_clk) begin
@@ -176,10 +197,10 @@ module imb_eng
 
   // Operand flops carry no reset because nothing reads them without a valid step.
   always_ff @(posedge i_clk) begin
-    if (read_valid_r && i_step.mac) begin
+    if (read_valid_r && step_r.mac) begin
       mul_a_r <= a_operand;
       mul_b_r <= b_operand;
-      mul_shift_r <= i_step.shift_ext ? i_shift_ext : i_step.shift;
+      mul_shift_r <= step_r.shift_ext ? i_shift_ext : step_r.shift;
     end
   end
 
@@ -368,23 +389,23 @@ module imb_eng
 
   a_a_ext_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    read_valid_r && i_step.mac && i_step.a_src == A_EXT |-> 32'(i_step.a_idx) < N_A_EXT)
-  else $error("imb_eng: step %0d reads A_EXT %0d", pc_r, i_step.a_idx);
+    read_valid_r && step_r.mac && step_r.a_src == A_EXT |-> 32'(step_r.a_idx) < N_A_EXT)
+  else $error("imb_eng: step %0d reads A_EXT %0d", pc_r, step_r.a_idx);
 
   a_b_ext_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    read_valid_r && i_step.mac && i_step.b_src == B_EXT |-> 32'(i_step.b_idx) < N_B_EXT)
-  else $error("imb_eng: step %0d reads B_EXT %0d", pc_r, i_step.b_idx);
+    read_valid_r && step_r.mac && step_r.b_src == B_EXT |-> 32'(step_r.b_idx) < N_B_EXT)
+  else $error("imb_eng: step %0d reads B_EXT %0d", pc_r, step_r.b_idx);
 
   a_coef_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    read_valid_r && i_step.mac && (i_step.a_src == A_COEF) |-> 32'(i_step.a_idx) < N_COEF)
-  else $error("imb_eng: step %0d reads bank word %0d", pc_r, i_step.a_idx);
+    read_valid_r && step_r.mac && (step_r.a_src == A_COEF) |-> 32'(step_r.a_idx) < N_COEF)
+  else $error("imb_eng: step %0d reads bank word %0d", pc_r, step_r.a_idx);
 
   a_coef_b_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    read_valid_r && i_step.mac && (i_step.b_src == B_COEF) |-> 32'(i_step.b_idx) < N_COEF)
-  else $error("imb_eng: step %0d reads bank word %0d", pc_r, i_step.b_idx);
+    read_valid_r && step_r.mac && (step_r.b_src == B_COEF) |-> 32'(step_r.b_idx) < N_COEF)
+  else $error("imb_eng: step %0d reads bank word %0d", pc_r, step_r.b_idx);
 
   a_done_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_done |-> !o_busy)

@@ -35,6 +35,7 @@ module tb_eng;
   logic rst_n;
   logic start;
   step_idx_t pc;
+  step_idx_t pc_nxt;
   step_t step;
   q_t [N_A_EXT-1:0] a_ext;
   coef_t [N_B_EXT-1:0] b_ext;
@@ -53,7 +54,7 @@ module tb_eng;
 
   step_t table_r[N_STEPS];
 
-  assign step = table_r[pc];
+  assign step = table_r[pc_nxt];
 
   imb_eng #(
       .N_STEPS(N_STEPS),
@@ -66,6 +67,7 @@ module tb_eng;
       .i_rst_n(rst_n),
       .i_start(start),
       .o_pc(pc),
+      .o_pc_nxt(pc_nxt),
       .i_step(step),
       .i_a_ext(a_ext),
       .i_b_ext(b_ext),
