@@ -234,6 +234,10 @@ that are missed, what is not measured and the weaknesses found so far.
   fails does not stop a unit test build. The outer and sync tests make
   USERFATAL an error in their file lists; `dv/scripts/run_test` and the other
   tests do not. `make lint` and `make elab` stop on such a check.
+- imb_outer now holds a copy of its configuration words and of the trip
+  state from F (design review row 20), about 275 flops after synthesis
+  drops the unread bits. `make synth` was not run after the review fixes,
+  so the area and timing figures above predate them.
 - The interlock fault source cannot be reached from the pins, so it is
   covered by the unit and formal tests only.
 - `make coverage` does not exist yet.
