@@ -130,7 +130,7 @@ they need T_HALF >= 6R + 278. At the default T_HALF of 5,000 every OSR from
 32 to 256 meets both bounds. At T_HALF 512 the reset limit allows no OSR, and
 the present schedules allow OSR 39 or less. The decimator rule
 T_HALF >= 6 (R_k + R_k+1) + 56 of doc/sdm.rst applies as well, and at a
-steady OSR it is the stricter of the two for the present schedules. A window
+steady OSR of 38 or more it is the stricter of the two. A window
 whose OSR breaks the bound is reported as a late overrun. The ``osr_short``
 case of ``make test-top_osr`` runs T_HALF 512 at OSR 32 and sets OSR 42 for
 one window, which the decimator rule allows (6 (32 + 42) + 56 = 500). That
