@@ -1,0 +1,391 @@
+"""Ride-through and limit cases on the floating-point control law"""
+import math
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+from .loop import OMEGA_BASE, TS
+from .outer import NORMAL, SAG
+from .ride import S_BASE, V_BASE, Grid, Stage
+
+CYCLE = 320
+VDC_REF = 2.0 * V_BASE
+PV_ISC = 500.0
+IMAX_MARGIN = 0.10
+
+# the two imb_mod words that the register map does not carry yet, in real units
+MOD_WORDS = {"import_reserve": 0.30, "damp_max": 0.10}
+
+
+@dataclass
+class Result:
+    name: str
+    required: bool = True
+    checks: list = field(default_factory=list)
+    figures: dict = field(default_factory=dict)
+
+    def check(self, label, ok):
+        self.checks.append((label, bool(ok)))
+
+    @property
+    def passed(self):
+        return all(ok for _, ok in self.checks)
+
+    def failed(self):
+        return [label for label, ok in self.checks if not ok]
+
+
+def with_outer(bank, **values):
+    """Bank with imb_outer words set from real values (words of doc/regs_outer.rst)."""
+    index = {"vdc_ref": 0, "kp_dc": 1, "ki_ts_dc": 2, "q_ref": 3, "k_droop": 4, "v_ref": 5,
+             "imax": 6, "k_neg": 15}
+    words = list(bank.outer_bank)
+    for name, value in values.items():
+        if name in ("kp_dc", "k_droop", "k_neg"):
+            words[index[name]] = round(value * (1 << 14)) & 0x3FFFF
+        elif name == "ki_ts_dc":
+            words[index[name]] = round(value * (1 << 20)) & 0x3FFFF
+        else:
+            words[index[name]] = round(value * (1 << 20)) & 0xFFFFFFFF
+    return replace(bank, outer_bank=words)
+
+
+def with_droop(bank):
+    cfg = list(bank.outer_cfg)
+    cfg[0] |= 2
+    return replace(bank, outer_cfg=cfg)
+
+
+def bring_up(bank, grid, vdc=VDC_REF, settle=800, host_refs=None):
+    """Lock, enable the gates and settle at the operating point.
+
+    On a PV link the export is ramped up on host references with the link
+    held, and imb_outer takes over with its integrator at that export, which
+    saves the long settling of a start at the open-circuit voltage.
+    """
+    stage = Stage(bank, grid, vdc=vdc)
+    stage.start_locked()
+    stage.control.host_refs = host_refs
+    stage.set_gates(True)
+    if not grid.dc_stiff and host_refs is None:
+        export = stage.plant.pv_current(vdc) * vdc / S_BASE
+        stage.plant.hold_link = True
+        for k in range(400):
+            stage.control.host_refs = (export * min(1.0, k / 300), 0.0, 0.0, 0.0)
+            stage.tick()
+        stage.plant.hold_link = False
+        stage.control.outer.s.integrator = export
+        stage.control.host_refs = None
+    stage.run(settle)
+    return stage
+
+
+def sequences(stage, start, cycles=2):
+    """|I+| and |I-| of the grid current over whole cycles from tick ``start``."""
+    rows = stage.rows[start:start + cycles * CYCLE]
+    t = np.array([r["t"] for r in rows])
+    i = np.array([r["i_ab"] for r in rows])
+    rot = np.exp(-1j * OMEGA_BASE * t)
+    return abs(np.mean(i * rot)), abs(np.mean(i * np.conj(rot)))
+
+
+def peak_phase(stage, start, end):
+    """Largest |I+| + |I-| over two-cycle windows, the instantaneous peak of the
+    phase currents without the zero sequence, and the zero-sequence peak."""
+    worst = 0.0
+    for first in range(start, end - 2 * CYCLE + 1, CYCLE // 2):
+        worst = max(worst, sum(sequences(stage, first)))
+    rows = stage.rows[start:end]
+    instant = max(abs((r["i_ab"] * np.exp(-2j * math.pi * p / 3)).real)
+                  for r in rows for p in range(3))
+    zero = max(abs(r["i_zero"]) for r in rows)
+    return worst, instant, zero
+
+
+def fault(stage):
+    return stage.tripped or ("loss of sync" if stage.control.sync.loss else "")
+
+
+def current_step(bank, scr=6.0, step=0.2):
+    """d-axis step of the grid current on a stiff link of 2 x 1.2 pu."""
+    result = Result(f"current step of {step} pu at SCR {scr:g}")
+    stage = bring_up(bank, Grid(scr=scr, dc_stiff=True), vdc=2.4 * V_BASE, settle=1200,
+                     host_refs=(0.0, 0.0, 0.0, 0.0))
+    start = len(stage.rows)
+    before = np.mean([r["i_pll"].real for r in stage.rows[-40:]])
+    stage.control.host_refs = (step, 0.0, 0.0, 0.0)
+    stage.run(400)
+    rows = stage.rows[start + 1:]
+    ids = np.array([r["i_pll"].real for r in rows])
+    overshoot = (ids.max() - step) / (step - before)
+    result.figures.update(overshoot=overshoot,
+                          rise_ticks=int(np.argmax(ids >= before + 0.9 * (step - before))),
+                          limited=sum(r["limited"] for r in rows))
+    result.check("overshoot at most 5 %", overshoot <= 0.05)
+    result.check("step inside the linear range", result.figures["limited"] == 0)
+    return result
+
+
+def sag(bank, scr, retained, jump=0.0, sag_ms=110.0, k_neg=0.0):
+    """Sag under the outer loop and the supervisor, then recovery to NORMAL."""
+    balanced = len(set(retained)) == 1 and not jump
+    required = scr >= 6.0 and (min(retained) >= 0.5 if balanced else True)
+    label = f"sag {'/'.join(f'{r:g}' for r in retained)} pu, {jump:g} deg, SCR {scr:g}"
+    result = Result(label + (f", K_NEG {k_neg:g}" if k_neg else ""), required)
+    if k_neg:
+        bank = with_outer(bank, k_neg=k_neg)
+    stage = bring_up(bank, Grid(scr=scr, pv_isc=PV_ISC))
+    onset = len(stage.rows)
+    states = set()
+
+    def watch(s):
+        states.add(s.control.outer.s.state)
+
+    # hold the sag, then wait for NORMAL
+    stage.plant.set_source(retained, jump)
+    stage.run(round(sag_ms * 1e-3 / TS), watch)
+    end = len(stage.rows)
+    stage.plant.set_source()
+    ticks = 0
+    while ticks < 1600 and not (stage.control.outer.s.state == NORMAL and ticks >= 40):
+        stage.run(20, watch)
+        ticks += 20
+    stage.run(40, watch)
+
+    peak, instant, zero = peak_phase(stage, onset + 2 * CYCLE, end)
+    vdc = np.array([r["vdc"] for r in stage.rows[onset:]])
+    result.figures.update(peak=peak, instant=instant, zero_sequence=zero, vdc_min=vdc.min(),
+                          vdc_max=vdc.max(), fault=fault(stage) or "-")
+    result.check("no trip or loss of sync", not fault(stage))
+    result.check("SAG entered", SAG in states)
+    result.check("back in NORMAL", stage.control.outer.s.state == NORMAL)
+    if not balanced:
+        result.check("peak phase current within IMAX + 10 % from two cycles",
+                     peak <= 1.0 + IMAX_MARGIN)
+    if not balanced and not k_neg:
+        neg_40 = sequences(stage, onset + round(0.04 / TS))[1]
+        neg_100 = sequences(stage, onset + round(0.1 / TS))[1]
+        result.figures.update(i_neg_40ms=neg_40, i_neg_100ms=neg_100)
+        result.check("|I-| at most 0.08 pu from 40 ms", neg_40 <= 0.08)
+        result.check("|I-| at most 0.04 pu from 100 ms", neg_100 <= 0.04)
+    return result
+
+
+def settle_ticks(vdc):
+    outside = np.nonzero(np.abs(vdc - VDC_REF) >= 0.02 * VDC_REF)[0]
+    return int(outside[-1] + 1) if len(outside) else 0
+
+
+def outer_windup(bank):
+    """IMAX at 0.3 pu near the PV open-circuit voltage, then back to 1.0 pu."""
+    result = Result("DC link after IMAX 0.3 to 1.0 pu near the PV open-circuit voltage")
+    stage = bring_up(bank, Grid(scr=6.0, pv_isc=PV_ISC))
+    stage.commit(outer_bank=with_outer(stage.bank, imax=0.3).outer_bank)
+    stage.run(400)
+    v_release = stage.plant.vdc
+    stage.commit(outer_bank=with_outer(stage.bank, imax=1.0).outer_bank)
+    start = len(stage.rows)
+    stage.run(1100)
+    vdc = np.array([r["vdc"] for r in stage.rows[start:]])
+    settle = settle_ticks(vdc)
+    result.figures.update(v_release=v_release, v_min=vdc.min(), settle_ticks=settle,
+                          fault=fault(stage) or "-")
+    result.check("link above 102 % at the limit", v_release >= 1.02 * VDC_REF)
+    result.check("link never below 98 % after the release", vdc.min() >= 0.98 * VDC_REF)
+    result.check("link within 2 % from 990 ticks after the release", settle <= 990)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def bare_capacitor_sag(bank):
+    """Sag to 0.5 pu for 110 ms and recovery with no PV source on the link."""
+    result = Result("sag to 0.5 pu on the bare capacitor")
+    stage = bring_up(bank, Grid(scr=6.0, pv_isc=0.0))
+    onset = len(stage.rows)
+    stage.plant.set_source((0.5, 0.5, 0.5))
+    stage.run(round(0.11 / TS))
+    stage.plant.set_source()
+    end = len(stage.rows)
+    stage.run(1100)
+    vdc = np.array([r["vdc"] for r in stage.rows[onset:]])
+    settle = settle_ticks(vdc[end - onset:])
+    result.figures.update(v_min=vdc.min(), v_max=vdc.max(), settle_ticks=settle,
+                          fault=fault(stage) or "-")
+    result.check("link within 2 % from 990 ticks after the sag", settle <= 990)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def recovery(stage, reference, start_value, ticks=120):
+    """Ticks until the current is within 20 % of the step, and the overshoot."""
+    step = reference - start_value
+    reach, peak = -1, 0.0
+    for k in range(ticks):
+        stage.tick()
+        i = stage.rows[-1]["i_pll"]
+        peak = max(peak, ((i - start_value) * np.conj(step)).real / abs(step) ** 2)
+        if reach < 0 and abs(i - reference) <= 0.2 * abs(step):
+            reach = k
+    return reach, peak - 1.0, stage.rows[-1]["limited"]
+
+
+def windup(bank):
+    """iq -0.8 pu held at the vector limit on 2 x 540 V, released twice."""
+    result = Result("vector limit and recovery")
+    stage = bring_up(bank, Grid(scr=6.0, dc_stiff=True), vdc=1080.0, settle=1200,
+                     host_refs=(0.0, 0.0, 0.0, 0.0))
+    for release in ("link raised", "reference lowered"):
+        stage.plant.vdc = 1080.0
+        stage.control.host_refs = (0.0, -0.8, 0.0, 0.0)
+        start = len(stage.rows)
+        stage.run(100)
+        hold = stage.rows[start:]
+        limited = sum(r["limited"] for r in hold)
+        drift = max(abs(r["i_pll"].real) for r in hold[20:])
+        if release == "link raised":
+            stage.plant.vdc = 1200.0
+            reference = -0.8j
+        else:
+            stage.control.host_refs = (0.0, 0.0, 0.0, 0.0)
+            reference = 0j
+        reach, overshoot, limited_end = recovery(stage, reference, hold[-1]["i_pll"])
+        key = release.split()[0]
+        result.figures.update({f"{key}_limited": limited, f"{key}_id_drift": drift,
+                               f"{key}_ticks": reach, f"{key}_overshoot": overshoot})
+        result.check(f"{release}: limit applied in half the hold", limited >= 50)
+        result.check(f"{release}: id within 0.1 pu along the limit", drift <= 0.1)
+        result.check(f"{release}: within 20 % of the step after 40 ticks", 0 <= reach <= 40)
+        result.check(f"{release}: overshoot at most 5 %", overshoot <= 0.05)
+        result.check(f"{release}: limit clear after 120 ticks", not limited_end)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def gate_enable(bank):
+    """Enable on a live 1.0 pu grid with the link charged."""
+    result = Result("gate enable on a live grid")
+    stage = Stage(bank, Grid(scr=6.0, dc_stiff=True), vdc=VDC_REF)
+    stage.start_locked()
+    start = len(stage.rows)
+    stage.set_gates(True)
+    stage.run(round(0.02 / TS))
+    peak = max(abs(r["i_ab"]) for r in stage.rows[start:])
+    result.figures.update(peak=peak)
+    result.check("peak grid current at most 0.1 pu in 20 ms", peak <= 0.1)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def night_start(bank, q_ref=-0.5):
+    """Start on the bare capacitor at the rectified peak with a capacitive set-point."""
+    result = Result(f"night start on the bare capacitor, Q_REF {q_ref:g} pu")
+    v_start = math.sqrt(3.0) * V_BASE
+    stage = Stage(with_outer(bank, q_ref=q_ref), Grid(scr=6.0, pv_isc=0.0), vdc=v_start)
+    stage.start_locked()
+    start = len(stage.rows)
+    stage.set_gates(True)
+    stage.run(3200)
+    vdc = np.array([r["vdc"] for r in stage.rows[start:]])
+    result.figures.update(v_start=v_start, v_min=vdc.min(), v_max=vdc.max(), v_end=vdc[-1],
+                          fault=fault(stage) or "-")
+    result.check("link within 2 % of its reference at the end",
+                 abs(vdc[-1] - VDC_REF) < 0.02 * VDC_REF)
+    result.check("link never below 95 % of its start", vdc.min() >= 0.95 * v_start)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def kff_commit(bank):
+    """k_ff 0.5 to 1.0 and back while exporting 1 pu."""
+    result = Result("k_ff 0.5 to 1.0 and back at 1 pu export")
+    stage = bring_up(replace(bank, k_ff=0.5), Grid(scr=6.0, dc_stiff=True), vdc=1200.0,
+                     settle=1600, host_refs=(1.0, 0.0, 0.0, 0.0))
+    start = len(stage.rows)
+    stage.commit(k_ff=1.0)
+    stage.run(400)
+    stage.commit(k_ff=0.5)
+    stage.run(400)
+    error = max(abs(r["i_pll"] - 1.0) for r in stage.rows[start:])
+    result.figures.update(worst_error=error)
+    result.check("current within 5 % of its reference", error <= 0.05)
+    return result
+
+
+def droop(bank):
+    """Grid steps to 1.05 and 0.95 pu in droop mode."""
+    result = Result("droop mode, grid at 1.05 and 0.95 pu")
+    bank = with_droop(bank)
+    stage = bring_up(bank, Grid(scr=6.0, pv_isc=PV_ISC))
+    slope = bank.outer_bank[4] / 2.0**14
+    v_ref = bank.outer_bank[5] / 2.0**20
+    for level in (1.05, 0.95):
+        stage.plant.set_source((level, level, level))
+        stage.run(round(0.2 / TS))
+        rows = stage.rows[-CYCLE:]
+        vm = np.mean([abs(r["vp"]) for r in rows])
+        iq = np.mean([r["i_pll"].imag for r in rows])
+        expected = slope * (vm - v_ref)
+        result.figures[f"iq_{level:g}"] = iq
+        result.figures[f"droop_{level:g}"] = expected
+        result.check(f"grid {level:g} pu: iq within 10 % of the droop",
+                     abs(iq - expected) <= 0.1 * abs(expected))
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def overmodulation(bank):
+    """Link reference lowered below the linear range with a DC load and no PV."""
+    result = Result("overmodulation on a sagging link")
+    grid = Grid(scr=6.0, pv_isc=0.0)
+    stage = bring_up(with_outer(bank, q_ref=-0.2), grid)
+    grid.r_load = 10.0
+    stage.run(800)
+    start = len(stage.rows)
+
+    # lower VDC_REF to 1.7 pu in 20 steps, hold, then restore it
+    for k in range(20):
+        stage.commit(outer_bank=with_outer(stage.bank, vdc_ref=2.0 - 0.015 * (k + 1)).outer_bank)
+        stage.run(40)
+    stage.run(800)
+    stage.commit(outer_bank=with_outer(stage.bank, vdc_ref=2.0).outer_bank)
+    stage.run(1600)
+
+    rows = stage.rows[start:]
+    limited = [k for k, r in enumerate(rows) if r["limited"]]
+    peak, _, _ = peak_phase(stage, start, len(stage.rows))
+    last = limited[-1] if limited else len(rows)
+    track = [abs(r["i_pll"] - r["ref"]) for r in rows[last + 40:]]
+    result.figures.update(limited_ticks=len(limited), peak=peak,
+                          vdc_min=min(r["vdc"] for r in rows),
+                          track_error=max(track) if track else math.nan, fault=fault(stage) or "-")
+    result.check("limit applied for 100 ticks or more", len(limited) >= 100)
+    result.check("peak phase current within IMAX + 10 %", peak <= 1.0 + IMAX_MARGIN)
+    result.check("currents within 0.1 pu of their references from 40 ticks after the limit",
+                 bool(track) and max(track) <= 0.1)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def all_cases():
+    """Name and function of every case, in the order of the tuning page."""
+    cases = [("step", current_step)]
+    for scr in (3.0, 6.0, 12.0):
+        for level in (0.8, 0.5, 0.2):
+            cases.append((f"sag_scr{scr:g}_{level:g}",
+                          lambda b, s=scr, v=level: sag(b, s, (v, v, v))))
+    for scr in (6.0, 3.0):
+        for k_neg in (0.0, 2.5):
+            cases.append((f"unbal_a3b7_scr{scr:g}_kneg{k_neg:g}",
+                          lambda b, s=scr, k=k_neg: sag(b, s, (0.3, 0.7, 1.0), 30.0, 150.0, k)))
+            cases.append((f"unbal_a1_scr{scr:g}_kneg{k_neg:g}",
+                          lambda b, s=scr, k=k_neg: sag(b, s, (0.1, 1.0, 1.0), 25.0, 150.0, k)))
+    cases += [("outer_windup", outer_windup), ("bare_capacitor", bare_capacitor_sag),
+              ("windup", windup), ("gate_enable", gate_enable), ("night_start", night_start),
+              ("kff_commit", kff_commit), ("droop", droop), ("overmodulation", overmodulation)]
+    return cases
+
+
+def run_case(item):
+    """Run one named case on a bank (for a process pool)."""
+    name, bank = item
+    return name, dict(all_cases())[name](bank)

@@ -1,0 +1,50 @@
+#!/usr/bin/env python3
+"""Ride-through cases on the floating-point control law with the reset bank"""
+import os
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import replace
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+from imb_model import ride_cases  # noqa: E402
+from imb_model.ride import reset_bank  # noqa: E402
+
+started = time.time()
+failures = []
+
+# read the reset bank and add the imb_mod words that the register map lacks
+try:
+    bank = replace(reset_bank(), **ride_cases.MOD_WORDS)
+except (OSError, ValueError, AttributeError) as error:
+    print(f"reset bank cannot be read: {error}")
+    print("TEST FAILED")
+    sys.exit(1)
+print(f"reset bank: kp {bank.kp:.4f}, ki_ts {bank.ki_ts:.6f}, k_ff {bank.k_ff:.3f}, "
+      f"k_d {bank.k_d:.3f}, kp_n {bank.kp_n:.4f}, ki_ts_n {bank.ki_ts_n:.6f}, "
+      f"k_track {bank.k_track:.6f}")
+print(f"imb_mod: import reserve {bank.import_reserve} pu, damping bound {bank.damp_max} pu, "
+      f"law {bank.law}")
+
+# run every case, two at a time
+names = [name for name, _ in ride_cases.all_cases()]
+jobs = int(os.environ.get("MODEL_JOBS", "2"))
+with ProcessPoolExecutor(jobs) as pool:
+    for name, result in pool.map(ride_cases.run_case, [(name, bank) for name in names]):
+        figures = ", ".join(f"{key} {value:.4g}" if isinstance(value, float) else f"{key} {value}"
+                            for key, value in result.figures.items())
+        status = "pass" if result.passed else ("FAIL" if result.required else "miss (reported)")
+        print(f"[{time.time() - started:5.1f} s] {name}: {status}. {result.name}: {figures}",
+              flush=True)
+        for label in result.failed():
+            print(f"    not met: {label}")
+        if not result.passed and result.required:
+            failures.append(name)
+
+print(f"wall time {time.time() - started:.1f} s")
+if failures:
+    print(f"TEST FAILED ({len(failures)} required cases: {', '.join(failures)})")
+    sys.exit(1)
+print("TEST PASSED")
