@@ -7,8 +7,10 @@ from dataclasses import replace
 
 import numpy as np
 
+from . import ride_cases
 from .loop import (ClosedLoop, LoopGains, PlantParams, simulate_recovery, simulate_sag,
                    simulate_step)
+from .ride import reset_bank
 
 TARGET_OVERSHOOT = 0.05
 MARGIN_OVERSHOOT = 0.03
@@ -81,6 +83,43 @@ def search(jobs=8):
     return allowed
 
 
+def _ride_step(point):
+    kp, ki_ts, k_ff = point
+    bank = replace(reset_bank(), **ride_cases.MOD_WORDS, kp=kp, kp_n=kp, ki_ts=ki_ts,
+                   ki_ts_n=ki_ts, k_ff=k_ff, k_track=ki_ts / kp)
+    return point, ride_cases.current_step(bank).figures
+
+
+def _ride_link(point):
+    bank = ride_cases.with_outer(replace(reset_bank(), **ride_cases.MOD_WORDS),
+                                 kp_dc=point[0], ki_ts_dc=point[1])
+    return point, [case(bank) for case in (ride_cases.outer_windup, ride_cases.night_start,
+                                            ride_cases.bare_capacitor_sag)]
+
+
+def ride_search(jobs=2):
+    """Step overshoot of the whole law over kp, ki_ts and k_ff, then the DC-link
+    cases over KP_DC and KI_TS_DC, each with the other reset values."""
+    steps = [(kp, ki_ts, k_ff) for kp in (1.0, 1.25) for ki_ts in (0.001, 0.0015, 0.002, 0.003)
+             for k_ff in (0.5, 0.75, 1.0)]
+    links = [(kp_dc, ki_ts_dc) for kp_dc in (0.3, 0.6, 1.0, 1.5)
+             for ki_ts_dc in (0.00176, 0.01, 0.02, 0.03)]
+    with ProcessPoolExecutor(jobs) as pool:
+        print("current step of 0.2 pu at SCR 6 (kp = kp_n, ki_ts = ki_ts_n, k_track = ki_ts / kp)")
+        for (kp, ki_ts, k_ff), figures in pool.map(_ride_step, steps):
+            print(f"  kp {kp:.2f} ki_ts {ki_ts:.4f} k_ff {k_ff:.2f}: overshoot "
+                  f"{100 * figures['overshoot']:.1f} %, 90 % after {figures['rise_ticks']} ticks, "
+                  f"limited {figures['limited']} ticks", flush=True)
+        print("DC link: IMAX release near Voc, night start, bare-capacitor sag")
+        for (kp_dc, ki_ts_dc), results in pool.map(_ride_link, links):
+            release, night, bare = results
+            print(f"  KP_DC {kp_dc:.2f} KI_TS_DC {ki_ts_dc:.5f}: release within 2 % after "
+                  f"{release.figures['settle_ticks']} ticks, night start ends at "
+                  f"{night.figures['v_end']:.0f} V, bare capacitor within 2 % after "
+                  f"{bare.figures['settle_ticks']} ticks (peak {bare.figures['v_max']:.0f} V), "
+                  f"{sum(r.passed for r in results)} of 3 pass", flush=True)
+
+
 def sensitivity(gains, substeps=8):
     """Overshoot at SCR 6 with each gain moved by 20 % and at other grid strengths."""
     rows = []
@@ -129,9 +168,14 @@ def report(gains):
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--search", action="store_true", help="run the grid search first")
+    parser.add_argument("--ride", action="store_true",
+                        help="run the search on the model of the whole control law")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args(argv)
 
+    if args.ride:
+        ride_search(min(args.jobs, 2))
+        return 0
     if args.search:
         print("searching gains")
         ranked = search(args.jobs)
