@@ -180,7 +180,12 @@ changes above.
        20 % after 120 ticks. The drift is not cured by any of the three laws
        (0.64 to 1.3 pu with the new values). The error of a reactive
        reference drives the q voltage through ``kp``, and q sets the active
-       current. This case stays open.
+       current. In the first hold the import reserve keeps 0.3 pu of that q,
+       because it looks like a request to import. Applying the reserve and
+       the q priority to q without its proportional term brings the first
+       hold to 0.10 pu, but in the second hold, which starts at -0.93 pu, id
+       still drifts to 0.96 pu with an ideal PLL as well. This case stays
+       open.
    * - ``top_sup_trip``: inrush at a restart
      - With the integrators at zero and half feedforward, an enable on a
        live grid draws 0.50 pu in the first 20 ms. With the preset it is
