@@ -82,8 +82,8 @@ ramp weights to Q2.16.
 Word  Name            Format  Reset        Description
 ====  ==============  ======  ===========  ==================================================
 0     ``VDC_REF``     Q12.20  0x0020_0000  DC-link voltage reference Vp + Vn (2.0 pu)
-1     ``KP_DC``       Q3.14   0x0000_1333  DC-link proportional gain, pu current per pu (0.30)
-2     ``KI_TS_DC``    Q0.20   0x0000_0738  DC-link integral gain times 250 us (1.76e-3)
+1     ``KP_DC``       Q3.14   0x0000_4000  DC-link proportional gain, pu current per pu (1.0)
+2     ``KI_TS_DC``    Q0.20   0x0000_51EC  DC-link integral gain times 250 us (0.020)
 3     ``Q_REF``       Q12.20  0x0000_0000  Normal reactive current reference with DROOP clear
 4     ``K_DROOP``     Q3.14   0x0000_8000  Droop gain, pu current per pu voltage (2.0)
 5     ``V_REF``       Q12.20  0x0010_0000  Voltage reference of the droop (1.0 pu)

@@ -68,10 +68,11 @@ def sync_words(text):
 class Bank:
     """Every gain of the control law in real units.
 
-    ``law`` selects the control law: "proposed" (the architecture's law with
-    the three changes of doc/tuning.rst), "architecture" (d priority over the
-    whole positive d, whole capacitor current in the damping) or "previous"
-    (angle-keeping vector limit, integrators zeroed while stopped).
+    ``law`` selects the control law: "proposed" (the angle-keeping vector
+    limit with the preset, the k_ff move and the damping term without its
+    fundamental, doc/tuning.rst), "architecture" (d priority inside VLIM+
+    with the damping magnitude and |v-| taken from VLIM first) or "previous"
+    (angle-keeping limit, integrators zeroed while stopped).
     """
 
     # imb_cc
@@ -100,12 +101,12 @@ class Bank:
     lock_ticks: int = 160
     los_ticks: int = 1600
 
-    # imb_mod, the last two are new words in real units
+    # imb_mod, the last two are words of the architecture's limit in real units
     k_lim: float = 75674 / 2.0**17
     damp_max: float = math.inf
     import_reserve: float = 0.0
 
-    # filter capacitance for the damping of the proposed law
+    # filter capacitance for the damping term of the proposed law
     c_f: float = 0.05
 
     law: str = "proposed"
@@ -354,18 +355,6 @@ def limit_priority(request, vlim, reserve):
     return complex(d_new, q_new)
 
 
-def limit_floor(request, vlim, reserve, grid_d):
-    """Keep q up to the import reserve, d up to the grid voltage, then q, then the rest of d."""
-    d, q = request.real, request.imag
-    if d * d + q * q <= vlim * vlim:
-        return request
-    q_keep = -min(-q, reserve, vlim) if q < 0.0 else 0.0
-    floor = min(max(d, 0.0), grid_d, math.sqrt(vlim * vlim - q_keep * q_keep))
-    q_new = math.copysign(min(abs(q), math.sqrt(max(0.0, vlim * vlim - floor * floor))), q)
-    d_new = max(floor, min(d, math.sqrt(max(0.0, vlim * vlim - q_new * q_new))))
-    return complex(d_new, q_new)
-
-
 def clamp(z, limit):
     return complex(max(-limit, min(limit, z.real)), max(-limit, min(limit, z.imag)))
 
@@ -404,6 +393,7 @@ class Control:
         b = self.bank
         proposed = b.law == "proposed"
         previous = b.law == "previous"
+        angle_keeping = b.law != "architecture"
 
         # move the references of the last outer tick at the apex
         if self.refs_next is not None:
@@ -424,7 +414,7 @@ class Control:
         damp = b.k_d * (i_ab - clarke(ic))
         if proposed:
             damp += b.k_d * 1j * b.c_f * omega * (self.sync.pos_ab - self.sync.neg_ab)
-        if abs(damp) > b.damp_max:
+        if not angle_keeping and abs(damp) > b.damp_max:
             damp *= b.damp_max / abs(damp)
 
         # form the errors
@@ -445,7 +435,7 @@ class Control:
         if not self.run:
             self.x_pos = 0j if previous else (1 - b.k_ff) * vp
             self.x_neg = 0j if previous else (1 - b.k_ff) * vn
-        elif previous:
+        elif angle_keeping:
             self.x_pos = clamp(self.x_pos + b.ki_ts * e_pos
                                + b.k_track * (self.scale - 1) * self.v_pos_prev, b.int_max)
             self.x_neg = clamp(self.x_neg + b.ki_ts_n * e_neg
@@ -466,18 +456,14 @@ class Control:
         vlim = b.k_lim * vdc
         rot_m = np.exp(1j * TURN * self.modulation)
         requested = v_pos * rot_m + v_neg * np.conj(rot_m) + damp
-        if previous:
+        if angle_keeping:
             self.scale = min(1.0, vlim / abs(requested)) if abs(requested) > 0 else 1.0
             self.v_pos_prev, self.v_neg_prev = v_pos, v_neg
             applied = requested * self.scale
             self.limited = self.scale < 1.0
         else:
-            neg_share = abs(v_neg - b.kp_n * p_neg) if proposed else abs(v_neg)
-            vlim_pos = max(0.0, vlim - neg_share - abs(damp))
-            if proposed:
-                v_pos_limited = limit_floor(v_pos, vlim_pos, b.import_reserve, vp.real)
-            else:
-                v_pos_limited = limit_priority(v_pos, vlim_pos, b.import_reserve)
+            vlim_pos = max(0.0, vlim - abs(v_neg) - abs(damp))
+            v_pos_limited = limit_priority(v_pos, vlim_pos, b.import_reserve)
             applied = v_pos_limited * rot_m + v_neg * np.conj(rot_m) + damp
             self.backstop = abs(applied) > vlim
             if self.backstop:

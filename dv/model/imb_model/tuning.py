@@ -19,7 +19,7 @@ SCR_STEP = (3.0, 6.0, 20.0, math.inf)
 MODE_RADIUS_MAX = 0.97
 
 # Tuned defaults and the fractional bits of their bank words
-DEFAULT_GAINS = LoopGains(kp=1.25, ki_ts=393 / 2.0**18, kd=1.5, l_dec=0.14, k_ff=0.5)
+DEFAULT_GAINS = LoopGains(kp=1.0, ki_ts=2.0**-10, kd=2.0, l_dec=0.14, k_ff=0.5)
 FRACTION_BITS = {"kp": 14, "ki_ts": 18, "kd": 14, "l_dec": 14, "k_ff": 14}
 BANK_NAMES = {"kp": "kp", "ki_ts": "ki_ts", "kd": "k_d", "l_dec": "x_dec", "k_ff": "k_ff"}
 

@@ -124,7 +124,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 261 clocks | `make test-ctrl_random`, `make test-top_profile` |
 | Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.67 % above the final value | `make test-top_overshoot` |
 | Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
-| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values and the law changes of doc/tuning.rst | every required case | 15 of 17 required cases pass (21 of 26 in all); the windup case and the 0.1 pu sag with K_NEG 2.5 fail | `make test-model_ride` |
+| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values and the proposed law of doc/tuning.rst | every required case | 16 of 17 required cases pass (25 of 26 in all); the windup case fails | `make test-model_ride` |
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
@@ -221,24 +221,24 @@ that are missed, what is not measured and the weaknesses found so far.
   code and the clear are as specified, but after the restart the link rises
   from 1,573 V to 1,665 V in 400 ticks instead of returning to its reference.
 - `model_ride` fails. The floating-point model of the whole control law
-  (doc/tuning.rst) passes 21 of its 26 cases with the reset values, but two
-  required cases fail: id drifts by 0.64 to 1.3 pu along the vector limit in
-  the windup case, and a sag of phase a to 0.1 pu with 25 degrees and K_NEG
-  2.5 at SCR 6 ends in a voltage-channel saturation trip in the recovery.
-- In the floating-point model the control law exactly as the architecture
-  states it (d priority over the whole positive d, the whole damping term and
-  `|v-|` reserved from the vector limit) rides through 2 of 26 cases. The
-  reset values hold for the three changes of doc/tuning.rst, which are not in
-  the RTL or the integer model yet, so the top-level tests run a law that the
-  reset values were not chosen for.
-- The 5 % step overshoot limits `ki_ts` to about 0.0015 (a 52 ms integrator)
-  at `k_ff` 0.5, and `k_ff` 1.0 overshoots by 8 to 13 % on the model, so a
-  grid-voltage change that the feedforward does not carry still settles on
-  the integrator.
+  (doc/tuning.rst) passes 25 of its 26 cases with the reset values and the
+  proposed law, but in the windup case id drifts by 0.63 and 1.05 pu along
+  the vector limit and the current is not within 20 % of the step 120 ticks
+  after either release. The drift appears with every law that was modelled.
+- In the floating-point model the control law of the architecture (d
+  priority inside VLIM+, damping magnitude and `|v-|` taken from VLIM first)
+  passes 2 of 26 cases: an active-current error puts `kp ed` into d, the d
+  priority then cuts q, and the stage latches into importing until the link
+  trips. The angle-keeping limit with the integrator preset, the `k_ff` move
+  and a damping term without its fundamental passes 25. That law is not in
+  the RTL or the integer model, so the top-level tests do not run it.
+- The 5 % step overshoot keeps `ki_ts` near 2^-10 at `k_ff` 0.5, and `k_ff`
+  1.0 overshoots by 10 to 13 % in the model, so a grid-voltage change that
+  the feedforward does not carry still settles on the 65 ms integrator.
 - The testbench plant ties the filter star point to the grid neutral in its
   equations, so an unbalanced sag drives 0.69 to 1.1 pu of zero-sequence
   current at SCR 6 that no controller sees. The averaged model does not
-  reproduce the trips of `top_nseq_zero` and `top_nseq_limit` without it.
+  reproduce the trips of `top_nseq_zero` and `top_nseq_limit`.
 - The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
   about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
   On a two-core machine `make test` will take well over half an hour.
