@@ -191,7 +191,9 @@ failures of the top-level tests compare with the model as follows.
      - Reproduced. With ``KP_DC`` 0.30 and ``KI_TS_DC`` 1.76e-3 the link
        moves from 1,192 V to 1,182 V in 1,100 ticks. The PV source changes
        by 12 A/V there, and the integrator alone has to move the export by
-       0.25 pu. With the new values the link is within 2 % after 563 ticks.
+       0.25 pu. With the new values the link is within 2 % after 563 ticks
+       in the model and after 570 ticks in ``make test-top_outer_windup``,
+       which now passes.
    * - The d priority of the architecture
      - A step of the active-current reference puts ``kp ed`` into d. Once d
        reaches VLIM+, the d priority cuts q to nearly zero, id cannot follow,

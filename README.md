@@ -124,6 +124,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 261 clocks | `make test-ctrl_random`, `make test-top_profile` |
 | Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.67 % above the final value | `make test-top_overshoot` |
 | Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
+| DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | from 570 ticks, lowest link 1,126.9 V against a bound of 1,104 V, with the new DC-link reset gains (measured alone, on 2 cores) | `make test-top_outer_windup` |
 | Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values and the proposed law of doc/tuning.rst | every required case | 16 of 17 required cases pass (25 of 26 in all); the windup case fails | `make test-model_ride` |
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
@@ -212,11 +213,6 @@ that are missed, what is not measured and the weaknesses found so far.
   limit itself holds in the unit test and the model (`make test-outer`,
   `make test-model_outer`). The negative-sequence bounds in doc/cc.rst come
   from a simplified loop calculation and are not confirmed by a test.
-- `top_outer_windup` fails. The DC-link loop does not wind up at the current
-  limit, but after the limit is released the link moves from 1,186 V to only
-  1,180 V in 1,000 ticks against a reference of 1,127 V, because near the PV
-  open-circuit voltage the source slope is about 25 times the proportional
-  gain and only the slow integrator acts.
 - `top_sup_trip` fails. The supervisor trip, the turn-off, the first-fault
   code and the clear are as specified, but after the restart the link rises
   from 1,573 V to 1,665 V in 400 ticks instead of returning to its reference.
