@@ -1,183 +1,391 @@
 Tuning
 ======
 
-Default current-loop gains
---------------------------
+The reset values of the imb_cc, imb_sync and imb_outer banks are checked on a
+floating-point model of the whole control law at tick rate
+(``dv/model/imb_model/ride.py``), closed around the plant of the testbench.
+The model runs every case that the ride-through, limit and start-up
+requirements name, and ``make test-model_ride`` runs them with the reset
+values that it reads from ``rtl/pkg/imb_reg_cc.svh``, ``imb_reg_sync.svh`` and
+``imb_reg_outer.svh``.
 
-The reset values of the imb_cc bank give a grid-current step at SCR 6 an
-overshoot of 2.9 %, against the 5 % that the specification allows. They were
-found with the floating-point loop model in ``dv/model/imb_model/loop.py`` and
-the search in ``dv/model/imb_model/tuning.py``. You can repeat the search and
-print every figure below with::
+The values below hold for the control law of `Proposed control law`_: the
+angle-keeping vector limit with back-calculation against its scale, the
+integrator preset while the gates are off, the integrator move at a
+``k_ff`` change, and a damping term without its fundamental. With the d
+priority of the architecture, 2 of the 26 cases pass in the model, with any
+gains that were tried (`What the model shows`_).
 
-   cd dv/model
-   python3 -m imb_model.tuning --search
+Reset values
+------------
+
+Only the DC-link gains of imb_outer change. The current-loop gains keep
+their values, because no faster integrator keeps the step overshoot within
+5 % (`Search`_) and the ride-through cases pass without one.
 
 .. list-table::
    :header-rows: 1
 
-   * - Bank word
-     - Value (per unit)
-     - Word
+   * - Word
+     - Value
+     - Reset word
+     - Bank
    * - ``kp``
      - 1.0
      - 0x04000
+     - imb_cc, Q3.14 (unchanged)
    * - ``ki_ts``
      - 0.000977 (2^-10)
      - 0x00100
-   * - ``k_d``
-     - 2.0
-     - 0x08000
+     - imb_cc, Q0.18 (unchanged)
    * - ``k_ff``
      - 0.5
      - 0x02000
+     - imb_cc, Q3.14 (unchanged)
+   * - ``k_d``
+     - 2.0
+     - 0x08000
+     - imb_cc, Q3.14 (unchanged)
    * - ``x_dec``
-     - 0.14 (L1 + L2, unchanged)
+     - 0.14 (L1 + L2)
      - 0x008F6
+     - imb_cc, Q3.14 (unchanged)
+   * - ``KP_DC``
+     - 1.0 pu current per pu (1.57 A/V on the DC side)
+     - 0x04000
+     - imb_outer, Q3.14 (was 0.30)
+   * - ``KI_TS_DC``
+     - 0.020 per outer tick
+     - 0x051EC
+     - imb_outer, Q0.20 (was 1.76e-3)
 
-The words are in the formats of doc/regs_cc.rst, which is Q0.18 for
-``ki_ts`` and Q3.14 for the others.
+``kp_n``, ``ki_ts_n``, ``k_track``, the DDSRF filter words, ``int_max``,
+``out_max`` and the PLL gains of imb_sync (15 Hz, critically damped) keep
+their reset values. A 25 Hz PLL, the fastest that the format of ``ki``
+allows, was tried and rode through fewer cases.
 
-``kp`` and ``k_d`` are in units of the base impedance (0.4763 ohm), and
-``ki_ts`` is the integral gain times the 62.5 us tick.
+The proposed law needs the filter capacitance C_F = 0.05 pu as a new imb_cc
+word, or ``k_d`` C_F = 0.10 as one product. If the limit of the architecture
+is built instead, the model ran it with an import reserve of 0.30 pu and a
+bound of the damping magnitude of 0.10 pu.
 
-Plant and loop model
-~~~~~~~~~~~~~~~~~~~~
+Loop model
+----------
 
-The plant is the LCL filter on a Thevenin grid, in per unit of 1 MVA, 690 V
-and 50 Hz:
+The model works in per unit of the testbench bases (563.4 V, 1,183 A, 1 MVA)
+and steps once per tick.
+
+* Plant. The LCL filter, the Thevenin grid at X/R 10 and the series
+  resistances of doc/testbench.rst are stepped exactly over each tick with
+  the converter voltage held and the grid source turning. A sag sets the
+  retained voltage of each phase and one phase jump, as the sag generator of
+  the testbench does. The DC link is 5 mF with the testbench's PV curve
+  (Isc 500 A, Voc 1,200 V, Vk 20 V in the outer cases) and an optional
+  resistive load.
+* Converter. The converter is averaged: the voltage that imb_mod applies is
+  the converter voltage for the whole tick, with no switching ripple, no
+  dead time and equal half-links. With the gates off the converter current
+  is held at zero, so the diodes never conduct.
+* Delay. The sample of tick k is taken at the apex, and its voltage is
+  applied over the whole of tick k+1 and turned by the modulation angle
+  theta + 1.5 omega Ts, which gives the 94 us of the design.
+* Control. imb_sync is the DSOGI and SRF-PLL of doc/sync.rst with its flags,
+  imb_cc the dual-sequence controller of doc/cc.rst with DDSRF decoupling,
+  feedforward, damping and back-calculation. imb_outer is the real-number
+  model of doc/outer.rst from ``dv/model/imb_model/outer.py``, run every
+  fourth tick with its references used from the next tick. Everything is in
+  real numbers, so rounding is left out.
+* Faults. The stage trips when a current channel passes 2.81 pu or a voltage
+  channel 1.875 pu (240/256 of full scale, the reset saturation level of
+  imb_sdm), on loss of sync, and on the supervisor's TRIP.
+
+Note that the plant of the testbench ties the star point of the filter
+capacitors to the grid neutral in its equations, although doc/testbench.rst
+calls the star point floating. An unbalanced sag therefore drives a
+zero-sequence current through L2, the grid and L1 that no controller can see
+or change. The model keeps it as a separate set of states: 0.69 pu for phase
+a at 0.3 pu and b at 0.7 pu, and 1.10 pu for phase a at 0.1 pu, at SCR 6. It
+adds to every phase current that the channels and the protection see, but
+not to the sequence figures below.
+
+Proposed control law
+--------------------
+
+The law keeps these parts of the architecture:
+
+* While the gates are off, every imb_cc integrator is preset each tick to
+  (1 - ``k_ff``) times the v-dq of its own sequence.
+* In the first tick after a commit that changes ``k_ff``, every integrator
+  moves by (old ``k_ff`` - new ``k_ff``) times its v-dq.
+
+It differs from the architecture in two places:
+
+#. Vector limit (imb_mod). The total vector (both sequences and the damping
+   term) is limited radially to VLIM and keeps its angle, and imb_mod feeds
+   back the scale ``s`` = VLIM / MAG. Each of the four imb_cc integrators
+   adds ``k_track (s - 1) v(k-1)`` of its own axis, as before the change.
+   There is no d priority, no import reserve, no bound of the damping
+   magnitude and no share of ``|v-|``.
+#. Damping term (imb_cc). The capacitor current at the fundamental is taken
+   out before ``k_d``:
+
+   ``damp = k_d (ig - ic + j omega(k-1) C_F (v+ab - v-ab))``
+
+   in alpha-beta, where v+ab and v-ab are the DSOGI sequence outputs of
+   imb_sync of the same tick. Without it the damping term carries
+   ``k_d`` C_F = 0.1 pu at 50 Hz, which the integrators must learn and which
+   the preset does not contain. The term needs four products and can run in
+   the decoupling steps, after imb_sync has exported its sequences.
+
+What the model shows
+--------------------
+
+The cases were run with three laws and the reset values above: the law
+before the change (angle-keeping limit, integrators at zero while stopped),
+the law as the architecture states it, and the proposed law.
 
 .. list-table::
    :header-rows: 1
 
-   * - Element
-     - Value
-   * - Converter-side inductor L1
-     - 0.10 pu
-   * - Filter capacitor Cf
-     - 0.05 pu
-   * - Grid-side inductor L2
-     - 0.04 pu
-   * - Grid impedance
-     - 1/SCR pu at X/R 10
-   * - LCL resonance
-     - 1.32 kHz on a stiff grid, 0.86 kHz at SCR 6
+   * - Law
+     - Cases passed (of 26)
+     - Cases that fail
+   * - Before the change
+     - 21
+     - vector limit and recovery, gate enable (0.50 pu), night start (trip),
+       ``k_ff`` commit (error 0.42 pu), SCR 12 at 0.2 pu
+   * - Architecture (d priority)
+     - 2
+     - the step, every sag, the bare-capacitor sag, the vector limit, the
+       night start, the ``k_ff`` commit, droop and overmodulation
+   * - Proposed
+     - 25
+     - vector limit and recovery
 
-The model steps the plant exactly with a rotating grid source. Each tick it
-samples the grid current, the converter current and the voltage at the point
-of connection at the apex. The duty computed from sample k is held for the
-whole of tick k+1, so the effective delay is 1.5 Ts (94 us), and the
-modulation angle is advanced by 1.5 omega Ts to match. The controller is the
-one in doc/cc.rst reduced to the positive sequence: a dq PI on the error,
-omega L decoupling with ``x_dec``, feedforward of the grid voltage through a
-DSOGI positive-sequence filter (gain sqrt 2, as the imb_sync default) scaled
-by ``k_ff``, and ``k_d`` times the capacitor current subtracted in the
-stationary frame. The PLL is taken as ideal, and PWM ripple and the
-fixed-point rounding are left out.
+With the old DC-link gains the law before the change passes 18 cases. The
+failures of the top-level tests compare with the model as follows.
 
-Method
-~~~~~~
+.. list-table::
+   :header-rows: 1
 
-Each candidate is scored by a 0.5 pu step of the d-axis grid current
-reference, started from the exact steady state of the loop. Overshoot is the
-peak of the continuous d-axis grid current, taken eight times per tick, above
-the reference, as a fraction of the step. The stability of the resonance is
-the largest pole radius of the closed-loop tick map among its oscillating
-modes.
+   * - Failure
+     - What the model showed
+   * - ``top_windup``, ``top_nseq_windup``: id drifts along the limit
+     - Reproduced, and not cured by any of the three laws. With iq -0.8 pu
+       held at the limit on 2 x 540 V, id drifts to 0.63 pu, and after a
+       reference of zero to 1.05 pu. The current is not within 20 % of the
+       step 120 ticks after either release. ``k_track`` from 0.004 to 0.25
+       changes the drift by less than 0.1 pu. This case stays open.
+   * - ``top_sup_trip``: inrush at a restart
+     - Reproduced. With the integrators at zero and half feedforward, an
+       enable on a live grid draws 0.50 pu in the first 20 ms. With the
+       preset it is 0.05 pu, the capacitor current.
+   * - ``top_nseq_zero``, ``top_nseq_limit``: trip in an unbalanced sag
+     - Not reproduced. With the law and the gains before the change the
+       averaged model rides through both sags with K_NEG 0 and 2.5, and
+       ``|I-|`` is 0.041 and 0.059 pu at 40 ms. The trip at the top level therefore comes from
+       something the model leaves out. The zero-sequence current of the
+       testbench plant (up to 1.1 pu on top of the phase current) and the
+       diodes are the first candidates.
+   * - ``top_outer_windup``: slow link near the open-circuit voltage
+     - Reproduced. With ``KP_DC`` 0.30 and ``KI_TS_DC`` 1.76e-3 the link
+       moves from 1,192 V to 1,182 V in 1,100 ticks. The PV source changes
+       by 12 A/V there, and the integrator alone has to move the export by
+       0.25 pu. With the new values the link is within 2 % after 563 ticks
+       in the model and after 570 ticks in ``make test-top_outer_windup``,
+       which now passes.
+   * - The d priority of the architecture
+     - A step of the active-current reference puts ``kp ed`` into d. Once d
+       reaches VLIM+, the d priority cuts q to nearly zero, id cannot follow,
+       ed grows and d stays clipped. With a PV link the stage then imports
+       and the link runs to 2.1 kV (bring-up to 0.55 pu export, every sag
+       recovery). The import reserve also keeps the q that the error of a
+       reactive reference produces through ``kp``, which imports in the
+       windup case. The damping term carries 0.1 pu at the fundamental,
+       which the reservation takes from VLIM+, and the DDSRF cross terms
+       swing the proportional part of v- by up to 0.4 pu in a
+       positive-sequence transient. A variant that keeps d only up to the
+       grid voltage and reserves only the non-proportional part of v-
+       passed 21 cases and still failed the windup case.
+   * - Half feedforward and a 65 ms integrator
+     - A grid-voltage change that the feedforward does not carry is left to
+       the integrator. The 5 % step overshoot allows ``ki_ts`` of about
+       0.001 at ``k_ff`` 0.5, and ``k_ff`` 1.0 gives 10 to 13 % because the
+       feedforward of the filtered capacitor voltage returns the drop of
+       the current on L2 and the grid with the DSOGI lag. With the proposed
+       law the sags ride through and ``|I-|`` meets the bounds of doc/cc.rst
+       with the integrator as it is.
 
-The search covers ``kp`` of 1.0, 1.25 and 1.5, ``k_d`` of 1.2, 1.6 and 2.0,
-``ki_ts`` of 0.0005 to 0.004 and ``k_ff`` of 0.5, 0.75 and 1.0. It keeps the
-candidates whose resonant poles stay within a radius of 0.97 at every SCR
-from 2 to a stiff grid and whose overshoot stays within 3 % at SCR 3, 6 and
-20 and on a stiff grid, which leaves 2 points of margin to the 5 % limit.
-Among those it takes the strongest integrator and then the least overshoot.
+Search
+------
+
+You can repeat the search below with::
+
+   cd dv/model
+   python3 -m imb_model.tuning --ride
+
+The figures of this section were measured with that command, outside make,
+with the proposed law and the reset values of the other words. The search
+first steps the current reference by 0.2 pu at SCR 6 on a stiff link of 2 x 1.2 pu with ``kp_n`` =
+``kp``, ``ki_ts_n`` = ``ki_ts`` and ``k_track`` = ``ki_ts`` / ``kp``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``kp``
+     - ``ki_ts``
+     - Overshoot at ``k_ff`` 0.5, 0.75, 1.0
+   * - 1.0
+     - 0.001
+     - 4.3 %, 5.8 %, 9.7 %
+   * - 1.0
+     - 0.0015
+     - 5.5 %, 6.8 %, 9.7 %
+   * - 1.0
+     - 0.002
+     - 7.1 %, 8.4 %, 9.8 %
+   * - 1.0
+     - 0.003
+     - 10.4 %, 11.7 %, 13.0 %
+   * - 1.25
+     - 0.001
+     - 5.2 %, 8.6 %, 12.1 %
+   * - 1.25
+     - 0.0015
+     - 4.8 %, 8.3 %, 12.0 %
+   * - 1.25
+     - 0.002
+     - 5.6 %, 8.2 %, 12.0 %
+
+``kp`` 1.25 with ``ki_ts`` 0.0015 rises to 90 % in 19 ticks against 25, but
+in the imb_cc unit test
+(``make test-cc``, run 9) it leaves the current 3.5 % above its reference 400
+ticks after a release from the vector limit, where the test allows 2 %, and
+in the model it rides through no more cases than the reset values.
+
+It then runs three DC-link cases over ``KP_DC`` and ``KI_TS_DC``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``KP_DC``
+     - ``KI_TS_DC``
+     - IMAX release, ticks to 2 %
+     - Bare-capacitor sag, ticks to 2 %
+     - Night start, link at the end
+   * - 0.30
+     - 0.00176
+     - more than 1,100
+     - 880 (peak 1,505 V)
+     - 1,120 V
+   * - 0.30
+     - 0.03
+     - 398
+     - 855 (peak 1,540 V)
+     - 1,127 V
+   * - 0.60
+     - 0.02
+     - 575
+     - 531 (peak 1,338 V)
+     - 1,127 V
+   * - 1.0
+     - 0.01
+     - 1,092
+     - 311 (peak 1,315 V)
+     - 1,126 V
+   * - 1.0
+     - 0.02
+     - 563
+     - 427 (peak 1,306 V)
+     - 1,127 V
+   * - 1.5
+     - 0.02
+     - 545
+     - 197 (peak 1,303 V)
+     - 1,127 V
+
+Every pair with ``KI_TS_DC`` of 0.02 or more and ``KP_DC`` of 0.6 or more
+passes all three. ``KP_DC`` 1.0 keeps the link peak after the bare-capacitor
+sag near 1,300 V, which smaller gains raise to 1,340 to 1,540 V, and
+``KI_TS_DC`` 0.02 brings the IMAX release within 2 % in 563 ticks against the
+bound of 990.
 
 Results
-~~~~~~~
+-------
+
+Measured by ``make test-model_ride`` with the reset values above and the
+proposed law. Peak is the largest ``|I+| + |I-|`` over two grid cycles from
+two cycles after the onset. A case at SCR 3, and a balanced case at 0.2 pu,
+is reported and not required.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Overshoot
-   * - SCR 6, default gains
-     - 2.85 %
-   * - SCR 3, 10, 20 and stiff grid
-     - 2.16 %, 2.96 %, 2.65 %, 2.06 %
-   * - SCR 6, ``kp`` times 0.8 or 1.2
-     - 3.34 %, 2.89 %
-   * - SCR 6, ``ki_ts`` times 0.8 or 1.2
-     - 2.54 %, 3.15 %
-   * - SCR 6, ``k_d`` times 0.8 or 1.2
-     - 2.28 %, 3.55 %
-   * - SCR 6, ``k_ff`` times 0.8 or 1.2
-     - 2.11 %, 3.61 %
-   * - SCR 6, DSOGI gain 1 or 2
-     - 2.40 %, 3.30 %
+     - Result
+     - Figures
+   * - Current step 0.2 pu, SCR 6
+     - pass
+     - overshoot 4.3 %, 90 % after 25 ticks, no limit
+   * - Balanced sags 0.8 and 0.5 pu at SCR 3, 6, 12
+     - pass
+     - peak 0.67 to 1.07 pu, lowest link 1,059 V
+   * - Balanced sags 0.2 pu at SCR 3, 6, 12
+     - pass (reported)
+     - peak 0.96 to 1.03 pu, link up to 1,495 V
+   * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 0
+     - pass
+     - peak 0.83 pu, ``|I-|`` 0.034 pu at 40 ms, 0.013 pu at 100 ms
+   * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 0
+     - pass
+     - peak 0.81 pu, ``|I-|`` 0.052 pu at 40 ms, 0.020 pu at 100 ms
+   * - Both unbalanced sags, SCR 6, K_NEG 2.5
+     - pass
+     - peak 0.97 pu each, link up to 1,456 V
+   * - Both unbalanced sags, SCR 3, K_NEG 0 and 2.5
+     - pass (reported)
+     - peak 0.77 to 0.85 pu, ``|I-|`` at most 0.049 pu at 40 ms
+   * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
+     - pass
+     - link 1,186 V at the release, within 2 % after 563 ticks (bound 990)
+   * - 0.5 pu sag on the bare capacitor
+     - pass
+     - link 991 to 1,306 V, within 2 % after 427 ticks
+   * - Vector limit and recovery
+     - fail
+     - id drifts by 0.63 and 1.05 pu along the limit, not within 20 % after
+       120 ticks
+   * - Gate enable on a live grid
+     - pass
+     - peak grid current 0.051 pu in 20 ms
+   * - Night start, bare capacitor, Q_REF -0.5 pu
+     - pass
+     - link from 976 V to 1,127 V, never below its start, up to 1,267 V
+   * - ``k_ff`` 0.5 to 1.0 and back at 1 pu export
+     - pass
+     - worst current error 0.006 pu
+   * - Droop, grid at 1.05 and 0.95 pu
+     - pass
+     - iq 0.079 and -0.063 pu, within 0.2 % of the droop
+   * - Overmodulation, VDC_REF lowered to 1.7 pu with a 10 ohm load
+     - pass
+     - limit in 1,619 ticks, peak 0.24 pu, tracking within 0.010 pu after
+       the limit
 
-At SCR 6 the 0.5 pu step rises to 90 % in 1.7 ms and settles within 2 % in
-9.8 ms, and the q-axis current moves by at most 16 % of the step. The
-resonant poles stay within a radius of 0.73 at SCR 6 and 0.86 on a stiff
-grid. A balanced sag to 0.5 pu at SCR 6 from 0.5 pu of active current moves
-the current by at most 0.45 pu.
+The test takes about 30 s on two cores. The vector-limit case fails, so the
+test is on the known-issues list.
 
-The feedforward gain is the main trade. With ``k_ff`` at 1.0 the filtered
-grid voltage that the loop feeds forward contains the drop that its own
-current makes on the grid impedance, and on a weak grid this slow positive
-feedback adds a hump to the step. No gains with full feedforward kept the
-overshoot within 3 % over the SCR range, and the best stayed near 4 % at
-SCR 6 with about 25 % on a stiff grid. Halving the feedforward costs little in
-a sag, because the DSOGI delays the feedforward by several milliseconds and
-the first part of the current error is carried by ``kp`` either way. The
-remaining error after a sag is cleared by the integrator in tens of
-milliseconds.
+Note that the model figures are a design aid and were not measured on the
+chip. The proposed law is not in the RTL or in the integer model, and the
+top-level tests run the law that the RTL carries.
 
-Check with the integer model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Simplified current loop
+-----------------------
 
-The test ``model_loop`` closes the same plant around the bit-exact model of
-imb_sync, imb_cc and imb_mod (doc/model.rst) with the reset banks, so the
-PLL, the DSOGI of imb_sync, the rounding and the modulator are all in the
-loop. The compare set of each tick is turned back into the phase voltages
-that it applies for the next tick. The loop first settles for 3,000 ticks,
-the first 2,000 of them with ``ki_ts`` raised 16 times to clear the start-up
-transient, and then the d-axis reference steps by 0.2 pu with half-links of
-1.2 pu. Overshoot is the peak of id+ as imb_cc computes it (r17) above the
-reference.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Grid
-     - Overshoot
-     - 90 % of the step after
-   * - SCR 3
-     - 7.98 %
-     - 46 ticks
-   * - SCR 6
-     - 3.02 %
-     - 27 ticks (1.7 ms)
-   * - SCR 20
-     - 2.65 %
-     - 15 ticks
-   * - Stiff grid
-     - 2.06 %
-     - 9 ticks
-
-At SCR 6 and above this agrees with the loop model within 0.6 points. At
-SCR 3 the PLL follows the voltage that the current itself moves, which the
-loop model leaves out, and the overshoot exceeds 5 %. The specification sets
-the limit at SCR 6 only, and ``make test-model_loop`` checks that case.
-
-Note that the step must stay inside the linear range of imb_mod. With
-``kp`` at 1.0 the d voltage jumps by the size of the step in the first tick,
-and the vector limit is about 0.577 (Vp + Vn). At 1.0 pu grid voltage a step
-above about 0.15 pu with half-links of 1.0 pu, or above about 0.38 pu with
-half-links of 1.2 pu, reaches the limit, and the response then shows the
-limit and the anti-windup rather than the tuning. The loop also has a slow
-tail (the integrator time constant is about 64 ms), so a step test must start
-from a settled loop or measure against the reference.
-
-The top-level overshoot test measures the step on the whole chip with these
-reset values. The model figures above are a design aid and not the
-measurement that signs off the requirement.
+``make test-model_tuning`` checks the positive-sequence loop of
+``dv/model/imb_model/loop.py`` (ideal PLL, feedforward of the voltage at the
+point of connection) with the reset values of imb_cc. It gives an overshoot
+of 2.9 % at SCR 6, and the resonant poles stay within a radius of 0.86 from
+SCR 2 to a stiff grid. ``make test-model_loop`` closes the same plant around
+the bit-exact model of imb_sync, imb_cc and imb_mod with its own copy of the
+banks and measures 3.72 %.

@@ -129,6 +129,8 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 398 clocks | `make test-ctrl_random`, `make test-top_profile` |
 | Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.67 % above the final value | `make test-top_overshoot` |
 | Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
+| DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | from 570 ticks, lowest link 1,126.9 V against a bound of 1,104 V, with the new DC-link reset gains (measured alone, on 2 cores) | `make test-top_outer_windup` |
+| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values and the proposed law of doc/tuning.rst | every required case | 16 of 17 required cases pass (25 of 26 in all); the windup case fails | `make test-model_ride` |
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 32 killed and 2 proved equivalent by eqy (M01, M29) of 37 rows, M34 proved equivalent from reset by SymbiYosys (`dv/mutants/eqy/prove_M34`) and reported by `make mutants` as a known survivor, 2 waived (M03, M40), 3 rows gone (M09, M16, M31). `make mutants` was not run in full after the review fixes: M01, M02, M12, M27, M30 and M35 to M39 were run again, the other rows keep the result of the earlier run | `dv/mutants/run` with the row ids |
@@ -216,14 +218,28 @@ that are missed, what is not measured and the weaknesses found so far.
   limit itself holds in the unit test and the model (`make test-outer`,
   `make test-model_outer`). The negative-sequence bounds in doc/cc.rst come
   from a simplified loop calculation and are not confirmed by a test.
-- `top_outer_windup` fails. The DC-link loop does not wind up at the current
-  limit, but after the limit is released the link moves from 1,186 V to only
-  1,180 V in 1,000 ticks against a reference of 1,127 V, because near the PV
-  open-circuit voltage the source slope is about 25 times the proportional
-  gain and only the slow integrator acts.
 - `top_sup_trip` fails. The supervisor trip, the turn-off, the first-fault
   code and the clear are as specified, but after the restart the link rises
   from 1,573 V to 1,665 V in 400 ticks instead of returning to its reference.
+- `model_ride` fails. The floating-point model of the whole control law
+  (doc/tuning.rst) passes 25 of its 26 cases with the reset values and the
+  proposed law, but in the windup case id drifts by 0.63 and 1.05 pu along
+  the vector limit and the current is not within 20 % of the step 120 ticks
+  after either release. The drift appears with every law that was modelled.
+- In the floating-point model the control law of the architecture (d
+  priority inside VLIM+, damping magnitude and `|v-|` taken from VLIM first)
+  passes 2 of 26 cases: an active-current error puts `kp ed` into d, the d
+  priority then cuts q, and the stage latches into importing until the link
+  trips. The angle-keeping limit with the integrator preset, the `k_ff` move
+  and a damping term without its fundamental passes 25. That law is not in
+  the RTL or the integer model, so the top-level tests do not run it.
+- The 5 % step overshoot keeps `ki_ts` near 2^-10 at `k_ff` 0.5, and `k_ff`
+  1.0 overshoots by 10 to 13 % in the model, so a grid-voltage change that
+  the feedforward does not carry still settles on the 65 ms integrator.
+- The testbench plant ties the filter star point to the grid neutral in its
+  equations, so an unbalanced sag drives 0.69 to 1.1 pu of zero-sequence
+  current at SCR 6 that no controller sees. The averaged model does not
+  reproduce the trips of `top_nseq_zero` and `top_nseq_limit`.
 - The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
   about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
   On a two-core machine `make test` will take well over half an hour.
