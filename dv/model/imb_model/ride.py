@@ -68,11 +68,14 @@ def sync_words(text):
 class Bank:
     """Every gain of the control law in real units.
 
-    ``law`` selects the control law: "proposed" (the angle-keeping vector
-    limit with the preset, the k_ff move and the damping term without its
-    fundamental, doc/tuning.rst), "architecture" (d priority inside VLIM+
-    with the damping magnitude and |v-| taken from VLIM first) or "previous"
-    (angle-keeping limit, integrators zeroed while stopped).
+    ``law`` selects the control law: "shared" (the law of the design: the
+    damping magnitude and the negative base vector taken from VLIM first, d
+    kept up to the grid voltage, then q, then the rest of d, the radial
+    backstop, the preset, the k_ff move and the damping term without its
+    fundamental), "proposed" (the angle-keeping vector limit with the preset,
+    the k_ff move and the damping term without its fundamental),
+    "architecture" (plain d priority inside VLIM+ with |v-| taken from VLIM)
+    or "previous" (angle-keeping limit, integrators zeroed while stopped).
     """
 
     # imb_cc
@@ -109,7 +112,7 @@ class Bank:
     # filter capacitance for the damping term of the proposed law
     c_f: float = 0.05
 
-    law: str = "proposed"
+    law: str = "shared"
 
     # imb_outer bank and configuration words
     outer_bank: list = field(default_factory=list)
@@ -355,6 +358,18 @@ def limit_priority(request, vlim, reserve):
     return complex(d_new, q_new)
 
 
+def limit_shared(request, vlim, reserve, grid_d):
+    """d kept up to the grid voltage, then q, then the rest of d."""
+    d, q = request.real, request.imag
+    if d * d + q * q <= vlim * vlim:
+        return request
+    q_keep = min(-q, max(reserve, 0.0), vlim) if q < 0.0 else 0.0
+    floor = min(max(d, 0.0), max(grid_d, 0.0), math.sqrt(max(0.0, vlim * vlim - q_keep * q_keep)))
+    q_new = math.copysign(min(abs(q), math.sqrt(max(0.0, vlim * vlim - floor * floor))), q)
+    s_d = math.sqrt(max(0.0, vlim * vlim - q_new * q_new))
+    return complex(max(-s_d, min(s_d, d)), q_new)
+
+
 def clamp(z, limit):
     return complex(max(-limit, min(limit, z.real)), max(-limit, min(limit, z.imag)))
 
@@ -391,9 +406,10 @@ class Control:
     def tick(self, vc, ig, ic, vdc):
         """One tick from the sampled channels; returns the applied alpha-beta voltage."""
         b = self.bank
-        proposed = b.law == "proposed"
+        shared = b.law == "shared"
+        proposed = b.law in ("proposed", "shared")
         previous = b.law == "previous"
-        angle_keeping = b.law != "architecture"
+        angle_keeping = b.law not in ("architecture", "shared")
 
         # move the references of the last outer tick at the apex
         if self.refs_next is not None:
@@ -414,7 +430,7 @@ class Control:
         damp = b.k_d * (i_ab - clarke(ic))
         if proposed:
             damp += b.k_d * 1j * b.c_f * omega * (self.sync.pos_ab - self.sync.neg_ab)
-        if not angle_keeping and abs(damp) > b.damp_max:
+        if not angle_keeping and not shared and abs(damp) > b.damp_max:
             damp *= b.damp_max / abs(damp)
 
         # form the errors
@@ -462,8 +478,13 @@ class Control:
             applied = requested * self.scale
             self.limited = self.scale < 1.0
         else:
-            vlim_pos = max(0.0, vlim - abs(v_neg) - abs(damp))
-            v_pos_limited = limit_priority(v_pos, vlim_pos, b.import_reserve)
+            if shared:
+                base_neg = v_neg - b.kp_n * p_neg
+                vlim_pos = max(0.0, vlim - abs(base_neg) - abs(damp))
+                v_pos_limited = limit_shared(v_pos, vlim_pos, b.import_reserve, vp.real)
+            else:
+                vlim_pos = max(0.0, vlim - abs(v_neg) - abs(damp))
+                v_pos_limited = limit_priority(v_pos, vlim_pos, b.import_reserve)
             applied = v_pos_limited * rot_m + v_neg * np.conj(rot_m) + damp
             self.backstop = abs(applied) > vlim
             if self.backstop:

@@ -25,8 +25,7 @@ except (OSError, ValueError, AttributeError) as error:
 print(f"reset bank: kp {bank.kp:.4f}, ki_ts {bank.ki_ts:.6f}, k_ff {bank.k_ff:.3f}, "
       f"k_d {bank.k_d:.3f}, kp_n {bank.kp_n:.4f}, ki_ts_n {bank.ki_ts_n:.6f}, "
       f"k_track {bank.k_track:.6f}")
-print(f"law {bank.law}, imb_mod words of the d-priority limit: import reserve "
-      f"{bank.import_reserve} pu, damping bound {bank.damp_max} pu")
+print(f"law {bank.law}, import reserve {bank.import_reserve} pu")
 
 # run every case, two at a time
 names = [name for name, _ in ride_cases.all_cases()]
