@@ -126,7 +126,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
-| Mutants killed or proved equivalent | 30, at most two waived | 32 killed and 2 proved equivalent by eqy (M01, M29) of 37 rows, M34 proved equivalent from reset by SymbiYosys (`dv/mutants/eqy/prove_M34`) and reported by `make mutants` as a known survivor, 2 waived (M03, M40), 3 rows gone (M09, M16, M31). `make mutants` was not run in full after the review fixes: M01, M02, M12, M27, M30 and M35 to M39 were run again, the other rows keep the result of the earlier run | `dv/mutants/run` with the row ids |
+| Mutants killed or proved equivalent | 30, at most two waived | 32 killed and 2 proved equivalent by eqy (M01, M29) of 37 rows, M34 proved equivalent from reset by SymbiYosys (`dv/mutants/eqy/prove_M34`) and reported by `make mutants` as a known survivor, 2 waived (M03, M40), 3 rows gone (M09, M16, M31). `make mutants` was not run in full after the review fixes: M01, M02, M12, M27, M30, M32, M33 and M35 to M39 were run again, the other rows keep the result of the earlier run | `dv/mutants/run` with the row ids |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
 | imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells), measured before this release | `make synth-eng` |
 | imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells), measured before this release | `make synth-eng` |
