@@ -957,6 +957,142 @@ Other outer-loop and control results
 
 ``dv/known_issues.txt`` gives the reason of each failure.
 
+Start, restart and ride-through corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases live in ``imb_tb_cases_ride.svh``. They check the start of the
+gates on a live grid, the limit allocation of imb_mod with its import
+reserve, the integrator preset at gate enable and at a change of ``k_ff``,
+and ride-through at the current limit. Every test has its own folder, so the
+runs go to parallel jobs. Each case prints its figures as it runs and writes
+one line per figure to ``ride.txt`` in its run folder::
+
+   RIDE name=peak_grid_current_20ms_pu value=0.051234 bound=0.100000 kind=max required=1
+
+``test.py`` of each folder reads these lines through
+``dv/scripts/ride_check.py``. It fails on a line it cannot parse, on a figure
+that the test expects and that is missing, and on a required figure outside
+its bound, whatever the simulation decided. It then compares every tick log
+of the run with the integer model. A test whose runs list ``+report`` prints
+its misses and does not fail on them.
+
+The cases use the reset banks of imb_cc, imb_mod and imb_outer and the reset
+thresholds of imb_prot, with one exception. The bare-capacitor cases set
+``DC_UV`` to 1.5 pu of the whole link (3,072 filter units), because the reset
+value never trips and a link that drains must be seen as a trip. Where a case
+needs settled integrators before its event, it brings the stage up as
+described under Start-up and `Outer loop and ride-through`_. The start cases
+do not, because the start itself is under test.
+
+The peak grid current is the largest instantaneous grid-side phase current
+of the plant (``i2_peak``), switching ripple included. The fundamental of the
+peak phase current and ``|I-|`` come from the sequence meter over two grid
+cycles. The DC-link settling rule is that of ``top_outer_windup``. The link
+must stay within 2 % of its reference from 990 ticks on, six time constants
+of the 97 rad/s crossover of doc/outer.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 26 24
+
+   * - Test
+     - Stimulus
+     - Bound
+     - Run length and its source
+   * - ``top_start_live``
+     - Outer loop at SCR 6 on a stiff link at its reference (1,127 V). PLL
+       lock with the gates off, then gate enable.
+     - Peak grid current at most 0.1 pu in the first 20 ms. No trip.
+     - 320 ticks (20 ms, the window of the bound), then 320 ticks more to
+       catch a late trip.
+   * - ``top_restart_voc``
+     - Outer loop at SCR 6, PV source of 500 A. Host trip, 20 ms with the
+       gates off while the PV source lifts the link to its open-circuit
+       voltage (1,200 V), then a clear.
+     - Peak grid current at most 0.1 pu in the 20 ms after the clear. Link
+       within 2 % of its reference from 990 ticks after the clear on. No
+       trip.
+     - 20 ms off (the idle link reaches 1 % of the open-circuit voltage in
+       under 10 ms). 1,100 ticks after the clear (the settling rule and 110
+       ticks to show the link stays).
+   * - ``top_start_bare``
+     - No PV source, link at the rectified line peak (976 V), ``Q_REF`` of
+       -0.5 pu (capacitive) committed before the gates start.
+     - Link within 2 % of its reference from 990 ticks after the enable on.
+       No trip of any source, the under-voltage of 1.5 pu included.
+     - 1,100 ticks after the enable (the settling rule).
+   * - ``top_sag_bare``
+     - As ``top_start_bare`` with ``Q_REF`` 0, link brought to its
+       reference, then a balanced sag to 0.5 pu for 110 ms.
+     - SAG entered, NORMAL at the end, link within 2 % of its reference from
+       990 ticks after the sag on. No trip, no loss of sync.
+     - 110 ms sag (the matrix sag, longer than the 100 ms loss-of-sync
+       window). 1,100 ticks after the sag (the settling rule, which also
+       covers the 800 ticks of RECOVERY).
+   * - ``top_kff_commit``
+     - Host references at SCR 6, stiff link of 2 x 600 V, id+ of 1.0 pu
+       with settled integrators. ``k_ff`` committed from 0.5 to 1.0 and back.
+     - Tick mean of the grid current within 0.05 pu (5 % of the reference)
+       of the reference in every tick, before and after each commit.
+     - 100 ticks before, 800 ticks (50 ms, two and a half grid cycles, in
+       which the integral action must settle) after each commit.
+   * - ``top_nseq_recover``
+     - Host references at SCR 6, stiff link at a ``VLIM`` of 1.10 pu
+       (2 x 536.7 V), iq+ of -1.0 pu, so the positive d axis sits at the
+       limit. Phase a to 0.3 pu for 150 ms.
+     - ``|I-|`` at most 0.08 pu over the two cycles from 40 ms after the sag
+       and 0.04 pu over the two cycles from 100 ms (the bounds of
+       doc/cc.rst, taken from the end of the sag). Limit in at least half of
+       the ticks after the sag. No trip.
+     - 40 ms at the limit before the sag (the meter window), 150 ms sag (the
+       hold of the phase-jump cases), 140 ms after it (the 100 ms bound and
+       its window).
+   * - ``top_jump_a3b7_k0``, ``top_jump_a3b7_kneg``, ``top_jump_a1_k0``,
+       ``top_jump_a1_kneg``
+     - Outer loop at SCR 6, PV source of 500 A. Phase a to 0.3 pu and b to
+       0.7 pu with a 30 degree jump, or phase a to 0.1 pu with a 25 degree
+       jump, each with ``K_NEG`` 0 and 2.5.
+     - No trip, no loss of sync, SAG entered and NORMAL at the end. Peak
+       grid current at most 1.1 ``IMAX`` from 40 ms after the onset to the
+       end of the sag, and from 40 ms after the return to the end of the
+       run. With ``K_NEG`` 0, ``|I-|`` at most 0.08 pu over the two cycles
+       from 40 ms and 0.04 pu over the two cycles from 100 ms.
+     - 150 ms sag (the case definition, which holds the 100 ms window inside
+       the sag). Recovery until NORMAL, at most 200 outer ticks plus 25 ms,
+       then 40 ticks (the rule of the balanced-sag matrix). No envelope
+       breakpoint runs, because ``|V+|`` stays above 0.45 pu.
+   * - ``top_jump_scr3``
+     - The four sags above at SCR 3 in one run, with a new bring-up after a
+       miss.
+     - As above, reported and not required.
+     - As above.
+   * - ``top_overmod_sag``
+     - Outer loop at SCR 6. The PV source is removed, a 10 ohm load is
+       placed on the link and ``VDC_REF`` falls from 2.0 to 1.7 pu over 200
+       ticks, below the 1.73 pu that a 1.0 pu grid needs at the reset
+       ``K_LIM``. After the hold ``VDC_REF`` returns to 2.0 pu.
+     - In the hold, ``K_LIM (Vp + Vn)`` below the PCC voltage in at least
+       100 ticks and the vector limit in at least 100 ticks, fundamental of
+       the peak phase current within 1.05 ``IMAX``, peak grid current within
+       1.1 ``IMAX``. After the return the limit must clear within 990 ticks,
+       the grid current must be within 0.05 pu of the references of
+       imb_outer from 40 ticks after the limit clears, and the link must end
+       within 2 % of its reference. No trip.
+     - 640 ticks of hold (two grid cycles for the meter). 1,100 ticks after
+       the return (the settling rule).
+   * - ``top_droop``
+     - Outer loop at SCR 6 with ``OUTER_MODE.DROOP`` set. The grid source
+       steps from 1.0 to 1.05 pu and back.
+     - 200 ms after each step, the change of iq+ equals ``K_DROOP`` times
+       the change of ``|V+|`` at the filter within 10 %. SAG never entered,
+       no trip.
+     - 200 ms after the mode change and after each step (the time of the
+       bound), then two grid cycles of measurement.
+
+The plant needed no new element. The cases remove the PV source with
+``pv_isc``, load the link with ``r_load`` and step the grid with
+``grid_pu``.
+
 Protection and trip bus
 -----------------------
 
@@ -1164,7 +1300,9 @@ and the tick logs. Plusargs of ``imb_tb_top``:
    * - ``+case=NAME``
      - startup, profile, overshoot, reset, osr, overmod, dclink, watchdog,
        commit_trip, windup, sag_matrix, outer_windup, outer_overmod,
-       precharge, sup_trip, nseq_limit, nseq_zero, nseq_step or nseq_windup
+       precharge, sup_trip, nseq_limit, nseq_zero, nseq_step, nseq_windup,
+       start_live, restart_voc, start_bare, sag_bare, kff_commit,
+       nseq_recover, jump, overmod_sag or droop
    * - ``+seed=N``
      - seed of ``$urandom``
    * - ``+ticks=N``
@@ -1184,6 +1322,9 @@ and the tick logs. Plusargs of ``imb_tb_top``:
    * - ``+trip_loop``
      - ``o_trip`` drives ``i_trip_n`` together with the ``trip_n`` variable
        of the case
+   * - ``+jump_cases=N,..``, ``+report``
+     - rows of the phase-jump table of a jump run (0 to 3, in the order of
+       the ride-through table), and figures reported instead of required
 
 Run lengths and speed
 ---------------------

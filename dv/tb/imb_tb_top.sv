@@ -1255,6 +1255,7 @@ module imb_tb_top;
 
   `include "dv/tb/imb_tb_cases_ctrl.svh"
   `include "dv/tb/imb_tb_cases_prot.svh"
+  `include "dv/tb/imb_tb_cases_ride.svh"
 
   // Check every raw frame against the reference decimator. The window ends a
   // few bits before F, and the pin-to-capture delay is not fixed to the
@@ -1348,6 +1349,15 @@ module imb_tb_top;
       "nseq_step": case_nseq_step();
       "nseq_windup": case_nseq_windup();
       "prot_sources", "prot_commit", "prot_loop", "rec": case_prot(test_case);
+      "start_live": case_start_live();
+      "restart_voc": case_restart_voc();
+      "start_bare": case_start_bare();
+      "sag_bare": case_sag_bare();
+      "kff_commit": case_kff_commit();
+      "nseq_recover": case_nseq_recover();
+      "jump": case_jump();
+      "overmod_sag": case_overmod_sag();
+      "droop": case_droop();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
 

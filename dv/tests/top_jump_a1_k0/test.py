@@ -1,0 +1,9 @@
+#!/usr/bin/env python3
+"""Phase a 0.1 pu, 25 degrees, K_NEG 0 at SCR 6: figures and model comparison"""
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
+import ride_check  # noqa: E402
+
+sys.exit(ride_check.main(sys.argv[1], ride_check.jump_names(6, [2])))
