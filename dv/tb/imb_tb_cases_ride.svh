@@ -27,9 +27,15 @@
   // print one figure against its bound and keep it for test.py
   function automatic void figure(string name, real value, real bound, bit upper = 1);
     bit pass;
+    string verdict;
+    string sign;
     pass = upper ? value <= bound : value >= bound;
-    $display("  %s = %0.4f, bound %s %0.4f, %s", name, value, upper ? "<=" : ">=", bound,
-             pass ? "met" : (ride_report ? "missed (reported)" : "MISSED"));
+    if (pass) verdict = "met";
+    else if (ride_report) verdict = "missed, reported";
+    else verdict = "MISSED";
+    if (upper) sign = "<=";
+    else sign = ">=";
+    $display("  %s = %0.4f, bound %s %0.4f, %s", name, value, sign, bound, verdict);
     $fdisplay(ride_fd, "RIDE name=%s value=%0.6f bound=%0.6f kind=%s required=%0d", name, value, bound,
               upper ? "max" : "min", !ride_report);
     $fflush(ride_fd);
@@ -88,10 +94,21 @@
     $display("  PLL locked after %0d frames, link %0.1f V", n, link_v());
   endtask
 
+  // clear the fault latch and wait until imb_prot lets go
+  task automatic clear_trip();
+    int n;
+    bus_write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
+    n = 0;
+    while (u_dut.u_ctrl.i_tripped) begin
+      @(posedge clk);
+      if (++n > t_half) fail("clear not accepted within a tick");
+    end
+  endtask
+
   // outer loop on, any early fault cleared, meters restarted, gates on
   task automatic ride_enable();
     configure_outer();
-    bus_write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
+    clear_trip();
     start_watch();
     glb_ctrl[0] = 1'b1;
     bus_write(glb_addr(GLB_CTRL_WORD), glb_ctrl);
@@ -180,8 +197,8 @@
       fail("the link did not reach the open-circuit voltage before the clear");
 
     $display("clear and restart");
+    clear_trip();
     start_watch();
-    bus_write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
     window = ticks_of(INRUSH_S);
     for (int k = 0; k < window; k += 40) begin
       wait_frames(40);
