@@ -1007,8 +1007,10 @@ of the 97 rad/s crossover of doc/outer.rst.
        catch a late trip.
    * - ``top_restart_voc``
      - Outer loop at SCR 6, PV source of 500 A. Host trip, 20 ms with the
-       gates off while the PV source lifts the link to its open-circuit
-       voltage (1,200 V), then a clear.
+       gates off while the PV source lifts the link to at least its
+       open-circuit voltage (1,200 V), then a clear. Note that the filter
+       currents at the trip charge the link further through the diodes,
+       because the LCL filter of the plant is lightly damped.
      - Peak grid current at most 0.1 pu in the 20 ms after the clear. Link
        within 2 % of its reference from 990 ticks after the clear on. No
        trip.

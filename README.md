@@ -219,12 +219,23 @@ that are missed, what is not measured and the weaknesses found so far.
 - `top_sup_trip` fails. The supervisor trip, the turn-off, the first-fault
   code and the clear are as specified, but after the restart the link rises
   from 1,573 V to 1,665 V in 400 ticks instead of returning to its reference.
+- The start, restart and ride-through tests of the control-law change
+  (`top_start_live`, `top_restart_voc`, `top_start_bare`, `top_sag_bare`,
+  `top_kff_commit`, `top_nseq_recover`, `top_jump_a3b7_k0`,
+  `top_jump_a3b7_kneg`, `top_jump_a1_k0`, `top_jump_a1_kneg`,
+  `top_jump_scr3`, `top_overmod_sag` and `top_droop`) are written against
+  the new rules of imb_mod and imb_cc (limit allocation with d priority and
+  import reserve, integrator preset at gate enable and at a `k_ff` change).
+  The design in this tree does not have them, so the tests that have run
+  fail, and each one is listed in `dv/known_issues.txt` with what it saw.
+  doc/testbench.rst gives their bounds and run lengths.
 - The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
   about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
   On a two-core machine `make test` will take well over half an hour.
 - The overmodulation test with the outer loop never reaches a sagging link,
-  because the same d-axis drift raises the link under the limit. The droop
-  mode is not tested at the top level.
+  because the same d-axis drift raises the link under the limit.
+  `top_overmod_sag` removes the PV source and lowers the link reference to
+  reach one, and `top_droop` runs the droop mode at the top level.
 - The review of the specification of the new units (doc/design_review.rst,
   rows 20 to 26) proposed fixes that are not applied yet: imb_outer samples
   `i_tripped` and its configuration at F+159 while the tick log records them
