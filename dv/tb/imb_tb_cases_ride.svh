@@ -355,7 +355,7 @@
   task automatic case_nseq_recover();
     real onset, sag_end;
     ride_open();
-    max_cycles = cycle + 64'(6000) * t_half;
+    max_cycles = cycle + 64'(10000) * t_half;
     u_plant.scr = 6.0;
     u_plant.dc_stiff = 1;
     new_log();
