@@ -1095,6 +1095,51 @@ The plant needed no new element. The cases remove the PV source with
 ``pv_isc``, load the link with ``r_load`` and step the grid with
 ``grid_pu``.
 
+The tests were run on this tree, whose imb_mod still keeps the angle of a
+limited vector and whose imb_cc starts its integrators from zero, with
+``dv/scripts/run_test`` on a shared machine at about 15,000 clocks per
+second per run. Every case that ran to its end built, ran and measured, and
+failed where the old rules are known to fall short. ``top_nseq_recover``
+stopped on its own cycle budget before the figures after the sag, and the
+budget has been raised since. ``top_jump_a3b7_kneg``, ``top_jump_a1_kneg``,
+``top_jump_scr3`` and ``top_droop`` have not been run yet.
+
+.. list-table:: Results on the design without the control-law change
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_start_live``
+     - fail
+     - peak grid current 0.477 pu in the first 20 ms (bound 0.1 pu), id
+       -0.48 pu 40 ticks after the enable, no trip
+   * - ``top_restart_voc``
+     - fail
+     - link 1,376 V at the clear, peak grid current 0.340 pu in 20 ms, link
+       up to 1,696 V and down to 1,196 V only, not settled in 1,100 ticks,
+       no trip
+   * - ``top_start_bare``
+     - fail
+     - no trip, link overshoots to 1,772 V and is within 2 % from tick 1,070
+       (bound 990)
+   * - ``top_kff_commit``
+     - fail
+     - error 0.17 pu before the commit, 0.55 pu after the commit to 1.0 and
+       0.34 pu after the commit back to 0.5 (bound 0.05 pu), no trip
+   * - ``top_nseq_recover``
+     - fail
+     - cycle budget exhausted after the sag. Before the sag I+ (-2.17, -0.90)
+       pu at the limit, ``|I-|`` 0.127 pu 100 ms into the sag
+   * - ``top_overmod_sag``
+     - fail
+     - limit in 640 of 640 hold ticks, VLIM below the PCC voltage in 483,
+       lowest link 930 V, peak phase current 0.10 pu, no trip. The DC-link
+       integrator winds up to an export reference of 0.53 pu in the hold,
+       so after the return the link stays at 955 V and the limit does not
+       clear in 1,100 ticks
+
 Protection and trip bus
 -----------------------
 
