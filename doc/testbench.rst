@@ -1139,6 +1139,18 @@ budget has been raised since. ``top_jump_a3b7_kneg``, ``top_jump_a1_kneg``,
        integrator winds up to an export reference of 0.53 pu in the hold,
        so after the return the link stays at 955 V and the limit does not
        clear in 1,100 ticks
+   * - ``top_sag_bare``
+     - fail
+     - rides through (no trip, SAG and back to NORMAL), link 867 V at the
+       onset, 1,486 V at the return and outside 2 % after 1,100 ticks
+   * - ``top_jump_a3b7_k0``
+     - fail
+     - trip 7.5 ms after SAG is entered. ``|I-|`` 0.82 and 0.66 pu and a
+       grid current of 4.0 pu, all measured with the gates off
+   * - ``top_jump_a1_k0``
+     - fail
+     - trip 3.4 ms after SAG is entered. ``|I-|`` 0.35 and 0.85 pu with the
+       gates off
 
 Protection and trip bus
 -----------------------
