@@ -1099,7 +1099,11 @@ The tests were run on this tree, whose imb_mod still keeps the angle of a
 limited vector and whose imb_cc starts its integrators from zero, with
 ``dv/scripts/run_test`` on a shared machine at about 15,000 clocks per
 second per run. Every case that ran to its end built, ran and measured, and
-failed where the old rules are known to fall short. ``top_nseq_recover``
+failed where the old rules are known to fall short. Note that in the
+phase-jump sags the plant keeps a fundamental grid current of more than
+1 pu after the trip, with every gate off, which a diode bridge on a link
+above the line peak cannot carry. The plant model must be checked before
+these figures are trusted. ``top_nseq_recover``
 stopped on its own cycle budget before the figures after the sag, and the
 budget has been raised since. ``top_jump_a3b7_kneg``, ``top_jump_a1_kneg``,
 ``top_jump_scr3`` and ``top_droop`` have not been run yet.
@@ -1145,12 +1149,14 @@ budget has been raised since. ``top_jump_a3b7_kneg``, ``top_jump_a1_kneg``,
        onset, 1,486 V at the return and outside 2 % after 1,100 ticks
    * - ``top_jump_a3b7_k0``
      - fail
-     - trip 7.5 ms after SAG is entered. ``|I-|`` 0.82 and 0.66 pu and a
-       grid current of 4.0 pu, all measured with the gates off
+     - modulator saturation trip 10.9 ms into the sag. ``|I-|`` 0.82 and
+       0.66 pu and a grid current of 4.0 pu, all measured with the gates
+       off
    * - ``top_jump_a1_k0``
      - fail
-     - trip 3.4 ms after SAG is entered. ``|I-|`` 0.35 and 0.85 pu with the
-       gates off
+     - modulator saturation trip 8.0 ms into the sag. ``|I-|`` 0.35 and
+       0.85 pu and a grid current of 6.0 pu, all measured with the gates
+       off
 
 Protection and trip bus
 -----------------------
