@@ -974,6 +974,207 @@ Other outer-loop and control results
 
 ``dv/known_issues.txt`` gives the reason of each failure.
 
+Start, restart and ride-through corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases live in ``imb_tb_cases_ride.svh``. They check the start of the
+gates on a live grid, the limit allocation of imb_mod with its import
+reserve, the integrator preset at gate enable and at a change of ``k_ff``,
+and ride-through at the current limit. Every test has its own folder, so the
+runs go to parallel jobs. Each case prints its figures as it runs and writes
+one line per figure to ``ride.txt`` in its run folder::
+
+   RIDE name=peak_grid_current_20ms_pu value=0.051234 bound=0.100000 kind=max required=1
+
+``test.py`` of each folder reads these lines through
+``dv/scripts/ride_check.py``. It fails on a line it cannot parse, on a figure
+that the test expects and that is missing, and on a required figure outside
+its bound, whatever the simulation decided. It then compares every tick log
+of the run with the integer model. A test whose runs list ``+report`` prints
+its misses and does not fail on them.
+
+The cases use the reset banks of imb_cc, imb_mod and imb_outer and the reset
+thresholds of imb_prot, with one exception. The bare-capacitor cases set
+``DC_UV`` to 1.5 pu of the whole link (3,072 filter units), because the reset
+value never trips and a link that drains must be seen as a trip. Where a case
+needs settled integrators before its event, it brings the stage up as
+described under Start-up and `Outer loop and ride-through`_. The start cases
+do not, because the start itself is under test.
+
+The peak grid current is the largest instantaneous grid-side phase current
+of the plant (``i2_peak``), switching ripple included. The fundamental of the
+peak phase current and ``|I-|`` come from the sequence meter over two grid
+cycles. The DC-link settling rule is that of ``top_outer_windup``. The link
+must stay within 2 % of its reference from 990 ticks on, six time constants
+of the 97 rad/s crossover of doc/outer.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 26 24
+
+   * - Test
+     - Stimulus
+     - Bound
+     - Run length and its source
+   * - ``top_start_live``
+     - Outer loop at SCR 6 on a stiff link at its reference (1,127 V). PLL
+       lock with the gates off, then gate enable.
+     - Peak grid current at most 0.1 pu in the first 20 ms. No trip.
+     - 320 ticks (20 ms, the window of the bound), then 320 ticks more to
+       catch a late trip.
+   * - ``top_restart_voc``
+     - Outer loop at SCR 6, PV source of 500 A. Host trip, 20 ms with the
+       gates off while the PV source lifts the link to at least its
+       open-circuit voltage (1,200 V), then a clear. Note that the filter
+       currents at the trip charge the link further through the diodes,
+       because the LCL filter of the plant is lightly damped.
+     - Peak grid current at most 0.1 pu in the 20 ms after the clear. Link
+       within 2 % of its reference from 990 ticks after the clear on. No
+       trip.
+     - 20 ms off (the idle link reaches 1 % of the open-circuit voltage in
+       under 10 ms). 1,100 ticks after the clear (the settling rule and 110
+       ticks to show the link stays).
+   * - ``top_start_bare``
+     - No PV source, link at the rectified line peak (976 V), ``Q_REF`` of
+       -0.5 pu (capacitive) committed before the gates start.
+     - Link within 2 % of its reference from 990 ticks after the enable on.
+       No trip of any source, the under-voltage of 1.5 pu included.
+     - 1,100 ticks after the enable (the settling rule).
+   * - ``top_sag_bare``
+     - As ``top_start_bare`` with ``Q_REF`` 0, link brought to its
+       reference, then a balanced sag to 0.5 pu for 110 ms.
+     - SAG entered, NORMAL at the end, link within 2 % of its reference from
+       990 ticks after the sag on. No trip, no loss of sync.
+     - 110 ms sag (the matrix sag, longer than the 100 ms loss-of-sync
+       window). 1,100 ticks after the sag (the settling rule, which also
+       covers the 800 ticks of RECOVERY).
+   * - ``top_kff_commit``
+     - Host references at SCR 6, stiff link of 2 x 600 V, id+ of 1.0 pu
+       with settled integrators. ``k_ff`` committed from 0.5 to 1.0 and back.
+     - Tick mean of the grid current within 0.05 pu (5 % of the reference)
+       of the reference in every tick, before and after each commit.
+     - 100 ticks before, 800 ticks (50 ms, two and a half grid cycles, in
+       which the integral action must settle) after each commit.
+   * - ``top_nseq_recover``
+     - Host references at SCR 6, stiff link at a ``VLIM`` of 1.10 pu
+       (2 x 536.7 V), iq+ of -1.0 pu, so the positive d axis sits at the
+       limit. Phase a to 0.3 pu for 150 ms.
+     - ``|I-|`` at most 0.08 pu over the two cycles from 40 ms after the sag
+       and 0.04 pu over the two cycles from 100 ms (the bounds of
+       doc/cc.rst, taken from the end of the sag). Limit in at least half of
+       the ticks after the sag. No trip.
+     - 40 ms at the limit before the sag (the meter window), 150 ms sag (the
+       hold of the phase-jump cases), 140 ms after it (the 100 ms bound and
+       its window).
+   * - ``top_jump_a3b7_k0``, ``top_jump_a3b7_kneg``, ``top_jump_a1_k0``,
+       ``top_jump_a1_kneg``
+     - Outer loop at SCR 6, PV source of 500 A. Phase a to 0.3 pu and b to
+       0.7 pu with a 30 degree jump, or phase a to 0.1 pu with a 25 degree
+       jump, each with ``K_NEG`` 0 and 2.5.
+     - No trip, no loss of sync, SAG entered and NORMAL at the end. Peak
+       grid current at most 1.1 ``IMAX`` from 40 ms after the onset to the
+       end of the sag, and from 40 ms after the return to the end of the
+       run. With ``K_NEG`` 0, ``|I-|`` at most 0.08 pu over the two cycles
+       from 40 ms and 0.04 pu over the two cycles from 100 ms.
+     - 150 ms sag (the case definition, which holds the 100 ms window inside
+       the sag). Recovery until NORMAL, at most 200 outer ticks plus 25 ms,
+       then 40 ticks (the rule of the balanced-sag matrix). No envelope
+       breakpoint runs, because ``|V+|`` stays above 0.45 pu.
+   * - ``top_jump_scr3``
+     - The four sags above at SCR 3 in one run, with a new bring-up after a
+       miss.
+     - As above, reported and not required.
+     - As above.
+   * - ``top_overmod_sag``
+     - Outer loop at SCR 6. The PV source is removed, a 10 ohm load is
+       placed on the link and ``VDC_REF`` falls from 2.0 to 1.7 pu over 200
+       ticks, below the 1.73 pu that a 1.0 pu grid needs at the reset
+       ``K_LIM``. After the hold ``VDC_REF`` returns to 2.0 pu.
+     - In the hold, ``K_LIM (Vp + Vn)`` below the PCC voltage in at least
+       100 ticks and the vector limit in at least 100 ticks, fundamental of
+       the peak phase current within 1.05 ``IMAX``, peak grid current within
+       1.1 ``IMAX``. After the return the limit must clear within 990 ticks,
+       the grid current must be within 0.05 pu of the references of
+       imb_outer from 40 ticks after the limit clears, and the link must end
+       within 2 % of its reference. No trip.
+     - 640 ticks of hold (two grid cycles for the meter). 1,100 ticks after
+       the return (the settling rule).
+   * - ``top_droop``
+     - Outer loop at SCR 6 with ``OUTER_MODE.DROOP`` set. The grid source
+       steps from 1.0 to 1.05 pu and back.
+     - 200 ms after each step, the change of iq+ equals ``K_DROOP`` times
+       the change of ``|V+|`` at the filter within 10 %. SAG never entered,
+       no trip.
+     - 200 ms after the mode change and after each step (the time of the
+       bound), then two grid cycles of measurement.
+
+The plant needed no new element. The cases remove the PV source with
+``pv_isc``, load the link with ``r_load`` and step the grid with
+``grid_pu``.
+
+The tests were run on this tree, whose imb_mod still keeps the angle of a
+limited vector and whose imb_cc starts its integrators from zero, with
+``dv/scripts/run_test`` on a shared machine at about 15,000 clocks per
+second per run. Every case that ran to its end built, ran and measured, and
+failed where the old rules are known to fall short. Note that in the
+phase-jump sags the plant keeps a fundamental grid current of more than
+1 pu after the trip, with every gate off, which a diode bridge on a link
+above the line peak cannot carry. The plant model must be checked before
+these figures are trusted. ``top_nseq_recover``
+stopped on its own cycle budget before the figures after the sag, and the
+budget has been raised since. ``top_jump_a3b7_kneg``, ``top_jump_a1_kneg``,
+``top_jump_scr3`` and ``top_droop`` have not been run yet.
+
+.. list-table:: Results on the design without the control-law change
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_start_live``
+     - fail
+     - peak grid current 0.477 pu in the first 20 ms (bound 0.1 pu), id
+       -0.48 pu 40 ticks after the enable, no trip
+   * - ``top_restart_voc``
+     - fail
+     - link 1,376 V at the clear, peak grid current 0.340 pu in 20 ms, link
+       up to 1,696 V and down to 1,196 V only, not settled in 1,100 ticks,
+       no trip
+   * - ``top_start_bare``
+     - fail
+     - no trip, link overshoots to 1,772 V and is within 2 % from tick 1,070
+       (bound 990)
+   * - ``top_kff_commit``
+     - fail
+     - error 0.17 pu before the commit, 0.55 pu after the commit to 1.0 and
+       0.34 pu after the commit back to 0.5 (bound 0.05 pu), no trip
+   * - ``top_nseq_recover``
+     - fail
+     - cycle budget exhausted after the sag. Before the sag I+ (-2.17, -0.90)
+       pu at the limit, ``|I-|`` 0.127 pu 100 ms into the sag
+   * - ``top_overmod_sag``
+     - fail
+     - limit in 640 of 640 hold ticks, VLIM below the PCC voltage in 483,
+       lowest link 930 V, peak phase current 0.10 pu, no trip. The DC-link
+       integrator winds up to an export reference of 0.53 pu in the hold,
+       so after the return the link stays at 955 V and the limit does not
+       clear in 1,100 ticks
+   * - ``top_sag_bare``
+     - fail
+     - rides through (no trip, SAG and back to NORMAL), link 867 V at the
+       onset, 1,486 V at the return and outside 2 % after 1,100 ticks
+   * - ``top_jump_a3b7_k0``
+     - fail
+     - modulator saturation trip 10.9 ms into the sag. ``|I-|`` 0.82 and
+       0.66 pu and a grid current of 4.0 pu, all measured with the gates
+       off
+   * - ``top_jump_a1_k0``
+     - fail
+     - modulator saturation trip 8.0 ms into the sag. ``|I-|`` 0.35 and
+       0.85 pu and a grid current of 6.0 pu, all measured with the gates
+       off
+
 Protection and trip bus
 -----------------------
 
@@ -1182,7 +1383,9 @@ and the tick logs. Plusargs of ``imb_tb_top``:
    * - ``+case=NAME``
      - startup, profile, overshoot, reset, osr, overmod, dclink, watchdog,
        commit_trip, windup, sag_matrix, outer_windup, outer_overmod,
-       precharge, sup_trip, nseq_limit, nseq_zero, nseq_step or nseq_windup
+       precharge, sup_trip, nseq_limit, nseq_zero, nseq_step, nseq_windup,
+       start_live, restart_voc, start_bare, sag_bare, kff_commit,
+       nseq_recover, jump, overmod_sag or droop
    * - ``+seed=N``
      - seed of ``$urandom``
    * - ``+ticks=N``
@@ -1202,6 +1405,9 @@ and the tick logs. Plusargs of ``imb_tb_top``:
    * - ``+trip_loop``
      - ``o_trip`` drives ``i_trip_n`` together with the ``trip_n`` variable
        of the case
+   * - ``+jump_cases=N,..``, ``+report``
+     - rows of the phase-jump table of a jump run (0 to 3, in the order of
+       the ride-through table), and figures reported instead of required
 
 Run lengths and speed
 ---------------------

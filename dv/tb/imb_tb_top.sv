@@ -1330,6 +1330,7 @@ module imb_tb_top;
 
   `include "dv/tb/imb_tb_cases_ctrl.svh"
   `include "dv/tb/imb_tb_cases_prot.svh"
+  `include "dv/tb/imb_tb_cases_ride.svh"
 
   // Check every raw frame against the reference decimator. The window ends a
   // few bits before F, and the pin-to-capture delay is not fixed to the
@@ -1426,6 +1427,15 @@ module imb_tb_top;
       "nseq_windup": fork begin case_nseq_windup(); end_run(); end join_none
       "prot_sources", "prot_commit", "prot_loop", "rec":
       fork begin case_prot(test_case); end_run(); end join_none
+      "start_live": fork begin case_start_live(); end_run(); end join_none
+      "restart_voc": fork begin case_restart_voc(); end_run(); end join_none
+      "start_bare": fork begin case_start_bare(); end_run(); end join_none
+      "sag_bare": fork begin case_sag_bare(); end_run(); end join_none
+      "kff_commit": fork begin case_kff_commit(); end_run(); end join_none
+      "nseq_recover": fork begin case_nseq_recover(); end_run(); end join_none
+      "jump": fork begin case_jump(); end_run(); end join_none
+      "overmod_sag": fork begin case_overmod_sag(); end_run(); end join_none
+      "droop": fork begin case_droop(); end_run(); end join_none
       default: fail($sformatf("unknown case %s", test_case));
     endcase
   end

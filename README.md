@@ -240,6 +240,16 @@ that are missed, what is not measured and the weaknesses found so far.
   equations, so an unbalanced sag drives 0.69 to 1.1 pu of zero-sequence
   current at SCR 6 that no controller sees. The averaged model does not
   reproduce the trips of `top_nseq_zero` and `top_nseq_limit`.
+- The start, restart and ride-through tests of the control-law change
+  (`top_start_live`, `top_restart_voc`, `top_start_bare`, `top_sag_bare`,
+  `top_kff_commit`, `top_nseq_recover`, `top_jump_a3b7_k0`,
+  `top_jump_a3b7_kneg`, `top_jump_a1_k0`, `top_jump_a1_kneg`,
+  `top_jump_scr3`, `top_overmod_sag` and `top_droop`) are written against
+  the new rules of imb_mod and imb_cc (limit allocation with d priority and
+  import reserve, integrator preset at gate enable and at a `k_ff` change).
+  The design in this tree does not have them, so the tests that have run
+  fail, and each one is listed in `dv/known_issues.txt` with what it saw.
+  doc/testbench.rst gives their bounds and run lengths.
 - The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
   about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
   On a two-core machine `make test` will take well over half an hour.
@@ -259,6 +269,17 @@ that are missed, what is not measured and the weaknesses found so far.
   state from F (design review row 20), about 275 flops after synthesis
   drops the unread bits. `make synth` was not run after the review fixes,
   so the area and timing figures above predate them.
+  because the same d-axis drift raises the link under the limit.
+  `top_overmod_sag` removes the PV source and lowers the link reference to
+  reach one, and `top_droop` runs the droop mode at the top level.
+- The review of the specification of the new units (doc/design_review.rst,
+  rows 20 to 26) proposed fixes that are not applied yet: imb_outer samples
+  `i_tripped` and its configuration at F+159 while the tick log records them
+  at F, so a host write between the two clocks breaks the model comparison;
+  `OUTER_RAMP` = 0 gives a weight of 1 in its one RECOVERY tick; at T_HALF 512
+  and OSR 42 the shadow load lands after the next apex without an overrun;
+  the recorder's `ARM` stays set in DONE; and the meeting of `ARM` = 0 with a
+  trigger in one apex clock is not defined.
 - The interlock fault source cannot be reached from the pins, so it is
   covered by the unit and formal tests only.
 - `make coverage` does not exist yet.
