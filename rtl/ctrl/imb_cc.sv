@@ -340,6 +340,8 @@ module imb_cc
     o_exp.vref_pq = regs[CC_R_VREF_PQ];
     o_exp.vref_nd = regs[CC_R_VREF_ND];
     o_exp.vref_nq = regs[CC_R_VREF_NQ];
+    o_exp.vbase_nd = regs[CC_R_VREF_ND];
+    o_exp.vbase_nq = regs[CC_R_VREF_NQ];
     o_exp.damp_alpha = regs[CC_R_DAMP_ALPHA];
     o_exp.damp_beta = regs[CC_R_DAMP_BETA];
     o_exp.id_p = regs[CC_R_ID_P];

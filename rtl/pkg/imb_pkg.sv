@@ -133,11 +133,15 @@ package imb_pkg;
   } sync_flags_t;
 
   // voltage references exported by imb_cc (same tick)
+  // vbase_nd and vbase_nq are the negative-sequence reference without its
+  // proportional term, valid with vref_n_valid.
   typedef struct packed {
     q_t vref_pd;
     q_t vref_pq;
     q_t vref_nd;
     q_t vref_nq;
+    q_t vbase_nd;
+    q_t vbase_nq;
     q_t damp_alpha;
     q_t damp_beta;
     q_t id_p;
