@@ -62,8 +62,8 @@ Ports
    * - ``o_exp``
      - out
      - ``sync_exp_t``
-     - v+dq, v-dq, both magnitudes, the current copies of omega, sin and cos,
-       and their valid bits.
+     - v+dq, v-dq, both sequences in alpha-beta, both magnitudes, the
+       current copies of omega, sin and cos, and their valid bits.
    * - ``o_flags``
      - out
      - ``sync_flags_t``
@@ -102,6 +102,11 @@ j may read a value when j is at least the export step plus three.
      - Valid bit
      - Export step
      - Valid from
+   * - ``vp_alpha``, ``vp_beta``, ``vn_alpha``, ``vn_beta``
+     - r23, r24, r25, r26
+     - ``v_ab_valid``
+     - 45 (``SYNC_STEP_EXPORT_VAB``)
+     - F+49
    * - ``vp_d``, ``vp_q``
      - r27, r28
      - ``vp_dq_valid``
@@ -119,7 +124,10 @@ j may read a value when j is at least the export step plus three.
      - F+159
 
 Note that ``vp_d`` is written at step 47 and ``vp_mag`` at step 129, before
-their valid bits are set.
+their valid bits are set, and that the sequences in alpha-beta are written
+at steps 39 to 45 in the order ``vp_beta``, ``vn_beta``, ``vp_alpha``,
+``vn_alpha``. imb_cc reads them for the capacitor current at the
+fundamental.
 
 Values that cross a tick have a next copy, written during tick k, and a
 current copy, which the consumers read in tick k+1. In the clock of F every

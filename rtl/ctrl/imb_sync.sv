@@ -347,16 +347,19 @@ module imb_sync
   // Mark same-tick exports as they are written
   logic vp_dq_valid_r;
   logic vn_dq_valid_r;
+  logic v_ab_valid_r;
   logic mag_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       vp_dq_valid_r <= 1'b0;
       vn_dq_valid_r <= 1'b0;
+      v_ab_valid_r  <= 1'b0;
       mag_valid_r   <= 1'b0;
     end else if (i_start) begin
       vp_dq_valid_r <= 1'b0;
       vn_dq_valid_r <= 1'b0;
+      v_ab_valid_r  <= 1'b0;
       mag_valid_r   <= 1'b0;
     end else if (eng_wb) begin
       if (eng_wb_idx == IDX_W'(SYNC_R_VPQ)) begin
@@ -364,6 +367,9 @@ module imb_sync
       end
       if (eng_wb_idx == IDX_W'(SYNC_R_VNQ)) begin
         vn_dq_valid_r <= 1'b1;
+      end
+      if (eng_wb_idx == IDX_W'(SYNC_R_VNA)) begin
+        v_ab_valid_r <= 1'b1;
       end
       if (eng_wb_idx == IDX_W'(SYNC_R_VN_MAG)) begin
         mag_valid_r <= 1'b1;
@@ -431,6 +437,10 @@ module imb_sync
     o_exp.vp_q = eng_reg[SYNC_R_VPQ];
     o_exp.vn_d = eng_reg[SYNC_R_VND];
     o_exp.vn_q = eng_reg[SYNC_R_VNQ];
+    o_exp.vp_alpha = eng_reg[SYNC_R_VPA];
+    o_exp.vp_beta = eng_reg[SYNC_R_VPB];
+    o_exp.vn_alpha = eng_reg[SYNC_R_VNA];
+    o_exp.vn_beta = eng_reg[SYNC_R_VNB];
     o_exp.vp_mag = eng_reg[SYNC_R_VP_MAG];
     o_exp.vn_mag = eng_reg[SYNC_R_VN_MAG];
     o_exp.omega_cur = omega_cur_r;
@@ -440,6 +450,7 @@ module imb_sync
     o_exp.cos_mod_cur = cos_mod_cur_r;
     o_exp.vp_dq_valid = vp_dq_valid_r;
     o_exp.vn_dq_valid = vn_dq_valid_r;
+    o_exp.v_ab_valid = v_ab_valid_r;
     o_exp.mag_valid = mag_valid_r;
     o_exp.omega_cur_valid = omega_cur_valid_r;
     o_exp.trig_cur_valid = trig_cur_valid_r;
@@ -543,7 +554,7 @@ module imb_sync
 
   a_done_exports :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |-> vp_dq_valid_r && vn_dq_valid_r && mag_valid_r && trig_nxt_wr_r && trig_mod_nxt_wr_r && omega_nxt_wr_r)
+    o_done |-> vp_dq_valid_r && vn_dq_valid_r && v_ab_valid_r && mag_valid_r && trig_nxt_wr_r && trig_mod_nxt_wr_r && omega_nxt_wr_r)
   else $error("imb_sync: done before every export was written");
 
   a_done_cycle :

@@ -104,6 +104,7 @@ localparam int SYNC_IMM_NEG_INV_SQRT3 = -75674;
 
 // steps that the unit, other units or the testbench key on
 localparam int unsigned SYNC_STEP_NORM = 6;
+localparam int unsigned SYNC_STEP_EXPORT_VAB = 45;
 localparam int unsigned SYNC_STEP_EXPORT_VP = 49;
 localparam int unsigned SYNC_STEP_EXPORT_VN = 53;
 localparam int unsigned SYNC_STEP_VP_RESULT = 127;
