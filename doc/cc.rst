@@ -6,16 +6,21 @@ the six current channels, transforms the grid current into the positive and
 the negative dq frame with the predicted angle of imb_sync, separates the two
 sequences by DDSRF decoupling, runs one PI controller per axis and sequence
 with omega L decoupling and grid-voltage feedforward, and computes the
-capacitor-current damping term in alpha-beta. The positive-frame
+capacitor-current damping term in alpha-beta. The damping term leaves out
+the capacitor current at the fundamental, which it predicts from the grid
+voltage sequences of imb_sync, so only the filter resonance is damped. Beside
+each negative-sequence output the unit exports the same output without its
+proportional term, which imb_mod takes as the negative-sequence share of its
+linear range. The positive-frame
 integrators track the voltage that imb_mod applied in the previous tick, and
 the negative-frame integrators hold when the radial backstop of imb_mod
 acted. While the gates are off, every integrator is preset so that the first
 tick with the gates on applies the grid voltage, and a commit that changes
 ``k_ff`` moves the integrators so that the applied voltage does not step.
 All arithmetic runs on the unit's own engine (doc/engine.rst) through a
-fixed table of 118 steps. A little side logic beside the engine latches
+fixed table of 120 steps. A little side logic beside the engine latches
 ``run`` and the reference source, keeps ``k_ff`` of the last tick, rounds
-omega for the B operand, selects the current references and the preset
+omega and negates sine for the B operand, selects the current references and the preset
 gains, forms the integrator conditions and the limit pairs, and keeps the
 valid bits of the exports.
 
@@ -55,7 +60,8 @@ Ports
      - in
      - ``sync_exp_t``
      - Reads ``sin_cur``, ``cos_cur``, ``omega_cur``, ``vp_d``, ``vp_q``,
-       ``vn_d`` and ``vn_q``.
+       ``vn_d``, ``vn_q``, ``vp_alpha``, ``vp_beta``, ``vn_alpha`` and
+       ``vn_beta``.
    * - ``i_mod_exp``
      - in
      - ``mod_exp_t``
@@ -74,8 +80,8 @@ Ports
    * - ``o_exp``
      - out
      - ``cc_exp_t``
-     - Voltage references, damping term and the dq currents of both
-       sequences, with valid bits.
+     - Voltage references, negative-sequence bases, damping term and the dq
+       currents of both sequences, with valid bits.
    * - ``o_norm[5:0]``
      - out
      - ``q_t``
@@ -83,14 +89,14 @@ Ports
    * - ``o_done``
      - out
      - logic
-     - One clock at F+121, after the last write-back.
+     - One clock at F+123, after the last write-back.
 
 Timing
 ------
 
 Step k reads its operands in clock F+1+k and writes back in clock F+3+k, so
-its result is visible from clock F+4+k. The engine is busy from F+1 to F+120
-and ``o_done`` is asserted in F+121. The exports and their valid bits are
+its result is visible from clock F+4+k. The engine is busy from F+1 to F+122
+and ``o_done`` is asserted in F+123. The exports and their valid bits are
 listed below. A valid bit is cleared in the clock after F and set in the clock
 after the write-back of its step, so a consumer step j may read the value when
 j is at least the export step plus three.
@@ -106,8 +112,8 @@ j is at least the export step plus three.
    * - ``damp_alpha``, ``damp_beta``
      - r21, r22
      - ``damp_valid``
-     - 39 (``CC_STEP_EXPORT_DAMP``)
-     - F+43
+     - 63 (``CC_STEP_EXPORT_DAMP``)
+     - F+67
    * - ``vref_pd``, ``vref_pq``
      - r30, r31
      - ``vref_p_valid``
@@ -123,6 +129,11 @@ j is at least the export step plus three.
      - ``vref_n_valid``
      - 111 (``CC_STEP_EXPORT_VREF_N``)
      - F+115
+   * - ``vbase_nd``, ``vbase_nq``
+     - r12, r13
+     - ``vref_n_valid``
+     - 110 (``CC_STEP_EXPORT_VBASE_N``)
+     - F+115
 
 imb_regs swaps the active bank at an apex. F follows the apex by 1.5 R
 modulator bits (6 R clocks) plus a few clocks, so the whole tick of imb_cc
@@ -133,10 +144,15 @@ within a tick.
 
 The export values are the engine registers themselves, so they hold their
 last value between ticks and change only at their own write-back. Note that
-``vref_pd`` is written at step 81, four steps before its valid bit, and that
-the dq currents are written twice in a tick, first before and then after
-the decoupling (steps 25, 27, 44 and 46, then 50, 53, 56 and 59). Only the
-second value is exported as valid.
+``vref_pd`` is written at step 81, four steps before its valid bit, and
+``vbase_nd`` at step 106, and that the dq currents are written twice in a
+tick, first before and then after the decoupling (steps 27, 30, 32 and 34,
+then 37, 40, 43 and 46). Only the second value is exported as valid.
+
+The bases share r12 and r13 with the grid current in alpha-beta, which
+steps 20 and 22 of the next tick write. You must therefore read
+``vbase_nd`` and ``vbase_nq`` only while ``vref_n_valid`` is set, which the
+assertions of imb_mod check. This saves two registers.
 
 Cross-unit reads
 ----------------
@@ -150,31 +166,41 @@ bit in the read clock of the step.
    * - Value
      - Read at steps
      - Valid bit checked
-   * - ``cos_cur``, ``sin_cur`` (Park and double angle, theta(k|k-1))
-     - 24 to 27, 40 to 46
+   * - ``cos_cur``, ``sin_cur`` (double angle and Park, theta(k|k-1))
+     - 23 to 34
      - ``trig_cur_valid``
-   * - ``omega_cur`` (decoupling, omega(k-1))
-     - 68, 69, 94, 95
+   * - ``omega_cur`` (decoupling and damping, omega(k-1))
+     - 47 to 51, 62, 94, 95
      - ``omega_cur_valid``
+   * - ``vp_alpha``, ``vp_beta``, ``vn_alpha``, ``vn_beta`` (damping, same
+       tick)
+     - 48 to 51
+     - ``v_ab_valid``
    * - ``vp_d``, ``vp_q`` (preset and feedforward, same tick)
-     - 61, 63, 80, 84
+     - 65, 67, 80, 84
      - ``vp_dq_valid``
    * - ``vn_d``, ``vn_q`` (preset and feedforward, same tick)
-     - 97, 99, 106, 110
+     - 97, 99, 105, 109
      - ``vn_dq_valid``
    * - ``dv_d_cur``, ``dv_q_cur`` (tracking, previous tick)
-     - 72, 75
+     - 74, 77
      - ``limit_cur_valid``
    * - ``sat_cur``, ``backstop_cur`` (integrator conditions, previous tick)
-     - 72, 75, 101, 103
+     - 74, 77, 101, 103
      - ``limit_cur_valid``
    * - ``id_p_ref``, ``iq_p_ref``, ``id_n_ref``, ``iq_n_ref`` of imb_outer
-     - 64, 66, 86, 88, 90, 92, only while ``host_ref_r`` is 0
+     - 68, 70, 86, 88, 90, 92, only while ``host_ref_r`` is 0
      - ``ref_cur_valid``
 
-imb_sync exports v+dq at its step 49 and v-dq at its step 53. An
-elaboration check in imb_cc fails if a preset or feedforward step reads them
-fewer than three steps later.
+imb_sync exports the sequences in alpha-beta at its step 45
+(``SYNC_STEP_EXPORT_VAB``), v+dq at its step 49 and v-dq at its step 53.
+Elaboration checks in imb_cc fail if a damping, preset or feedforward step
+reads them fewer than three steps later.
+
+The sequences are first readable at step 48, so the damping term is valid
+from F+67. imb_mod reads it at its steps 182, 265 and 269, and its
+elaboration check (``CC_STEP_EXPORT_DAMP`` at least three steps before
+those) still holds.
 
 Engine inputs
 -------------
@@ -207,6 +233,9 @@ Engine inputs
    * - ``A_EXT``
      - 15, 16
      - ``dv_d_cur`` and ``dv_q_cur`` when ``run_last_r`` is 1, otherwise 0
+   * - ``A_EXT``
+     - 17 to 20
+     - ``vp_alpha``, ``vp_beta``, ``vn_alpha``, ``vn_beta``
    * - ``B_EXT``
      - 0
      - ``i_frame.norm.mant`` (always below 2^17, so positive)
@@ -228,6 +257,10 @@ Engine inputs
        are 1, 0 when ``run_r`` is 1 and ``k_ff_seen_r`` is 0, and
        ``16384 - k_ff`` when ``run_r`` is 0, each saturated to
        [-2^17, 2^17 - 1]
+   * - ``B_EXT``
+     - 7
+     - The negation of ``sin_cur`` (never saturates, because ``sin_cur`` is at
+       least -1.0)
    * - ``shift_ext``
      - 
      - ``i_frame.norm.shift``
@@ -298,17 +331,15 @@ contents left by the previous tick.
 #. Calibration of every channel c: ``n_c = raw_c * mant / 2^shift``,
    ``i_c = (n_c - ofs_c) * gain_c``. ``n_c`` is kept in r0 to r5 and drives
    ``o_norm``.
-#. Clarke of both currents: ``alpha = (2 a - b - c) / 3``,
+#. Clarke of the grid current: ``alpha = (2 a - b - c) / 3``,
    ``beta = (b - c) / sqrt 3``, with the coefficients 87381, -43691 and
    +-75674 at shift 17.
-#. Damping: ``damp = k_d * (ig - ic)`` in alpha and beta. This is minus k_d
-   times the capacitor current, and imb_mod adds it to the voltage reference.
+#. Double angle: ``s2 = 2 sin cos`` and ``c2 = 1 - 2 sin^2``, kept as
+   ``s2``, ``-c2`` and ``-s2`` in Q2.30 so that ``B_REG`` reads them as Q2.16.
 #. Park of the grid current with the predicted angle, in the positive frame
    ``id+ = alpha cos + beta sin``, ``iq+ = beta cos - alpha sin``, and in the
    negative frame, which turns at -theta, ``id- = alpha cos - beta sin``,
    ``iq- = alpha sin + beta cos``.
-#. Double angle: ``s2 = 2 sin cos`` and ``c2 = 1 - 2 sin^2``, kept as
-   ``s2``, ``-c2`` and ``-s2`` in Q2.30 so that ``B_REG`` reads them as Q2.16.
 #. DDSRF decoupling with the filtered currents ``fd+``, ``fq+``, ``fd-``,
    ``fq-`` (k-1):
 
@@ -317,6 +348,19 @@ contents left by the previous tick.
    * ``id- = id- - c2 fd+ + s2 fq+``
    * ``iq- = iq- - s2 fd+ - c2 fq+``
 
+#. Damping, in alpha and beta:
+
+   * ``damp_alpha = k_d * (ig_alpha - ic_alpha - c_f * omega * (vp_beta - vn_beta))``
+   * ``damp_beta = k_d * (ig_beta - ic_beta + c_f * omega * (vp_alpha - vn_alpha))``
+
+   The Clarke transform of the converter current is folded into these sums
+   with the coefficients -87381, 43691 and +-75674 at shift 17, and
+   ``omega * (v+ - v-)`` is formed first, at shift 14. ``ig - ic`` is minus
+   the capacitor current, and ``c_f * j omega (v+ - v-)`` is the capacitor
+   current at the fundamental, because the positive sequence turns at
+   +omega and the negative sequence at -omega. The sum is therefore minus the
+   capacitor current without its fundamental, and imb_mod adds ``k_d``
+   times it to the voltage reference.
 #. Errors: ``e = ref - i`` on each of the four axes with the decoupled
    currents of this tick. Flags f0, f1, f4 and f5 store the signs of ed+,
    eq+, ed- and eq-. The negative frame also forms ``pd- = ref_d- - fd-`` and
@@ -338,13 +382,23 @@ contents left by the previous tick.
 #. Positive outputs: ``vd+ = clamp(kp * ed+ + xd+ + k_ff * vp_d - x_dec *
    omega * iq+, out_max)`` and ``vq+ = clamp(kp * eq+ + xq+ + k_ff * vp_q +
    x_dec * omega * id+, out_max)``. Flags f2 and f3 store their signs.
+#. Negative bases: ``bd- = clamp(xd- + k_ff * vn_d + x_dec * omega * fq-,
+   out_max)`` and ``bq- = clamp(xq- + k_ff * vn_q - x_dec * omega * fd-,
+   out_max)``, exported as ``vbase_nd`` and ``vbase_nq``.
 #. Negative outputs: ``vd- = clamp(kp_n * pd- + xd- + k_ff * vn_d + x_dec *
    omega * fq-, out_max)`` and ``vq- = clamp(kp_n * pq- + xq- + k_ff * vn_q -
    x_dec * omega * fd-, out_max)``. Flags f6 and f7 store their signs.
 #. DDSRF filters: ``f = k_lpf_keep * f + k_lpf * i`` for each of the four
    decoupled currents, so fd+, fq+, fd- and fq- follow id+, iq+, id- and iq-.
-   The filter of id+ runs at steps 76 and 77, after the last read of fd+,
-   and the other three at the end of the tick.
+   They run at the end of the tick, after the last read of each filter.
+
+The base and the output of one axis are one accumulation. The base is
+written with the output clamp before the product of ``kp_n`` is added, so
+before either clamp the two differ by exactly the rounded product
+``kp_n * p-``. The base is clamped on its own, so it is not the clamped
+output minus the proportional term. For example, with ``out_max`` 0.3, a
+base of 0.6 and ``kp_n * pd-`` of -0.5, ``vbase_nd`` is 0.3 and ``vref_nd``
+is 0.1.
 
 The integrator is updated before the output, so the output of tick k already
 contains ``ki_ts * e(k)``. The decoupling assumes that the grid current flows
@@ -393,14 +447,14 @@ radial backstop acted, when the negative vector itself was cut. The
 integrator clamp bounds the state in every case.
 
 ``k_track`` is bank word 27 in Q3.14 (bits 17:0, 2^-14 per LSB). Its reset
-value is 0x10, 1/1024 per tick, which is ``ki_ts / kp`` of the reset bank and
+value is 0x14, 0.00122 per tick, which is ``ki_ts / kp`` of the reset bank and
 makes the tracking time constant equal to the integral time. Under a steady
 limit each integrator then settles where ``ki_ts * e`` and the tracking
 term cancel, which leaves the request above the applied voltage by the
 proportional term ``kp * e``. Values between 0 and 1 are useful. At 1 the
 integrator takes up the whole difference in one tick, above 1 it
 overcorrects, and a negative value winds the integrator up. The format
-covers [-8, 8) and resolves 6.1e-5, so the reset value has four significant
+covers [-8, 8) and resolves 6.1e-5, so the reset value has five significant
 bits.
 
 The compare backstop clips a phase voltage, which cuts both sequences in a
@@ -450,7 +504,7 @@ the top-level tests have not confirmed them yet.
 
 The proportional term removes most of the negative-sequence current within
 a few ticks, and the rest is left to ``ki_ts_n``, whose time constant with
-the reset gains is about 65 ms. The negative-sequence decoupling runs on the
+the reset gains is about 52 ms. The negative-sequence decoupling runs on the
 filtered currents, so a reference step keeps an error of about a quarter of
 the step until the filters settle after about 10 ms.
 
@@ -490,7 +544,7 @@ apex by 1.5 R modulator bits and a few clocks, so the first tick after a
 swap is the one whose F follows that apex. It is also the first tick that
 computes with the new bank. ``k_ff_last_r`` is loaded with ``k_ff`` in the
 clock of ``o_done`` and therefore still holds the gain of the tick before.
-In the first tick after a swap that changed ``k_ff``, steps 60 to 63 and 96
+In the first tick after a swap that changed ``k_ff``, steps 64 to 67 and 96
 to 99 move every integrator by ``(k_ff_last - k_ff) * v`` before it
 integrates. The request of the tick is then the request with the old gain,
 up to the rounding of the two products (one LSB each), and the applied
@@ -514,8 +568,9 @@ voltage does not step. From the next tick on, the move is 0.
    * - First tick after reset
      - Not moved (``k_ff_seen_r`` is 0)
 
-A change of any other gain is not compensated. A change of ``k_d`` moves the
-fundamental of the damping term by up to about 0.1 pu.
+A change of any other gain is not compensated. A change of ``k_d`` leaves the
+fundamental of the applied voltage as it was, because the damping term
+carries no fundamental as long as ``c_f`` matches the filter capacitor.
 
 Arithmetic
 ----------
@@ -532,12 +587,14 @@ engine flag N.
 
 Multiplying by ``imm 65536`` or ``imm -65536`` at shift 16 copies or negates
 a word exactly, and a start step on ``one`` times ``imm 0`` writes zero. The
-double-angle steps 40 to 42 multiply the Q12.20 sine by a Q2.16 operand at
-shift 5, which gives twice the product in Q2.30, and step 42 adds
+double-angle steps 23 to 25 multiply the Q12.20 sine by a Q2.16 operand at
+shift 5, which gives twice the product in Q2.30, and step 25 adds
 ``one * imm -65536`` at shift 6, which is -1.0 in Q2.30. A register times
 ``ext 5`` at shift 14 is an exact copy of the register while ``run_r`` is
-high and 0 while it is low, so steps 60 to 63 and 96 to 99 either preset or
-move the integrators with no predicate.
+high and 0 while it is low, so steps 64 to 67 and 96 to 99 either preset or
+move the integrators with no predicate. Steps 106 and 110 write the
+negative bases in the middle of an accumulation, which the next step
+continues from the unclamped sum.
 
 .. _cc-schedule:
 
@@ -567,61 +624,61 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 20       add    r8       imm -43691  17     r12   -      -          -        ig alpha
 21       start  r7       imm 75674   17     -     -      -          -        -
 22       add    r8       imm -75674  17     r13   -      -          -        ig beta
-23       start  r12      imm -65536  16     r16   -      -          -        minus ig alpha
-24       start  r12      ext 1       16     -     -      -          -        -
-25       add    r13      ext 2       16     r17   -      -          -        id+ before decoupling
-26       start  r13      ext 1       16     -     -      -          -        -
-27       add    r16      ext 2       16     r18   -      -          -        iq+ before decoupling
-28       start  r9       imm 87381   17     -     -      -          -        -
-29       add    r10      imm -43691  17     -     -      -          -        -
-30       add    r11      imm -43691  17     r14   -      -          -        ic alpha
-31       start  r10      imm 75674   17     -     -      -          -        -
-32       add    r11      imm -75674  17     r15   -      -          -        ic beta
-33       start  r12      imm 65536   16     -     -      -          -        -
-34       add    r14      imm -65536  16     r19   -      -          -        ig minus ic, alpha
-35       start  r13      imm 65536   16     -     -      -          -        -
-36       add    r15      imm -65536  16     r20   -      -          -        ig minus ic, beta
-37       start  r19      bank 16     14     r21   -      -          -        damping alpha
-38       start  r13      imm -65536  16     r34   -      -          -        minus ig beta
-39       start  r20      bank 16     14     r22   -      -          -        damping beta
-40       start  ext 10   ext 1       5      r6    -      -          -        sin 2 theta
-41       start  ext 10   ext 2       5      -     -      -          -        -
-42       add    one      imm -65536  6      r7    -      -          -        minus cos 2 theta
-43       start  r12      ext 1       16     -     -      -          -        -
-44       add    r34      ext 2       16     r35   -      -          -        id- before decoupling
-45       start  r12      ext 2       16     -     -      -          -        -
-46       add    r13      ext 1       16     r36   -      -          -        iq- before decoupling
-47       start  r6       imm -65536  16     r8    -      -          -        minus sin 2 theta
-48       start  r17      imm 65536   16     -     -      -          -        -
-49       add    r39      reg r7      16     -     -      -          -        -
-50       add    r40      reg r8      16     r17   -      -          -        id+
-51       start  r18      imm 65536   16     -     -      -          -        -
-52       add    r39      reg r6      16     -     -      -          -        -
-53       add    r40      reg r7      16     r18   -      -          -        iq+
-54       start  r35      imm 65536   16     -     -      -          -        -
-55       add    r37      reg r7      16     -     -      -          -        -
-56       add    r38      reg r6      16     r35   -      -          -        id-
-57       start  r36      imm 65536   16     -     -      -          -        -
-58       add    r37      reg r8      16     -     -      -          -        -
-59       add    r38      reg r7      16     r36   -      -          -        iq-
-60       start  r28      ext 5       14     -     -      -          -        -
-61       add    ext 6    ext 6       14     r28   1      -          -        xd+ preset or moved
-62       start  r29      ext 5       14     -     -      -          -        -
-63       add    ext 7    ext 6       14     r29   1      -          -        xq+ preset or moved
-64       start  ext 11   imm 65536   16     -     -      -          -        -
-65       add    r17      imm -65536  16     r23   -      -          sign f0  ed+
-66       start  ext 12   imm 65536   16     -     -      -          -        -
-67       add    r18      imm -65536  16     r24   -      -          sign f1  eq+
-68       start  r17      ext 3       14     r25   -      -          -        omega id+
-69       start  r18      ext 4       14     r26   -      -          -        minus omega iq+
-70       start  r28      imm 65536   16     -     -      -          -        -
-71       add    r23      bank 13     18     -     -      -          -        -
-72       add    ext 15   bank 27     14     r28   1      c1 = 1     -        xd+
-73       start  r29      imm 65536   16     -     -      -          -        -
-74       add    r24      bank 13     18     -     -      -          -        -
-75       add    ext 16   bank 27     14     r29   1      c2 = 1     -        xq+
-76       start  r37      bank 26     17     -     -      -          -        -
-77       add    r17      bank 25     17     r37   -      -          -        filtered id+
+23       start  ext 10   ext 1       5      r16   -      -          -        sin 2 theta
+24       start  ext 10   ext 2       5      -     -      -          -        -
+25       add    one      imm -65536  6      r34   -      -          -        minus cos 2 theta
+26       start  r12      ext 1       16     -     -      -          -        -
+27       add    r13      ext 2       16     r17   -      -          -        id+ before decoupling
+28       start  r16      imm -65536  16     r20   -      -          -        minus sin 2 theta
+29       start  r13      ext 1       16     -     -      -          -        -
+30       add    r12      ext 7       16     r18   -      -          -        iq+ before decoupling
+31       start  r12      ext 1       16     -     -      -          -        -
+32       add    r13      ext 7       16     r35   -      -          -        id- before decoupling
+33       start  r12      ext 2       16     -     -      -          -        -
+34       add    r13      ext 1       16     r36   -      -          -        iq- before decoupling
+35       start  r17      imm 65536   16     -     -      -          -        -
+36       add    r39      reg r34     16     -     -      -          -        -
+37       add    r40      reg r20     16     r17   -      -          -        id+
+38       start  r18      imm 65536   16     -     -      -          -        -
+39       add    r39      reg r16     16     -     -      -          -        -
+40       add    r40      reg r34     16     r18   -      -          -        iq+
+41       start  r35      imm 65536   16     -     -      -          -        -
+42       add    r37      reg r34     16     -     -      -          -        -
+43       add    r38      reg r16     16     r35   -      -          -        id-
+44       start  r36      imm 65536   16     -     -      -          -        -
+45       add    r37      reg r20     16     -     -      -          -        -
+46       add    r38      reg r34     16     r36   -      -          -        iq-
+47       start  r17      ext 3       14     r25   -      -          -        omega id+
+48       start  ext 18   ext 4       14     -     -      -          -        -
+49       add    ext 20   ext 3       14     r14   -      -          -        omega (v-beta - v+beta)
+50       start  ext 17   ext 3       14     -     -      -          -        -
+51       add    ext 19   ext 4       14     r15   -      -          -        omega (v+alpha - v-alpha)
+52       start  r12      imm 65536   16     -     -      -          -        -
+53       add    r9       imm -87381  17     -     -      -          -        -
+54       add    r10      imm 43691   17     -     -      -          -        -
+55       add    r11      imm 43691   17     -     -      -          -        -
+56       add    r14      bank 28     18     r19   -      -          -        sum for damping, alpha
+57       start  r13      imm 65536   16     -     -      -          -        -
+58       add    r10      imm -75674  17     -     -      -          -        -
+59       add    r11      imm 75674   17     -     -      -          -        -
+60       add    r15      bank 28     18     r20   -      -          -        sum for damping, beta
+61       start  r19      bank 16     14     r21   -      -          -        damping alpha
+62       start  r18      ext 4       14     r26   -      -          -        minus omega iq+
+63       start  r20      bank 16     14     r22   -      -          -        damping beta
+64       start  r28      ext 5       14     -     -      -          -        -
+65       add    ext 6    ext 6       14     r28   1      -          -        xd+ preset or moved
+66       start  r29      ext 5       14     -     -      -          -        -
+67       add    ext 7    ext 6       14     r29   1      -          -        xq+ preset or moved
+68       start  ext 11   imm 65536   16     -     -      -          -        -
+69       add    r17      imm -65536  16     r23   -      -          sign f0  ed+
+70       start  ext 12   imm 65536   16     -     -      -          -        -
+71       add    r18      imm -65536  16     r24   -      -          sign f1  eq+
+72       start  r28      imm 65536   16     -     -      -          -        -
+73       add    r23      bank 13     18     -     -      -          -        -
+74       add    ext 15   bank 27     14     r28   1      c1 = 1     -        xd+
+75       start  r29      imm 65536   16     -     -      -          -        -
+76       add    r24      bank 13     18     -     -      -          -        -
+77       add    ext 16   bank 27     14     r29   1      c2 = 1     -        xq+
 78       start  r23      bank 12     14     -     -      -          -        -
 79       add    r28      imm 65536   16     -     -      -          -        -
 80       add    ext 6    bank 15     14     -     -      -          -        -
@@ -648,20 +705,22 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 101      add    r9       bank 22     18     r41   1      c3 = 1     -        xd-
 102      start  r27      imm 65536   16     -     -      -          -        -
 103      add    r10      bank 22     18     r27   1      c4 = 1     -        xq-
-104      start  r6       bank 21     14     -     -      -          -        -
-105      add    r41      imm 65536   16     -     -      -          -        -
-106      add    ext 8    bank 15     14     -     -      -          -        -
-107      add    r11      bank 14     14     r32   2      -          sign f6  vref d-
-108      start  r7       bank 21     14     -     -      -          -        -
-109      add    r27      imm 65536   16     -     -      -          -        -
-110      add    ext 9    bank 15     14     -     -      -          -        -
-111      add    r16      bank 14     14     r33   2      -          sign f7  vref q-
-112      start  r38      bank 26     17     -     -      -          -        -
-113      add    r18      bank 25     17     r38   -      -          -        filtered iq+
-114      start  r39      bank 26     17     -     -      -          -        -
-115      add    r35      bank 25     17     r39   -      -          -        filtered id-
-116      start  r40      bank 26     17     -     -      -          -        -
-117      add    r36      bank 25     17     r40   -      -          -        filtered iq-
+104      start  r41      imm 65536   16     -     -      -          -        -
+105      add    ext 8    bank 15     14     -     -      -          -        -
+106      add    r11      bank 14     14     r12   2      -          -        base d-
+107      add    r6       bank 21     14     r32   2      -          sign f6  vref d-
+108      start  r27      imm 65536   16     -     -      -          -        -
+109      add    ext 9    bank 15     14     -     -      -          -        -
+110      add    r16      bank 14     14     r13   2      -          -        base q-
+111      add    r7       bank 21     14     r33   2      -          sign f7  vref q-
+112      start  r37      bank 26     17     -     -      -          -        -
+113      add    r17      bank 25     17     r37   -      -          -        filtered id+
+114      start  r38      bank 26     17     -     -      -          -        -
+115      add    r18      bank 25     17     r38   -      -          -        filtered iq+
+116      start  r39      bank 26     17     -     -      -          -        -
+117      add    r35      bank 25     17     r39   -      -          -        filtered id-
+118      start  r40      bank 26     17     -     -      -          -        -
+119      add    r36      bank 25     17     r40   -      -          -        filtered iq-
 =======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
 
 
@@ -683,18 +742,20 @@ longer read. Their second use is listed after the step number that writes it.
      - Normalised iga, igb, igc, ica, icb, icc
    * - r6 to r11
      - The same channels minus offset, then calibrated in place (pu). From
-       step 40: sin 2 theta, minus cos 2 theta, minus sin 2 theta (Q2.30), ed-,
-       eq-, omega fq-. From step 91: pd- and pq- in r6 and r7
+       step 87: ed-, eq- in r9 and r10, from step 91: pd- and pq- in r6 and
+       r7, from step 94: omega fq- in r11
    * - r12, r13
-     - Grid current alpha, beta
+     - Grid current alpha, beta. From step 106: negative bases d- and q-
+       (export)
    * - r14, r15
-     - Converter current alpha, beta
+     - ``omega * (vn_beta - vp_beta)`` and ``omega * (vp_alpha - vn_alpha)``
    * - r16
-     - Minus grid current alpha. From step 95: minus omega fd-
+     - sin 2 theta (Q2.30). From step 95: minus omega fd-
    * - r17, r18
-     - id+, iq+ (decoupled from step 50)
+     - id+, iq+ (decoupled from step 37)
    * - r19, r20
-     - Grid minus converter current, alpha and beta
+     - Sums for the damping, alpha and beta. Before step 60, r20 holds minus
+       sin 2 theta (Q2.30)
    * - r21, r22
      - Damping term alpha, beta (export)
    * - r23, r24
@@ -710,9 +771,9 @@ longer read. Their second use is listed after the step number that writes it.
    * - r32, r33
      - vref d-, q- (export)
    * - r34
-     - Minus grid current beta
+     - Minus cos 2 theta (Q2.30)
    * - r35, r36
-     - id-, iq- (decoupled from step 56)
+     - id-, iq- (decoupled from step 43)
    * - r37 to r40
      - DDSRF filter states of id+, iq+, id-, iq-
    * - r41
@@ -748,8 +809,9 @@ first, d priority on the positive vector, radial backstop, no charging
 reserve and no damping term). The stand-in returns the per-axis differences
 and the backstop flag to the next tick. Every tick the testbench compares the
 currents before and after the decoupling, the filter states, the
-integrators, the outputs and the damping term with the model within 2e-4 pu,
-and checks the clock of each valid bit and of ``o_done``. The test script
+integrators, the outputs, the negative bases and the damping term with the
+model within 2e-4 pu, checks the clock of each valid bit and of ``o_done``,
+and checks that the bases do not change after ``vref_n_valid`` rises. The test script
 then checks this document against the compiled table and bank, checks that
 ``CC_N_REGS`` is one more than the highest register of the schedule, and
 replays every logged tick through the engine model of dv/model with its own
@@ -810,6 +872,17 @@ and flags bit for bit.
    * - ``refs``
      - References from imb_outer and from the bank, and ``i_host_ref``
        sampled at F
+   * - ``damping``
+     - A capacitor current at the fundamental in both sequences, matched to
+       the grid voltage, over 40 angles and frequencies from 0.96 to 1.04 pu:
+       each damping component within 2e-5 pu of zero, also after a ``k_d``
+       commit from 1.5 to 3.0. Then a 1,100 Hz component turning forwards,
+       backwards and both ways on top of it: the damping term within 5e-5 pu
+       of minus ``k_d`` times that component
+   * - ``bases``
+     - 60 ticks with both sequences of current and voltage: output minus base
+       equals ``kp_n`` times pd- and pq- within two LSBs. Then both bases at
+       the output clamp, high on d- and low on q-
 
 .. list-table:: Results of ``make test-cc``
    :header-rows: 1

@@ -250,6 +250,11 @@ outcome is fixed as below. The unit pages give the full rules.
        trip
      - The integrators are preset with the new ``k_ff``. The gates enabled
        at the next frame start from that preset.
+   * - Commit that changes ``k_d`` or ``c_f`` of imb_cc
+     - Used from the first tick after the apex, and no integrator moves. While
+       ``c_f`` matches the filter capacitor the damping term carries no
+       fundamental, so a new ``k_d`` does not step the applied fundamental
+       voltage (doc/cc.rst).
    * - Auto-offset result and a host write to the same pending offset word
      - The host value goes to the pending copy and the offset to the active
        copy.

@@ -5,7 +5,8 @@ The bank of imb_cc is at 0x500 (pending copy) and 0x900 (active copy). Word N
 is at byte offset 4N. A Q12.20 word uses all 32 bits. Every other word uses
 bits 17:0 as a signed number, and bits 31:18 are not writable and read as
 zero. The reset values of ``kp``, ``ki_ts``, ``x_dec``, ``k_ff`` and ``k_d``
-are the tuned defaults of doc/tuning.rst.
+are the tuned defaults of doc/tuning.rst, and so are those of ``kp_n``,
+``ki_ts_n`` and ``k_track``.
 
 .. _cc-bank:
 
@@ -24,28 +25,39 @@ Word  Name            Format  Reset        Description
 9     ``gain_icb``    Q3.14   0x0000_C000  Gain of icb
 10    ``ofs_icc``     Q12.20  0x0000_0000  Offset of icc
 11    ``gain_icc``    Q3.14   0x0000_C000  Gain of icc
-12    ``kp``          Q3.14   0x0000_4000  Proportional gain, pu volt per pu current (1.0)
-13    ``ki_ts``       Q0.18   0x0000_0100  Integral gain times the tick, 18 fractional bits
+12    ``kp``          Q3.14   0x0000_5000  Proportional gain, pu volt per pu current (1.25)
+13    ``ki_ts``       Q0.18   0x0000_0189  Integral gain times the tick (0.0015)
 14    ``x_dec``       Q3.14   0x0000_08F6  omega_base L for decoupling, pu (0.14)
 15    ``k_ff``        Q3.14   0x0000_2000  Grid-voltage feedforward gain (0.5)
-16    ``k_d``         Q3.14   0x0000_8000  Capacitor-current damping gain, pu (2.0)
+16    ``k_d``         Q3.14   0x0000_6000  Capacitor-current damping gain, pu (1.5)
 17    ``int_max``     Q12.20  0x0018_0000  Integrator limit, pu (1.5), non-negative
 18    ``out_max``     Q12.20  0x0020_0000  Output limit, pu (2.0), non-negative
 19    ``id_ref``      Q12.20  0x0000_0000  d-axis reference of the positive sequence, pu
 20    ``iq_ref``      Q12.20  0x0000_0000  q-axis reference of the positive sequence, pu
-21    ``kp_n``        Q3.14   0x0000_4000  Proportional gain of the negative sequence (1.0)
-22    ``ki_ts_n``     Q0.18   0x0000_0100  Integral gain times the tick, negative sequence
+21    ``kp_n``        Q3.14   0x0000_5000  Proportional gain of the negative sequence (1.25)
+22    ``ki_ts_n``     Q0.18   0x0000_0189  Integral gain times the tick, negative sequence
 23    ``id_n_ref``    Q12.20  0x0000_0000  d-axis reference of the negative sequence, pu
 24    ``iq_n_ref``    Q12.20  0x0000_0000  q-axis reference of the negative sequence, pu
 25    ``k_lpf``       Q1.17   0x0000_070F  DDSRF filter gain per tick (0.013786)
 26    ``k_lpf_keep``  Q1.17   0x0001_F8F1  One minus ``k_lpf`` (0.986214)
-27    ``k_track``     Q3.14   0x0000_0010  Anti-windup tracking gain per tick (1/1024)
+27    ``k_track``     Q3.14   0x0000_0014  Anti-windup tracking gain per tick (0.00122)
+28    ``c_f``         Q0.18   0x0000_3333  Filter capacitance, pu (0.05)
 ====  ==============  ======  ===========  ================================================
 
 ``ki_ts`` and ``ki_ts_n`` have 18 fractional bits, so their range is
 [-0.5, 0.5) and their step is 3.8e-6. A Q3.14 word would resolve only
-6.1e-5, which is 6 % of the tuned value. The negative-sequence gains start
+6.1e-5, which is 4 % of the tuned value. The negative-sequence gains start
 from the positive-sequence ones.
+
+``c_f`` is the filter capacitance in per unit of the impedance base
+(omega_base C times the base impedance). The damping term subtracts the
+capacitor current that ``c_f`` and the grid-voltage sequences predict at
+the fundamental, so ``k_d`` acts on the resonance only (doc/cc.rst). The
+word has the format of ``ki_ts``, so it covers [-0.5, 0.5) in steps of
+3.8e-6 pu, and the reset value is 0.049999 pu. Set it to the capacitance of
+your filter. A wrong value leaves ``k_d`` times the error of the predicted
+current, about ``k_d`` times 0.01 pu per 0.01 pu of ``c_f`` error at rated
+voltage, in the damping term.
 
 The four reference words are read only while ``OUTER_MODE.HOST_REF`` is 1.
 By default the references come from imb_outer.

@@ -949,7 +949,7 @@
 #define IMB_SYNC_COEF_OFS_VA_RESET               0x00000000u
 
 /* cc coefficient bank */
-#define IMB_CC_BANK_WORDS                        28u
+#define IMB_CC_BANK_WORDS                        29u
 #define IMB_CC_BANK0                             0x500u
 #define IMB_CC_BANK0_RESET                       0x00000000u
 #define IMB_CC_BANK0_WMASK                       0xFFFFFFFFu
@@ -987,10 +987,10 @@
 #define IMB_CC_BANK11_RESET                      0x0000C000u
 #define IMB_CC_BANK11_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK12                            0x530u
-#define IMB_CC_BANK12_RESET                      0x00004000u
+#define IMB_CC_BANK12_RESET                      0x00005000u
 #define IMB_CC_BANK12_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK13                            0x534u
-#define IMB_CC_BANK13_RESET                      0x00000100u
+#define IMB_CC_BANK13_RESET                      0x00000189u
 #define IMB_CC_BANK13_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK14                            0x538u
 #define IMB_CC_BANK14_RESET                      0x000008F6u
@@ -999,7 +999,7 @@
 #define IMB_CC_BANK15_RESET                      0x00002000u
 #define IMB_CC_BANK15_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK16                            0x540u
-#define IMB_CC_BANK16_RESET                      0x00008000u
+#define IMB_CC_BANK16_RESET                      0x00006000u
 #define IMB_CC_BANK16_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK17                            0x544u
 #define IMB_CC_BANK17_RESET                      0x00180000u
@@ -1014,10 +1014,10 @@
 #define IMB_CC_BANK20_RESET                      0x00000000u
 #define IMB_CC_BANK20_WMASK                      0xFFFFFFFFu
 #define IMB_CC_BANK21                            0x554u
-#define IMB_CC_BANK21_RESET                      0x00004000u
+#define IMB_CC_BANK21_RESET                      0x00005000u
 #define IMB_CC_BANK21_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK22                            0x558u
-#define IMB_CC_BANK22_RESET                      0x00000100u
+#define IMB_CC_BANK22_RESET                      0x00000189u
 #define IMB_CC_BANK22_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK23                            0x55Cu
 #define IMB_CC_BANK23_RESET                      0x00000000u
@@ -1032,15 +1032,23 @@
 #define IMB_CC_BANK26_RESET                      0x0001F8F1u
 #define IMB_CC_BANK26_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK27                            0x56Cu
-#define IMB_CC_BANK27_RESET                      0x00000010u
+#define IMB_CC_BANK27_RESET                      0x00000014u
 #define IMB_CC_BANK27_WMASK                      0x0003FFFFu
+#define IMB_CC_BANK28                            0x570u
+#define IMB_CC_BANK28_RESET                      0x00003333u
+#define IMB_CC_BANK28_WMASK                      0x0003FFFFu
 
 /* cc bank fields */
+#define IMB_CC_COEF_C_F_ADDR                     0x570u
+#define IMB_CC_COEF_C_F_SHIFT                    0u
+#define IMB_CC_COEF_C_F_WIDTH                    32u
+#define IMB_CC_COEF_C_F_MASK                     0xFFFFFFFFu
+#define IMB_CC_COEF_C_F_RESET                    0x00003333u
 #define IMB_CC_COEF_K_TRACK_ADDR                 0x56Cu
 #define IMB_CC_COEF_K_TRACK_SHIFT                0u
 #define IMB_CC_COEF_K_TRACK_WIDTH                32u
 #define IMB_CC_COEF_K_TRACK_MASK                 0xFFFFFFFFu
-#define IMB_CC_COEF_K_TRACK_RESET                0x00000010u
+#define IMB_CC_COEF_K_TRACK_RESET                0x00000014u
 #define IMB_CC_COEF_K_LPF_KEEP_ADDR              0x568u
 #define IMB_CC_COEF_K_LPF_KEEP_SHIFT             0u
 #define IMB_CC_COEF_K_LPF_KEEP_WIDTH             32u
@@ -1065,12 +1073,12 @@
 #define IMB_CC_COEF_KI_TS_N_SHIFT                0u
 #define IMB_CC_COEF_KI_TS_N_WIDTH                32u
 #define IMB_CC_COEF_KI_TS_N_MASK                 0xFFFFFFFFu
-#define IMB_CC_COEF_KI_TS_N_RESET                0x00000100u
+#define IMB_CC_COEF_KI_TS_N_RESET                0x00000189u
 #define IMB_CC_COEF_KP_N_ADDR                    0x554u
 #define IMB_CC_COEF_KP_N_SHIFT                   0u
 #define IMB_CC_COEF_KP_N_WIDTH                   32u
 #define IMB_CC_COEF_KP_N_MASK                    0xFFFFFFFFu
-#define IMB_CC_COEF_KP_N_RESET                   0x00004000u
+#define IMB_CC_COEF_KP_N_RESET                   0x00005000u
 #define IMB_CC_COEF_IQ_REF_ADDR                  0x550u
 #define IMB_CC_COEF_IQ_REF_SHIFT                 0u
 #define IMB_CC_COEF_IQ_REF_WIDTH                 32u
@@ -1095,7 +1103,7 @@
 #define IMB_CC_COEF_K_D_SHIFT                    0u
 #define IMB_CC_COEF_K_D_WIDTH                    32u
 #define IMB_CC_COEF_K_D_MASK                     0xFFFFFFFFu
-#define IMB_CC_COEF_K_D_RESET                    0x00008000u
+#define IMB_CC_COEF_K_D_RESET                    0x00006000u
 #define IMB_CC_COEF_K_FF_ADDR                    0x53Cu
 #define IMB_CC_COEF_K_FF_SHIFT                   0u
 #define IMB_CC_COEF_K_FF_WIDTH                   32u
@@ -1110,12 +1118,12 @@
 #define IMB_CC_COEF_KI_TS_SHIFT                  0u
 #define IMB_CC_COEF_KI_TS_WIDTH                  32u
 #define IMB_CC_COEF_KI_TS_MASK                   0xFFFFFFFFu
-#define IMB_CC_COEF_KI_TS_RESET                  0x00000100u
+#define IMB_CC_COEF_KI_TS_RESET                  0x00000189u
 #define IMB_CC_COEF_KP_ADDR                      0x530u
 #define IMB_CC_COEF_KP_SHIFT                     0u
 #define IMB_CC_COEF_KP_WIDTH                     32u
 #define IMB_CC_COEF_KP_MASK                      0xFFFFFFFFu
-#define IMB_CC_COEF_KP_RESET                     0x00004000u
+#define IMB_CC_COEF_KP_RESET                     0x00005000u
 #define IMB_CC_COEF_GAIN_ICC_ADDR                0x52Cu
 #define IMB_CC_COEF_GAIN_ICC_SHIFT               0u
 #define IMB_CC_COEF_GAIN_ICC_WIDTH               32u

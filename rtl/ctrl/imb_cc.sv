@@ -47,6 +47,15 @@ module imb_cc
     $fatal(1, "imb_cc: integrator preset read before imb_sync exports v-dq");
   end
 
+  if (CC_STEP_CAP_FIRST < SYNC_STEP_EXPORT_VAB + 3) begin : g_bad_sequences
+    $fatal(1, "imb_cc: damping reads the sequences before imb_sync exports them");
+  end
+
+  if (CC_STEP_VBASE_ND >= CC_STEP_EXPORT_VBASE_N || CC_STEP_EXPORT_VBASE_N >= CC_STEP_EXPORT_VREF_N)
+  begin : g_bad_base
+    $fatal(1, "imb_cc: negative-sequence base written after its valid bit");
+  end
+
   // Finish well inside the tick latency
   if (CC_N_STEPS + 3 > LATENCY_MAX) begin : g_bad_length
     $fatal(1, "imb_cc: schedule of %0d steps overruns the latency limit", CC_N_STEPS);
@@ -91,6 +100,12 @@ module imb_cc
   coef_t omega_neg_b;
 
   assign omega_neg_b = (omega_b == COEF_MIN) ? COEF_MAX : -omega_b;
+
+  // Negate sine for Park
+  // sin_cur never reaches -2.0, so the negation cannot overflow.
+  coef_t sin_neg_b;
+
+  assign sin_neg_b = -i_sync_exp.sin_cur;
 
   // Unpack the bank by word
   logic [CC_BANK_WORDS-1:0][31:0] coef_words;
@@ -210,6 +225,10 @@ module imb_cc
     a_ext[CC_A_REF_NQ] = ref_nq;
     a_ext[CC_A_DV_D] = dv_d;
     a_ext[CC_A_DV_Q] = dv_q;
+    a_ext[CC_A_VP_ALPHA] = i_sync_exp.vp_alpha;
+    a_ext[CC_A_VP_BETA] = i_sync_exp.vp_beta;
+    a_ext[CC_A_VN_ALPHA] = i_sync_exp.vn_alpha;
+    a_ext[CC_A_VN_BETA] = i_sync_exp.vn_beta;
     b_ext[CC_B_MANT] = coef_t'(i_frame.norm.mant);
     b_ext[CC_B_COS] = i_sync_exp.cos_cur;
     b_ext[CC_B_SIN] = i_sync_exp.sin_cur;
@@ -217,6 +236,7 @@ module imb_cc
     b_ext[CC_B_OMEGA_NEG] = omega_neg_b;
     b_ext[CC_B_KEEP] = keep_b;
     b_ext[CC_B_MOVE] = move_b;
+    b_ext[CC_B_SIN_NEG] = sin_neg_b;
   end
 
   // Build the limit pairs
@@ -340,8 +360,8 @@ module imb_cc
     o_exp.vref_pq = regs[CC_R_VREF_PQ];
     o_exp.vref_nd = regs[CC_R_VREF_ND];
     o_exp.vref_nq = regs[CC_R_VREF_NQ];
-    o_exp.vbase_nd = regs[CC_R_VREF_ND];
-    o_exp.vbase_nq = regs[CC_R_VREF_NQ];
+    o_exp.vbase_nd = regs[CC_R_VBASE_ND];
+    o_exp.vbase_nq = regs[CC_R_VBASE_NQ];
     o_exp.damp_alpha = regs[CC_R_DAMP_ALPHA];
     o_exp.damp_beta = regs[CC_R_DAMP_BETA];
     o_exp.id_p = regs[CC_R_ID_P];
@@ -370,15 +390,16 @@ module imb_cc
   logic read_omega;
   logic read_vp;
   logic read_vn;
+  logic read_vab;
   logic read_dv;
   logic read_limit;
   logic read_outer;
 
   always_comb begin
-    read_trig = at_step(CC_STEP_PARK_FIRST, CC_STEP_PARK_LAST) ||
-        at_step(CC_STEP_TRIG_FIRST, CC_STEP_TRIG_LAST);
-    read_omega = at_step(CC_STEP_OMEGA_DP, CC_STEP_OMEGA_QP) ||
-        at_step(CC_STEP_OMEGA_QN, CC_STEP_OMEGA_DN);
+    read_trig = at_step(CC_STEP_TRIG_FIRST, CC_STEP_TRIG_LAST);
+    read_omega = at_step(CC_STEP_OMEGA_DP, CC_STEP_CAP_LAST) ||
+        at_step(CC_STEP_OMEGA_QP, CC_STEP_OMEGA_QP) || at_step(CC_STEP_OMEGA_QN, CC_STEP_OMEGA_DN);
+    read_vab = at_step(CC_STEP_CAP_FIRST, CC_STEP_CAP_LAST);
     read_vp = at_step(CC_STEP_FF_D, CC_STEP_FF_D) || at_step(CC_STEP_FF_Q, CC_STEP_FF_Q) ||
         at_step(CC_STEP_MOVE_DP, CC_STEP_MOVE_DP) || at_step(CC_STEP_MOVE_QP, CC_STEP_MOVE_QP);
     read_vn = at_step(CC_STEP_FF_ND, CC_STEP_FF_ND) || at_step(CC_STEP_FF_NQ, CC_STEP_FF_NQ) ||
@@ -409,6 +430,10 @@ module imb_cc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vn |-> i_sync_exp.vn_dq_valid)
   else $error("imb_cc: feedforward at step %0d without valid v-dq", pc);
 
+  a_v_ab_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vab |-> i_sync_exp.v_ab_valid)
+  else $error("imb_cc: damping at step %0d without valid sequences", pc);
+
   a_limit_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_limit |-> i_mod_exp.limit_cur_valid)
   else $error("imb_cc: modulator limit read at step %0d while not valid", pc);
@@ -424,6 +449,12 @@ module imb_cc
            || wb_idx == IDX_W'(CC_R_VREF_ND) || wb_idx == IDX_W'(CC_R_VREF_NQ))
     |-> wb_data <= coef[CC_K_OUT_MAX] && wb_data >= ~coef[CC_K_OUT_MAX])
   else $error("imb_cc: output %0d outside its clamp", wb_idx);
+
+  a_vbase_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb && (pc == step_idx_t'(CC_STEP_VBASE_ND + 2) || pc == step_idx_t'(CC_STEP_EXPORT_VBASE_N + 2))
+    |-> wb_data <= coef[CC_K_OUT_MAX] && wb_data >= ~coef[CC_K_OUT_MAX])
+  else $error("imb_cc: negative-sequence base outside the output clamp");
 
   // Export registers are written by their export steps only
   a_damp_export_step :

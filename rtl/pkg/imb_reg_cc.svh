@@ -1,8 +1,9 @@
 // cc coefficient bank
 
-localparam int unsigned CC_BANK_WORDS = 28;
+localparam int unsigned CC_BANK_WORDS = 29;
 
 typedef struct packed {
+  logic [31:0] c_f;
   logic [31:0] k_track;
   logic [31:0] k_lpf_keep;
   logic [31:0] k_lpf;
@@ -35,22 +36,23 @@ typedef struct packed {
 
 // Reset values, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
-  32'h0000_0010,
+  32'h0000_3333,
+  32'h0000_0014,
   32'h0001_F8F1,
   32'h0000_070F,
   32'h0000_0000,
   32'h0000_0000,
-  32'h0000_0100,
-  32'h0000_4000,
+  32'h0000_0189,
+  32'h0000_5000,
   32'h0000_0000,
   32'h0000_0000,
   32'h0020_0000,
   32'h0018_0000,
-  32'h0000_8000,
+  32'h0000_6000,
   32'h0000_2000,
   32'h0000_08F6,
-  32'h0000_0100,
-  32'h0000_4000,
+  32'h0000_0189,
+  32'h0000_5000,
   32'h0000_C000,
   32'h0000_0000,
   32'h0000_C000,
@@ -67,6 +69,7 @@ localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
 
 // Write masks, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_WMASK = {
+  32'h0003_FFFF,
   32'h0003_FFFF,
   32'h0003_FFFF,
   32'h0003_FFFF,

@@ -15,13 +15,13 @@ localparam int unsigned CC_R_ICB = 10;
 localparam int unsigned CC_R_ICC = 11;
 localparam int unsigned CC_R_IG_ALPHA = 12;
 localparam int unsigned CC_R_IG_BETA = 13;
-localparam int unsigned CC_R_IC_ALPHA = 14;
-localparam int unsigned CC_R_IC_BETA = 15;
-localparam int unsigned CC_R_IG_ALPHA_NEG = 16;
+localparam int unsigned CC_R_CAP_ALPHA = 14;
+localparam int unsigned CC_R_CAP_BETA = 15;
+localparam int unsigned CC_R_SIN2 = 16;
 localparam int unsigned CC_R_ID_P = 17;
 localparam int unsigned CC_R_IQ_P = 18;
 localparam int unsigned CC_R_DIFF_ALPHA = 19;
-localparam int unsigned CC_R_DIFF_BETA = 20;
+localparam int unsigned CC_R_SIN2_NEG = 20;
 localparam int unsigned CC_R_DAMP_ALPHA = 21;
 localparam int unsigned CC_R_DAMP_BETA = 22;
 localparam int unsigned CC_R_ED_P = 23;
@@ -35,7 +35,7 @@ localparam int unsigned CC_R_VREF_PD = 30;
 localparam int unsigned CC_R_VREF_PQ = 31;
 localparam int unsigned CC_R_VREF_ND = 32;
 localparam int unsigned CC_R_VREF_NQ = 33;
-localparam int unsigned CC_R_IG_BETA_NEG = 34;
+localparam int unsigned CC_R_COS2_NEG = 34;
 localparam int unsigned CC_R_ID_N = 35;
 localparam int unsigned CC_R_IQ_N = 36;
 localparam int unsigned CC_R_FILT_ID_P = 37;
@@ -45,15 +45,15 @@ localparam int unsigned CC_R_FILT_IQ_N = 40;
 localparam int unsigned CC_R_XD_N = 41;
 
 // Second uses of registers whose first value is no longer read
-localparam int unsigned CC_R_SIN2 = CC_R_IGA;
-localparam int unsigned CC_R_COS2_NEG = CC_R_IGB;
-localparam int unsigned CC_R_SIN2_NEG = CC_R_IGC;
+localparam int unsigned CC_R_DIFF_BETA = CC_R_SIN2_NEG;
 localparam int unsigned CC_R_ED_N = CC_R_ICA;
 localparam int unsigned CC_R_EQ_N = CC_R_ICB;
 localparam int unsigned CC_R_EF_D_N = CC_R_IGA;
 localparam int unsigned CC_R_EF_Q_N = CC_R_IGB;
 localparam int unsigned CC_R_W_IQ_N = CC_R_ICC;
-localparam int unsigned CC_R_W_ID_N_NEG = CC_R_IG_ALPHA_NEG;
+localparam int unsigned CC_R_W_ID_N_NEG = CC_R_SIN2;
+localparam int unsigned CC_R_VBASE_ND = CC_R_IG_ALPHA;
+localparam int unsigned CC_R_VBASE_NQ = CC_R_IG_BETA;
 
 localparam int unsigned CC_N_REGS = CC_R_XD_N + 1;
 
@@ -77,7 +77,11 @@ localparam int unsigned CC_A_REF_ND = 13;
 localparam int unsigned CC_A_REF_NQ = 14;
 localparam int unsigned CC_A_DV_D = 15;
 localparam int unsigned CC_A_DV_Q = 16;
-localparam int unsigned CC_N_A_EXT = 17;
+localparam int unsigned CC_A_VP_ALPHA = 17;
+localparam int unsigned CC_A_VP_BETA = 18;
+localparam int unsigned CC_A_VN_ALPHA = 19;
+localparam int unsigned CC_A_VN_BETA = 20;
+localparam int unsigned CC_N_A_EXT = 21;
 
 // B_EXT inputs
 localparam int unsigned CC_B_MANT = 0;
@@ -87,7 +91,8 @@ localparam int unsigned CC_B_OMEGA = 3;
 localparam int unsigned CC_B_OMEGA_NEG = 4;
 localparam int unsigned CC_B_KEEP = 5;
 localparam int unsigned CC_B_MOVE = 6;
-localparam int unsigned CC_N_B_EXT = 7;
+localparam int unsigned CC_B_SIN_NEG = 7;
+localparam int unsigned CC_N_B_EXT = 8;
 
 // Bank words
 localparam int unsigned CC_K_OFS_IGA = 0;
@@ -118,7 +123,8 @@ localparam int unsigned CC_K_IQ_N_REF = 24;
 localparam int unsigned CC_K_LPF = 25;
 localparam int unsigned CC_K_LPF_KEEP = 26;
 localparam int unsigned CC_K_TRACK = 27;
-localparam int unsigned CC_N_COEF = 28;
+localparam int unsigned CC_K_C_F = 28;
+localparam int unsigned CC_N_COEF = 29;
 
 // Limit pairs
 localparam int unsigned CC_LIM_INT = 1;
@@ -166,24 +172,26 @@ localparam int CC_TWO_THIRDS = 87381;
 localparam int CC_MINUS_THIRD = -43691;
 localparam int CC_INV_SQRT3 = 75674;
 localparam int CC_MINUS_INV_SQRT3 = -75674;
+localparam int CC_MINUS_TWO_THIRDS = -87381;
+localparam int CC_THIRD = 43691;
 
 localparam int CC_SHIFT_FRAME = -1;
 localparam int CC_NO_WB = -1;
 
 // Steps that side logic, other units and testbenches key on
-localparam int unsigned CC_STEP_PARK_FIRST = 24;
-localparam int unsigned CC_STEP_PARK_LAST = 27;
-localparam int unsigned CC_STEP_EXPORT_DAMP = 39;
-localparam int unsigned CC_STEP_TRIG_FIRST = 40;
-localparam int unsigned CC_STEP_TRIG_LAST = 46;
-localparam int unsigned CC_STEP_MOVE_DP = 61;
-localparam int unsigned CC_STEP_MOVE_QP = 63;
-localparam int unsigned CC_STEP_REF_DP = 64;
-localparam int unsigned CC_STEP_REF_QP = 66;
-localparam int unsigned CC_STEP_OMEGA_DP = 68;
-localparam int unsigned CC_STEP_OMEGA_QP = 69;
-localparam int unsigned CC_STEP_INT_DP = 72;
-localparam int unsigned CC_STEP_INT_QP = 75;
+localparam int unsigned CC_STEP_TRIG_FIRST = 23;
+localparam int unsigned CC_STEP_TRIG_LAST = 34;
+localparam int unsigned CC_STEP_OMEGA_DP = 47;
+localparam int unsigned CC_STEP_CAP_FIRST = 48;
+localparam int unsigned CC_STEP_CAP_LAST = 51;
+localparam int unsigned CC_STEP_OMEGA_QP = 62;
+localparam int unsigned CC_STEP_EXPORT_DAMP = 63;
+localparam int unsigned CC_STEP_MOVE_DP = 65;
+localparam int unsigned CC_STEP_MOVE_QP = 67;
+localparam int unsigned CC_STEP_REF_DP = 68;
+localparam int unsigned CC_STEP_REF_QP = 70;
+localparam int unsigned CC_STEP_INT_DP = 74;
+localparam int unsigned CC_STEP_INT_QP = 77;
 localparam int unsigned CC_STEP_FF_D = 80;
 localparam int unsigned CC_STEP_FF_Q = 84;
 localparam int unsigned CC_STEP_EXPORT_VREF_P = 85;
@@ -195,10 +203,12 @@ localparam int unsigned CC_STEP_MOVE_DN = 97;
 localparam int unsigned CC_STEP_MOVE_QN = 99;
 localparam int unsigned CC_STEP_INT_DN = 101;
 localparam int unsigned CC_STEP_INT_QN = 103;
-localparam int unsigned CC_STEP_FF_ND = 106;
-localparam int unsigned CC_STEP_FF_NQ = 110;
+localparam int unsigned CC_STEP_FF_ND = 105;
+localparam int unsigned CC_STEP_VBASE_ND = 106;
+localparam int unsigned CC_STEP_FF_NQ = 109;
+localparam int unsigned CC_STEP_EXPORT_VBASE_N = 110;
 localparam int unsigned CC_STEP_EXPORT_VREF_N = 111;
-localparam int unsigned CC_N_STEPS = 118;
+localparam int unsigned CC_N_STEPS = 120;
 
 // Build one step. A negative shift selects the frame shift, a negative
 // destination writes nothing.
@@ -257,76 +267,74 @@ localparam step_t CC_TABLE[CC_N_STEPS] = '{
      15: cc_step(1, A_REG,  CC_R_ICA,           B_COEF, CC_K_GAIN_ICA,      14,             CC_R_ICA,            0,          CC_P_ALWAYS,  CC_F_NONE),
      16: cc_step(1, A_REG,  CC_R_ICB,           B_COEF, CC_K_GAIN_ICB,      14,             CC_R_ICB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      17: cc_step(1, A_REG,  CC_R_ICC,           B_COEF, CC_K_GAIN_ICC,      14,             CC_R_ICC,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    // Clarke and Park of the grid current
+    // Clarke of the grid current
      18: cc_step(1, A_REG,  CC_R_IGA,           B_IMM,  CC_TWO_THIRDS,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      19: cc_step(0, A_REG,  CC_R_IGB,           B_IMM,  CC_MINUS_THIRD,     17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      20: cc_step(0, A_REG,  CC_R_IGC,           B_IMM,  CC_MINUS_THIRD,     17,             CC_R_IG_ALPHA,       0,          CC_P_ALWAYS,  CC_F_NONE),
      21: cc_step(1, A_REG,  CC_R_IGB,           B_IMM,  CC_INV_SQRT3,       17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      22: cc_step(0, A_REG,  CC_R_IGC,           B_IMM,  CC_MINUS_INV_SQRT3, 17,             CC_R_IG_BETA,        0,          CC_P_ALWAYS,  CC_F_NONE),
-     23: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_IG_ALPHA_NEG,   0,          CC_P_ALWAYS,  CC_F_NONE),
-     24: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     25: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_SIN,           16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     26: cc_step(1, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     27: cc_step(0, A_REG,  CC_R_IG_ALPHA_NEG,  B_EXT,  CC_B_SIN,           16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
-    // Clarke of the converter current
-     28: cc_step(1, A_REG,  CC_R_ICA,           B_IMM,  CC_TWO_THIRDS,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     29: cc_step(0, A_REG,  CC_R_ICB,           B_IMM,  CC_MINUS_THIRD,     17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     30: cc_step(0, A_REG,  CC_R_ICC,           B_IMM,  CC_MINUS_THIRD,     17,             CC_R_IC_ALPHA,       0,          CC_P_ALWAYS,  CC_F_NONE),
-     31: cc_step(1, A_REG,  CC_R_ICB,           B_IMM,  CC_INV_SQRT3,       17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     32: cc_step(0, A_REG,  CC_R_ICC,           B_IMM,  CC_MINUS_INV_SQRT3, 17,             CC_R_IC_BETA,        0,          CC_P_ALWAYS,  CC_F_NONE),
-    // capacitor-current damping
-     33: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     34: cc_step(0, A_REG,  CC_R_IC_ALPHA,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_DIFF_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
-     35: cc_step(1, A_REG,  CC_R_IG_BETA,       B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     36: cc_step(0, A_REG,  CC_R_IC_BETA,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_DIFF_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
-     37: cc_step(1, A_REG,  CC_R_DIFF_ALPHA,    B_COEF, CC_K_K_D,           14,             CC_R_DAMP_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
-     38: cc_step(1, A_REG,  CC_R_IG_BETA,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_IG_BETA_NEG,    0,          CC_P_ALWAYS,  CC_F_NONE),
-     39: cc_step(1, A_REG,  CC_R_DIFF_BETA,     B_COEF, CC_K_K_D,           14,             CC_R_DAMP_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
-    // double angle
-     40: cc_step(1, A_EXT,  CC_A_SIN,           B_EXT,  CC_B_COS,           5,              CC_R_SIN2,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     41: cc_step(1, A_EXT,  CC_A_SIN,           B_EXT,  CC_B_SIN,           5,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     42: cc_step(0, A_ONE,  0,                  B_IMM,  CC_MINUS_ONE,       6,              CC_R_COS2_NEG,       0,          CC_P_ALWAYS,  CC_F_NONE),
-    // Park of the grid current into the negative frame
-     43: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     44: cc_step(0, A_REG,  CC_R_IG_BETA_NEG,   B_EXT,  CC_B_SIN,           16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     45: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_SIN,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     46: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_COS,           16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     47: cc_step(1, A_REG,  CC_R_SIN2,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_SIN2_NEG,       0,          CC_P_ALWAYS,  CC_F_NONE),
+    // double angle and Park into both frames
+     23: cc_step(1, A_EXT,  CC_A_SIN,           B_EXT,  CC_B_COS,           5,              CC_R_SIN2,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     24: cc_step(1, A_EXT,  CC_A_SIN,           B_EXT,  CC_B_SIN,           5,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     25: cc_step(0, A_ONE,  0,                  B_IMM,  CC_MINUS_ONE,       6,              CC_R_COS2_NEG,       0,          CC_P_ALWAYS,  CC_F_NONE),
+     26: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     27: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_SIN,           16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     28: cc_step(1, A_REG,  CC_R_SIN2,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_SIN2_NEG,       0,          CC_P_ALWAYS,  CC_F_NONE),
+     29: cc_step(1, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     30: cc_step(0, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_SIN_NEG,       16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     31: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_COS,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     32: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_SIN_NEG,       16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     33: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_EXT,  CC_B_SIN,           16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     34: cc_step(0, A_REG,  CC_R_IG_BETA,       B_EXT,  CC_B_COS,           16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
     // DDSRF decoupling
-     48: cc_step(1, A_REG,  CC_R_ID_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     49: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     50: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_SIN2_NEG,      16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     51: cc_step(1, A_REG,  CC_R_IQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     52: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_SIN2,          16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     53: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     54: cc_step(1, A_REG,  CC_R_ID_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     55: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     56: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_SIN2,          16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     57: cc_step(1, A_REG,  CC_R_IQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     58: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_SIN2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     59: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     35: cc_step(1, A_REG,  CC_R_ID_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     36: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     37: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_SIN2_NEG,      16,             CC_R_ID_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     38: cc_step(1, A_REG,  CC_R_IQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     39: cc_step(0, A_REG,  CC_R_FILT_ID_N,     B_REG,  CC_R_SIN2,          16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     40: cc_step(0, A_REG,  CC_R_FILT_IQ_N,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_P,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     41: cc_step(1, A_REG,  CC_R_ID_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     42: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     43: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_SIN2,          16,             CC_R_ID_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     44: cc_step(1, A_REG,  CC_R_IQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     45: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_REG,  CC_R_SIN2_NEG,      16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     46: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_REG,  CC_R_COS2_NEG,      16,             CC_R_IQ_N,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     47: cc_step(1, A_REG,  CC_R_ID_P,          B_EXT,  CC_B_OMEGA,         14,             CC_R_W_ID_P,         0,          CC_P_ALWAYS,  CC_F_NONE),
+    // fundamental capacitor current over C_F
+     48: cc_step(1, A_EXT,  CC_A_VP_BETA,       B_EXT,  CC_B_OMEGA_NEG,     14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     49: cc_step(0, A_EXT,  CC_A_VN_BETA,       B_EXT,  CC_B_OMEGA,         14,             CC_R_CAP_ALPHA,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     50: cc_step(1, A_EXT,  CC_A_VP_ALPHA,      B_EXT,  CC_B_OMEGA,         14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     51: cc_step(0, A_EXT,  CC_A_VN_ALPHA,      B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_CAP_BETA,       0,          CC_P_ALWAYS,  CC_F_NONE),
+    // capacitor-current damping
+     52: cc_step(1, A_REG,  CC_R_IG_ALPHA,      B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     53: cc_step(0, A_REG,  CC_R_ICA,           B_IMM,  CC_MINUS_TWO_THIRDS, 17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     54: cc_step(0, A_REG,  CC_R_ICB,           B_IMM,  CC_THIRD,           17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     55: cc_step(0, A_REG,  CC_R_ICC,           B_IMM,  CC_THIRD,           17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     56: cc_step(0, A_REG,  CC_R_CAP_ALPHA,     B_COEF, CC_K_C_F,           18,             CC_R_DIFF_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     57: cc_step(1, A_REG,  CC_R_IG_BETA,       B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     58: cc_step(0, A_REG,  CC_R_ICB,           B_IMM,  CC_MINUS_INV_SQRT3, 17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     59: cc_step(0, A_REG,  CC_R_ICC,           B_IMM,  CC_INV_SQRT3,       17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     60: cc_step(0, A_REG,  CC_R_CAP_BETA,      B_COEF, CC_K_C_F,           18,             CC_R_DIFF_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     61: cc_step(1, A_REG,  CC_R_DIFF_ALPHA,    B_COEF, CC_K_K_D,           14,             CC_R_DAMP_ALPHA,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     62: cc_step(1, A_REG,  CC_R_IQ_P,          B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_IQ_P_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     63: cc_step(1, A_REG,  CC_R_DIFF_BETA,     B_COEF, CC_K_K_D,           14,             CC_R_DAMP_BETA,      0,          CC_P_ALWAYS,  CC_F_NONE),
     // preset or move positive-sequence integrators
-     60: cc_step(1, A_REG,  CC_R_XD_P,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     61: cc_step(0, A_EXT,  CC_A_VP_D,          B_EXT,  CC_B_MOVE,          14,             CC_R_XD_P,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
-     62: cc_step(1, A_REG,  CC_R_XQ_P,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     63: cc_step(0, A_EXT,  CC_A_VP_Q,          B_EXT,  CC_B_MOVE,          14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
+     64: cc_step(1, A_REG,  CC_R_XD_P,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     65: cc_step(0, A_EXT,  CC_A_VP_D,          B_EXT,  CC_B_MOVE,          14,             CC_R_XD_P,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
+     66: cc_step(1, A_REG,  CC_R_XQ_P,          B_EXT,  CC_B_KEEP,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     67: cc_step(0, A_EXT,  CC_A_VP_Q,          B_EXT,  CC_B_MOVE,          14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_ALWAYS,  CC_F_NONE),
     // positive-sequence errors
-     64: cc_step(1, A_EXT,  CC_A_REF_PD,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     65: cc_step(0, A_REG,  CC_R_ID_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_P),
-     66: cc_step(1, A_EXT,  CC_A_REF_PQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     67: cc_step(0, A_REG,  CC_R_IQ_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_P),
-     68: cc_step(1, A_REG,  CC_R_ID_P,          B_EXT,  CC_B_OMEGA,         14,             CC_R_W_ID_P,         0,          CC_P_ALWAYS,  CC_F_NONE),
-     69: cc_step(1, A_REG,  CC_R_IQ_P,          B_EXT,  CC_B_OMEGA_NEG,     14,             CC_R_W_IQ_P_NEG,     0,          CC_P_ALWAYS,  CC_F_NONE),
+     68: cc_step(1, A_EXT,  CC_A_REF_PD,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     69: cc_step(0, A_REG,  CC_R_ID_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_ED_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_ED_P),
+     70: cc_step(1, A_EXT,  CC_A_REF_PQ,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     71: cc_step(0, A_REG,  CC_R_IQ_P,          B_IMM,  CC_MINUS_ONE,       16,             CC_R_EQ_P,           0,          CC_P_ALWAYS,  CC_F_SIGN_EQ_P),
     // positive-sequence integrators
-     70: cc_step(1, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     71: cc_step(0, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     72: cc_step(0, A_EXT,  CC_A_DV_D,          B_COEF, CC_K_TRACK,         14,             CC_R_XD_P,           CC_LIM_INT, CC_P_INT_DP,  CC_F_NONE),
-     73: cc_step(1, A_REG,  CC_R_XQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     74: cc_step(0, A_REG,  CC_R_EQ_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     75: cc_step(0, A_EXT,  CC_A_DV_Q,          B_COEF, CC_K_TRACK,         14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_INT_QP,  CC_F_NONE),
-    // DDSRF filter of id+
-     76: cc_step(1, A_REG,  CC_R_FILT_ID_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     77: cc_step(0, A_REG,  CC_R_ID_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     72: cc_step(1, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     73: cc_step(0, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     74: cc_step(0, A_EXT,  CC_A_DV_D,          B_COEF, CC_K_TRACK,         14,             CC_R_XD_P,           CC_LIM_INT, CC_P_INT_DP,  CC_F_NONE),
+     75: cc_step(1, A_REG,  CC_R_XQ_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     76: cc_step(0, A_REG,  CC_R_EQ_P,          B_COEF, CC_K_KI_TS,         18,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     77: cc_step(0, A_EXT,  CC_A_DV_Q,          B_COEF, CC_K_TRACK,         14,             CC_R_XQ_P,           CC_LIM_INT, CC_P_INT_QP,  CC_F_NONE),
     // positive-sequence outputs
      78: cc_step(1, A_REG,  CC_R_ED_P,          B_COEF, CC_K_KP,            14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      79: cc_step(0, A_REG,  CC_R_XD_P,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
@@ -357,22 +365,24 @@ localparam step_t CC_TABLE[CC_N_STEPS] = '{
     101: cc_step(0, A_REG,  CC_R_ED_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_R_XD_N,           CC_LIM_INT, CC_P_INT_DN,  CC_F_NONE),
     102: cc_step(1, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
     103: cc_step(0, A_REG,  CC_R_EQ_N,          B_COEF, CC_K_KI_TS_N,       18,             CC_R_XQ_N,           CC_LIM_INT, CC_P_INT_QN,  CC_F_NONE),
-    // negative-sequence outputs
-    104: cc_step(1, A_REG,  CC_R_EF_D_N,        B_COEF, CC_K_KP_N,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    105: cc_step(0, A_REG,  CC_R_XD_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    106: cc_step(0, A_EXT,  CC_A_VN_D,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    107: cc_step(0, A_REG,  CC_R_W_IQ_N,        B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_ND,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UD_N),
-    108: cc_step(1, A_REG,  CC_R_EF_Q_N,        B_COEF, CC_K_KP_N,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    109: cc_step(0, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    110: cc_step(0, A_EXT,  CC_A_VN_Q,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    111: cc_step(0, A_REG,  CC_R_W_ID_N_NEG,    B_COEF, CC_K_X_DEC,         14,             CC_R_VREF_NQ,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UQ_N),
-    // DDSRF filters of iq+, id- and iq-
-    112: cc_step(1, A_REG,  CC_R_FILT_IQ_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    113: cc_step(0, A_REG,  CC_R_IQ_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
-    114: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    115: cc_step(0, A_REG,  CC_R_ID_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
-    116: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    117: cc_step(0, A_REG,  CC_R_IQ_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    // negative-sequence bases and outputs
+    104: cc_step(1, A_REG,  CC_R_XD_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    105: cc_step(0, A_EXT,  CC_A_VN_D,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    106: cc_step(0, A_REG,  CC_R_W_IQ_N,        B_COEF, CC_K_X_DEC,         14,             CC_R_VBASE_ND,       CC_LIM_OUT, CC_P_ALWAYS,  CC_F_NONE),
+    107: cc_step(0, A_REG,  CC_R_EF_D_N,        B_COEF, CC_K_KP_N,          14,             CC_R_VREF_ND,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UD_N),
+    108: cc_step(1, A_REG,  CC_R_XQ_N,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    109: cc_step(0, A_EXT,  CC_A_VN_Q,          B_COEF, CC_K_K_FF,          14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    110: cc_step(0, A_REG,  CC_R_W_ID_N_NEG,    B_COEF, CC_K_X_DEC,         14,             CC_R_VBASE_NQ,       CC_LIM_OUT, CC_P_ALWAYS,  CC_F_NONE),
+    111: cc_step(0, A_REG,  CC_R_EF_Q_N,        B_COEF, CC_K_KP_N,          14,             CC_R_VREF_NQ,        CC_LIM_OUT, CC_P_ALWAYS,  CC_F_SIGN_UQ_N),
+    // DDSRF filters
+    112: cc_step(1, A_REG,  CC_R_FILT_ID_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    113: cc_step(0, A_REG,  CC_R_ID_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    114: cc_step(1, A_REG,  CC_R_FILT_IQ_P,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    115: cc_step(0, A_REG,  CC_R_IQ_P,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_P,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    116: cc_step(1, A_REG,  CC_R_FILT_ID_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    117: cc_step(0, A_REG,  CC_R_ID_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_ID_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
+    118: cc_step(1, A_REG,  CC_R_FILT_IQ_N,     B_COEF, CC_K_LPF_KEEP,      17,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    119: cc_step(0, A_REG,  CC_R_IQ_N,          B_COEF, CC_K_LPF,           17,             CC_R_FILT_IQ_N,      0,          CC_P_ALWAYS,  CC_F_NONE),
     default: STEP_NOP
 };
 // verilog_format: on

@@ -196,6 +196,8 @@ class CcUnit(Unit):
             return self.references()[index - 11]
         if index in (15, 16):
             return self.feedback()[index - 15]
+        if 17 <= index <= 20:
+            return sync.v_ab()[index - 17]
         return 0
 
     def omega_b(self):
@@ -218,6 +220,8 @@ class CcUnit(Unit):
             return self.keep_b()
         if index == 6:
             return self.move_b()
+        if index == 7:
+            return -sync.sin_cur
         return 0
 
     def limit(self, pair):
@@ -508,6 +512,10 @@ class SyncUnit(Unit):
 
     def vn_q(self):
         return self.regs[30]
+
+    def v_ab(self):
+        """v+ alpha, v+ beta, v- alpha, v- beta of the DSOGI."""
+        return self.regs[23], self.regs[24], self.regs[25], self.regs[26]
 
     def vp_mag(self):
         return self.regs[32]

@@ -14,6 +14,7 @@ INTEGRATORS = (28, 29, 41, 27)
 OUTPUTS = (30, 31, 32, 33)
 FILTERS = (37, 38, 39, 40)
 DAMPING = (21, 22)
+BASES = (12, 13)
 
 
 def signed(word, width=32):
@@ -37,14 +38,15 @@ class CcFloat:
     """One tick of imb_cc from the equations of its Controller section."""
 
     def tick(self, raw, norm, bank, trig, omega, vp_dq, vn_dq, refs, feedback, run, before,
-             flags, flags_before, k_ff_before=None):
-        """Returns the damping term, decoupled currents, integrators, outputs and filters.
+             flags, flags_before, k_ff_before=None, v_ab=(0.0, 0.0, 0.0, 0.0)):
+        """Returns the damping term, decoupled currents, integrators, outputs, bases and filters.
 
         feedback is (dv_d, dv_q, sat, backstop) as taken in this tick, so all
         zero after a stopped tick. before holds the register words of the
         previous tick, flags the engine flags of this tick and flags_before
         those of the previous tick. k_ff_before is the k_ff word of the
-        previous tick, None after reset.
+        previous tick, None after reset. v_ab holds v+ alpha, v+ beta, v- alpha
+        and v- beta of imb_sync in pu.
         """
         shift, mant = (norm >> 27) & 0x1F, (norm >> 9) & 0x3FFFF
         currents = []
@@ -59,7 +61,12 @@ class CcFloat:
 
         grid = clarke(*currents[:3])
         converter = clarke(*currents[3:])
-        damping = tuple(coef(bank[16]) * (g - c) for g, c in zip(grid, converter))
+        w = omega / Q_ONE
+        c_f = coef(bank[28], KI_ONE)
+        vp_alpha, vp_beta, vn_alpha, vn_beta = v_ab
+        fundamental = (-w * c_f * (vp_beta - vn_beta), w * c_f * (vp_alpha - vn_alpha))
+        damping = tuple(coef(bank[16]) * (g - c + f)
+                        for g, c, f in zip(grid, converter, fundamental))
         cos, sin = trig[0] / TRIG_ONE, trig[1] / TRIG_ONE
         alpha, beta = grid
         id_p, iq_p = alpha * cos + beta * sin, beta * cos - alpha * sin
@@ -101,7 +108,10 @@ class CcFloat:
         # outputs of both frames
         kp, kp_n, k_ff, x_dec = (coef(bank[index]) for index in (12, 21, 15, 14))
         out_max = q_value(bank[18])
-        w = omega / Q_ONE
+        bases = (
+            clamp(integrators[2] + k_ff * vn_dq[0] + x_dec * w * fq_n, out_max),
+            clamp(integrators[3] + k_ff * vn_dq[1] - x_dec * w * fd_n, out_max),
+        )
         outputs = (
             clamp(kp * errors[0] + integrators[0] + k_ff * vp_dq[0] - x_dec * w * iq_p, out_max),
             clamp(kp * errors[1] + integrators[1] + k_ff * vp_dq[1] + x_dec * w * id_p, out_max),
@@ -116,7 +126,7 @@ class CcFloat:
         filters = tuple(keep * q_value(before[index]) + gain * value
                         for index, value in zip(FILTERS, decoupled))
         return {DAMPING: damping, DECOUPLED: decoupled, INTEGRATORS: tuple(integrators),
-                OUTPUTS: outputs, FILTERS: filters}
+                OUTPUTS: outputs, BASES: bases, FILTERS: filters}
 
 
 class CcCheck:
@@ -130,7 +140,8 @@ class CcCheck:
     """
 
     GROUPS = {DAMPING: "damping term", DECOUPLED: "decoupled currents",
-              INTEGRATORS: "integrators", OUTPUTS: "voltage references", FILTERS: "DDSRF filters"}
+              INTEGRATORS: "integrators", OUTPUTS: "voltage references",
+              BASES: "negative bases", FILTERS: "DDSRF filters"}
 
     EVENTS = ("integrators preset, run low", "first tick with run high",
               "k_ff changed with run high", "k_ff changed with run low")
@@ -200,7 +211,8 @@ class CcCheck:
             vp_dq=(q_value(sync.regs[27]), q_value(sync.regs[28])),
             vn_dq=(q_value(sync.regs[29]), q_value(sync.regs[30])), refs=refs,
             feedback=self.feedback(model), run=tick.run & 1, before=self.before, flags=flags,
-            flags_before=self.flags_before, k_ff_before=self.k_ff_before)
+            flags_before=self.flags_before, k_ff_before=self.k_ff_before,
+            v_ab=tuple(q_value(word) for word in sync.v_ab()))
         self.count(tick)
         for group, values in expected.items():
             for index, value in zip(group, values):

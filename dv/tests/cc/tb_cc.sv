@@ -8,9 +8,10 @@ module tb_cc;
   localparam int unsigned WATCHDOG_CLOCKS = 6_000_000;
   localparam int unsigned TICK_CLOCKS = 200;
   localparam int unsigned SYNC_EXPORT_CLOCK = 60;
+  localparam int unsigned VAB_EXPORT_CLOCK = 45;
   localparam int unsigned RUN_TOGGLE_CLOCK = 80;
-  localparam int unsigned FRONT_CLOCK = 41;
-  localparam int unsigned PARK_N_CLOCK = 52;
+  localparam int unsigned FRONT_CLOCK = 38;
+  localparam int unsigned PARK_N_CLOCK = 42;
   localparam real PI = 3.14159265358979323846;
   localparam real SQRT3 = 1.73205080756887729353;
   localparam real OMEGA_BASE = 2.0 * PI * 50.0;
@@ -135,6 +136,7 @@ module tb_cc;
   real k_lpf;
   real k_lpf_keep;
   real k_track;
+  real c_f;
 
   task automatic default_bank();
     for (int ch = 0; ch < 6; ch++) begin
@@ -157,6 +159,7 @@ module tb_cc;
     k_lpf = coef_value(CC_BANK_RESET[CC_K_LPF], 17);
     k_lpf_keep = coef_value(CC_BANK_RESET[CC_K_LPF_KEEP], 17);
     k_track = 0.5;
+    c_f = 0.05;
   endtask
 
   task automatic build_bank();
@@ -183,6 +186,7 @@ module tb_cc;
     words[CC_K_LPF] = coef_word(k_lpf, 17);
     words[CC_K_LPF_KEEP] = coef_word(k_lpf_keep, 17);
     words[CC_K_TRACK] = coef_word(k_track, 14);
+    words[CC_K_C_F] = coef_word(c_f, 18);
     kp = coef_value(words[CC_K_KP], 14);
     ki_ts = coef_value(words[CC_K_KI_TS], 18);
     x_dec = coef_value(words[CC_K_X_DEC], 14);
@@ -199,6 +203,7 @@ module tb_cc;
     k_lpf = coef_value(words[CC_K_LPF], 17);
     k_lpf_keep = coef_value(words[CC_K_LPF_KEEP], 17);
     k_track = coef_value(words[CC_K_TRACK], 14);
+    c_f = coef_value(words[CC_K_C_F], 18);
     coef = cc_coef_t'(words);
   endtask
 
@@ -234,6 +239,12 @@ module tb_cc;
   real ign_q;
   real icap_d;
   real icap_q;
+  real icapn_d;
+  real icapn_q;
+  real res_p;
+  real res_n;
+  real res_omega;
+  real res_angle;
   int  osr;
   real current  [6];
   real sin_used;
@@ -281,8 +292,10 @@ module tb_cc;
     longint raw;
     ig_alpha = ig_d * $cos(theta) - ig_q * $sin(theta) + ign_d * $cos(theta) + ign_q * $sin(theta);
     ig_beta = ig_d * $sin(theta) + ig_q * $cos(theta) - ign_d * $sin(theta) + ign_q * $cos(theta);
-    ic_alpha = ig_alpha + icap_d * $cos(theta) - icap_q * $sin(theta);
-    ic_beta = ig_beta + icap_d * $sin(theta) + icap_q * $cos(theta);
+    ic_alpha = ig_alpha + icap_d * $cos(theta) - icap_q * $sin(theta)
+        + icapn_d * $cos(theta) + icapn_q * $sin(theta) + (res_p + res_n) * $cos(res_angle);
+    ic_beta = ig_beta + icap_d * $sin(theta) + icap_q * $cos(theta)
+        - icapn_d * $sin(theta) + icapn_q * $cos(theta) + (res_p - res_n) * $sin(res_angle);
     current[0] = ig_alpha;
     current[1] = -0.5 * ig_alpha + 0.5 * SQRT3 * ig_beta;
     current[2] = -0.5 * ig_alpha - 0.5 * SQRT3 * ig_beta;
@@ -312,6 +325,16 @@ module tb_cc;
     cos_used = real'(sync_exp.cos_cur) / 65536.0;
   endtask
 
+  // DSOGI sequences in alpha-beta, as imb_sync exports them
+  function automatic q_t [3:0] v_ab_words();
+    q_t [3:0] words;
+    words[0] = q_t'(q_word(vp_d * $cos(theta) - vp_q * $sin(theta)));
+    words[1] = q_t'(q_word(vp_d * $sin(theta) + vp_q * $cos(theta)));
+    words[2] = q_t'(q_word(vn_d * $cos(theta) + vn_q * $sin(theta)));
+    words[3] = q_t'(q_word(-vn_d * $sin(theta) + vn_q * $cos(theta)));
+    return words;
+  endfunction
+
   // Floating-point controller
   real model_x[4];
   real model_u[4];
@@ -323,6 +346,7 @@ module tb_cc;
   real model_beta;
   real model_damp_alpha;
   real model_damp_beta;
+  real model_base[2];
 
   bit  model_run_last;
   bit  model_k_ff_seen;
@@ -341,6 +365,7 @@ module tb_cc;
   task automatic model_tick(input bit run_tick, input bit host_tick);
     real ic_alpha;
     real ic_beta;
+    q_t [3:0] sequences;
     real sin2;
     real cos2;
     real ref_axis[4];
@@ -356,8 +381,11 @@ module tb_cc;
     model_beta = (current[1] - current[2]) / SQRT3;
     ic_alpha = (2.0 * current[3] - current[4] - current[5]) / 3.0;
     ic_beta = (current[4] - current[5]) / SQRT3;
-    model_damp_alpha = k_d * (model_alpha - ic_alpha);
-    model_damp_beta = k_d * (model_beta - ic_beta);
+    sequences = v_ab_words();
+    model_damp_alpha = k_d * (model_alpha - ic_alpha
+                              - omega * c_f * (to_real(sequences[1]) - to_real(sequences[3])));
+    model_damp_beta = k_d * (model_beta - ic_beta
+                             + omega * c_f * (to_real(sequences[0]) - to_real(sequences[2])));
 
     // Park into both frames and decouple with last tick's filters
     model_raw[0] = model_alpha * cos_used + model_beta * sin_used;
@@ -412,6 +440,8 @@ module tb_cc;
                       + x_dec * omega * model_f[3], out_max);
     model_u[3] = clip(kp_n * error_filtered_q + model_x[3] + k_ff * vn_q
                       - x_dec * omega * model_f[2], out_max);
+    model_base[0] = clip(model_x[2] + k_ff * vn_d + x_dec * omega * model_f[3], out_max);
+    model_base[1] = clip(model_x[3] + k_ff * vn_q - x_dec * omega * model_f[2], out_max);
 
     // DDSRF filters
     for (int axis = 0; axis < 4; axis++) begin
@@ -424,6 +454,8 @@ module tb_cc;
   int tick;
 
   task automatic log_inputs(input bit run_tick, input bit host_tick);
+    q_t [3:0] sequences;
+    sequences = v_ab_words();
     $fwrite(log_fd, "T %0d %0d %0d\n", tick, run_tick, host_tick);
     $fwrite(log_fd, "F");
     for (int ch = 0; ch < int'(N_CH); ch++) $fwrite(log_fd, " %08h", 32'(frame.raw[ch]));
@@ -439,6 +471,8 @@ module tb_cc;
             mod_exp.sat_cur);
     $fwrite(log_fd, "O %08h %08h %08h %08h\n", outer_exp.id_p_ref, outer_exp.iq_p_ref,
             outer_exp.id_n_ref, outer_exp.iq_n_ref);
+    $fwrite(log_fd, "V %08h %08h %08h %08h\n", sequences[0], sequences[1], sequences[2],
+            sequences[3]);
   endtask
 
   task automatic log_result();
@@ -459,10 +493,12 @@ module tb_cc;
   bit check_model;
   q_t front[CC_N_REGS];
   q_t park_n[2];
+  q_t base_at_valid[2];
 
   task automatic do_tick(input bit run_tick);
     int n;
     bit host_tick;
+    q_t [3:0] sequences;
     build_frame();
     set_sync();
     set_mod();
@@ -492,6 +528,14 @@ module tb_cc;
         sync_exp.vp_dq_valid = 1'b1;
         sync_exp.vn_dq_valid = 1'b1;
       end
+      if (n == int'(VAB_EXPORT_CLOCK)) begin
+        sequences = v_ab_words();
+        sync_exp.vp_alpha = sequences[0];
+        sync_exp.vp_beta = sequences[1];
+        sync_exp.vn_alpha = sequences[2];
+        sync_exp.vn_beta = sequences[3];
+        sync_exp.v_ab_valid = 1'b1;
+      end
       if (n == int'(FRONT_CLOCK)) begin
         for (int r = 0; r < int'(CC_N_REGS); r++) front[r] = regs[r];
       end
@@ -501,7 +545,10 @@ module tb_cc;
       if (reset_in_tick && n == int'(SYNC_EXPORT_CLOCK)) return;
       if (cc_exp.damp_valid && damp_clock < 0) damp_clock = n;
       if (cc_exp.vref_p_valid && vref_p_clock < 0) vref_p_clock = n;
-      if (cc_exp.vref_n_valid && vref_n_clock < 0) vref_n_clock = n;
+      if (cc_exp.vref_n_valid && vref_n_clock < 0) begin
+        vref_n_clock = n;
+        base_at_valid = '{cc_exp.vbase_nd, cc_exp.vbase_nq};
+      end
       if (cc_exp.idq_valid && idq_clock < 0) idq_clock = n;
       if (done) done_clock = n;
     end
@@ -518,6 +565,9 @@ module tb_cc;
       fail($sformatf("vref_n_valid at clock %0d", vref_n_clock));
     end
     if (done_clock != int'(CC_N_STEPS) + 2) fail($sformatf("done at clock %0d", done_clock));
+    if (base_at_valid[0] != cc_exp.vbase_nd || base_at_valid[1] != cc_exp.vbase_nq) begin
+      fail("negative-sequence base changed after vref_n_valid");
+    end
 
     // Compare with the floating-point controller
     model_tick(run_tick, host_tick);
@@ -554,6 +604,8 @@ module tb_cc;
     check_close({where, " vref q-"}, to_real(cc_exp.vref_nq), model_u[3], TOL);
     check_close({where, " damp alpha"}, to_real(cc_exp.damp_alpha), model_damp_alpha, TOL);
     check_close({where, " damp beta"}, to_real(cc_exp.damp_beta), model_damp_beta, TOL);
+    check_close({where, " base d-"}, to_real(cc_exp.vbase_nd), model_base[0], TOL);
+    check_close({where, " base q-"}, to_real(cc_exp.vbase_nq), model_base[1], TOL);
     if (cc_exp.id_p != regs[CC_R_ID_P] || cc_exp.iq_p != regs[CC_R_IQ_P]
         || cc_exp.id_n != regs[CC_R_ID_N] || cc_exp.iq_n != regs[CC_R_IQ_N]) begin
       fail({where, " exported dq currents differ from their registers"});
@@ -680,6 +732,12 @@ module tb_cc;
     ign_q = 0.0;
     icap_d = 0.0;
     icap_q = 0.0;
+    icapn_d = 0.0;
+    icapn_q = 0.0;
+    res_p = 0.0;
+    res_n = 0.0;
+    res_omega = 0.0;
+    res_angle = 0.0;
     applied_alpha = $cos(theta + 1.5 * OMEGA_BASE * TS);
     applied_beta = $sin(theta + 1.5 * OMEGA_BASE * TS);
     history_count = 0;
@@ -1407,6 +1465,109 @@ module tb_cc;
     $fclose(table_fd);
   endtask
 
+  // Fundamental capacitor current of both sequences, matched to the grid voltage
+  task automatic set_fundamental_capacitor();
+    icap_d  = -omega * c_f * vp_q;
+    icap_q  = omega * c_f * vp_d;
+    icapn_d = omega * c_f * vn_q;
+    icapn_q = -omega * c_f * vn_d;
+  endtask
+
+  task automatic case_damping();
+    real resonance_alpha;
+    real resonance_beta;
+    $display("cc: damping of a fundamental capacitor current in both sequences");
+    k_d = 1.5;
+    build_bank();
+    for (int index = 0; index < 40; index++) begin
+      theta = -PI + 2.0 * PI * real'(index) / 40.0 + 0.02;
+      omega = 0.96 + 0.002 * index;
+      vp_d  = 0.9 + 0.005 * index;
+      vp_q  = 0.1 - 0.004 * index;
+      vn_d  = 0.2 * $cos(0.3 * index);
+      vn_q  = 0.15 * $sin(0.7 * index);
+      ig_d  = 0.5;
+      ig_q  = -0.3;
+      ign_d = 0.1;
+      ign_q = 0.05;
+      set_fundamental_capacitor();
+
+      // A k_d commit must leave the fundamental out as well
+      if (index == 20) begin
+        k_d = 3.0;
+        build_bank();
+      end
+      do_tick(1'b1);
+      if (abs_real(to_real(cc_exp.damp_alpha)) > 2.0e-5 || abs_real(to_real(cc_exp.damp_beta)) > 2.0e-5)
+      begin
+        fail($sformatf("tick %0d: damping of the fundamental (%g, %g) pu", tick - 1,
+                       to_real(cc_exp.damp_alpha), to_real(cc_exp.damp_beta)));
+      end
+    end
+
+    $display("cc: a resonance-frequency component passes in both directions of rotation");
+    k_d = 1.5;
+    build_bank();
+    res_omega = 2.0 * PI * 1100.0 * TS;
+    for (int index = 0; index < 40; index++) begin
+      theta = -PI + 2.0 * PI * real'(index) / 40.0 + 0.05;
+      vn_d = 0.25 * $cos(0.5 * index);
+      vn_q = -0.1;
+      set_fundamental_capacitor();
+      res_angle = res_omega * index;
+      res_p = (index < 20) ? 0.04 : 0.0;
+      res_n = (index < 10 || index >= 20) ? 0.03 : 0.0;
+      do_tick(1'b1);
+      resonance_alpha = (res_p + res_n) * $cos(res_angle);
+      resonance_beta = (res_p - res_n) * $sin(res_angle);
+      check_close($sformatf("tick %0d resonance in damping alpha", tick - 1),
+                  to_real(cc_exp.damp_alpha), -k_d * resonance_alpha, 5.0e-5);
+      check_close($sformatf("tick %0d resonance in damping beta", tick - 1),
+                  to_real(cc_exp.damp_beta), -k_d * resonance_beta, 5.0e-5);
+    end
+  endtask
+
+  task automatic case_bases();
+    real difference;
+    $display("cc: negative-sequence base is the output without kp_n times the filtered error");
+    kp_n = 1.25;
+    ki_ts_n = 0.0015;
+    k_ff = 0.5;
+    id_n_ref = 0.2;
+    iq_n_ref = -0.15;
+    build_bank();
+    for (int index = 0; index < 60; index++) begin
+      ig_d  = 0.3;
+      ign_d = 0.05 * $sin(0.2 * index);
+      ign_q = 0.04 * $cos(0.3 * index);
+      vn_d  = 0.1;
+      vn_q  = -0.08;
+      do_tick(1'b1);
+      turn();
+      difference = to_real(cc_exp.vref_nd) - to_real(cc_exp.vbase_nd);
+      check_close($sformatf("tick %0d d- proportional term", tick - 1), difference,
+                  kp_n * to_real(regs[CC_R_EF_D_N]), 2.0 * LSB);
+      difference = to_real(cc_exp.vref_nq) - to_real(cc_exp.vbase_nq);
+      check_close($sformatf("tick %0d q- proportional term", tick - 1), difference,
+                  kp_n * to_real(regs[CC_R_EF_Q_N]), 2.0 * LSB);
+    end
+
+    $display("cc: negative-sequence base at the output clamp");
+    out_max = 0.3;
+    k_ff = 1.0;
+    id_n_ref = -1.0;
+    iq_n_ref = 1.0;
+    build_bank();
+    vn_d = 0.6;
+    vn_q = -0.6;
+    for (int index = 0; index < 5; index++) begin
+      do_tick(1'b1);
+      turn();
+      if (cc_exp.vbase_nd != q_t'(q_word(out_max))) fail("base d- not at its high clamp");
+      if (cc_exp.vbase_nq != ~q_t'(q_word(out_max))) fail("base q- not at its low clamp");
+    end
+  endtask
+
   // Run the selected case
   string test_case;
   int    seed;
@@ -1449,6 +1610,8 @@ module tb_cc;
       "tracking": case_tracking();
       "gain": case_gain();
       "refs": case_refs();
+      "damping": case_damping();
+      "bases": case_bases();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
 

@@ -199,6 +199,7 @@ class TickEnv:
             dv_d = dv_q = backstop = sat = 0
         self.a_words = raw[3:9] + [signed(word, Q_W) for word in (vp_d, vp_q, vn_d, vn_q)]
         self.a_words += [sin_cur << TRIG_PAD] + refs + [signed(dv_d, Q_W), signed(dv_q, Q_W)]
+        self.a_words += [signed(word, Q_W) for word in pending["sequences"]]
         omega = signed(omega, Q_W)
         omega_b = engine.sat((omega + (1 << (OMEGA_SHIFT - 1))) >> OMEGA_SHIFT, COEF_W)
         omega_neg = engine.sat(-omega_b, COEF_W)
@@ -211,7 +212,7 @@ class TickEnv:
             keep = GAIN_ONE
             move = engine.sat(state.k_ff_last - k_ff, COEF_W) if state.k_ff_seen else 0
         state.k_ff_last, state.k_ff_seen = k_ff, 1
-        self.b_words = [mant, cos_cur, sin_cur, omega_b, omega_neg, keep, move]
+        self.b_words = [mant, cos_cur, sin_cur, omega_b, omega_neg, keep, move, -sin_cur]
         self.sat = sat
         self.backstop = backstop
 
@@ -275,6 +276,8 @@ def replay(path, table, n_regs):
                                                                           int(fields[11])]
         elif kind == "O":
             pending["outer"] = [int(word, 16) for word in fields[1:5]]
+        elif kind == "V":
+            pending["sequences"] = [int(word, 16) for word in fields[1:5]]
         elif kind == "R":
             env = TickEnv(eng, pending, state)
             eng.run(env)

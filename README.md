@@ -50,9 +50,11 @@ iterative CORDIC, each on a fixed schedule.
   clamp, anti-windup, phase-jump and loss-of-sync flags, and sin/cos
   prediction one tick ahead.
 - Dual-sequence dq current control with DDSRF decoupling, omega L
-  decoupling, grid-voltage feedforward, capacitor-current active damping and
-  back-calculation anti-windup against the vector that the modulator applied.
-  Every integrator is held while the gates are off.
+  decoupling, grid-voltage feedforward, capacitor-current active damping of
+  the resonance (the fundamental capacitor current is predicted from the
+  grid-voltage sequences and left out) and back-calculation anti-windup
+  against the vector that the modulator applied. Every integrator is preset
+  to the grid voltage while the gates are off.
 - Outer loop every fourth tick: DC-link voltage PI, reactive current by
   set-point or voltage droop, a ride-through supervisor (NORMAL, SAG,
   RECOVERY, TRIP) with a reactive-current curve, negative-sequence injection
