@@ -355,7 +355,10 @@ contents left by the previous tick.
 
    The Clarke transform of the converter current is folded into these sums
    with the coefficients -87381, 43691 and +-75674 at shift 17, and
-   ``omega * (v+ - v-)`` is formed first, at shift 14. ``ig - ic`` is minus
+   ``omega * (v+ - v-)`` is formed first, at shift 14, with omega(k-1) and
+   the sequences of imb_sync of this tick. imb_sync exports the sequences in
+   alpha-beta as its DSOGI forms them, so no rotation back from dq is
+   needed. ``ig - ic`` is minus
    the capacitor current, and ``c_f * j omega (v+ - v-)`` is the capacitor
    current at the fundamental, because the positive sequence turns at
    +omega and the negative sequence at -omega. The sum is therefore minus the
@@ -889,8 +892,8 @@ and flags bit for bit.
 
    * - Figure
      - Result
-   * - Ticks replayed bit for bit through the engine model (11 runs)
-     - 9,221 of 9,221
+   * - Ticks replayed bit for bit through the engine model (13 runs)
+     - 9,366 of 9,366
    * - Sequence separation after 800 ticks, worst deviation from the true
        sequences
      - 6.2e-5 pu

@@ -198,6 +198,12 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 which `make test` reads. The list below holds the failing tests, the targets
 that are missed, what is not measured and the weaknesses found so far.
 
+- `model_tuning` fails. The reset gains of imb_cc (`kp` 1.25, `ki_ts`
+  0.0015, `k_d` 1.5, `kp_n` 1.25, `ki_ts_n` 0.0015, `k_track` 0.00122) come
+  from the model of the whole control law, but the gains that the test
+  compares them with, in `dv/model/imb_model/tuning.py` and doc/tuning.rst,
+  are still the earlier ones. With the new gains the test's own loop model
+  gives 2.48 % overshoot at SCR 6 and pole radii of at most 0.928.
 - `top_windup` and `top_nseq_windup` fail. Anti-windup against the vector
   limit of imb_mod has now been built twice, first as conditional integration
   and then as back-calculation against the applied vector in every axis of
