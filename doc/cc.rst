@@ -20,9 +20,9 @@ tick with the gates on applies the grid voltage, and a commit that changes
 All arithmetic runs on the unit's own engine (doc/engine.rst) through a
 fixed table of 120 steps. A little side logic beside the engine latches
 ``run`` and the reference source, keeps ``k_ff`` of the last tick, rounds
-omega and negates sine for the B operand, selects the current references and the preset
-gains, forms the integrator conditions and the limit pairs, and keeps the
-valid bits of the exports.
+omega and negates sine for the B operand, selects the current references
+and the preset gains, forms the integrator conditions and the limit pairs,
+and keeps the valid bits of the exports.
 
 Ports
 -----
@@ -151,8 +151,8 @@ then 37, 40, 43 and 46). Only the second value is exported as valid.
 
 The bases share r12 and r13 with the grid current in alpha-beta, which
 steps 20 and 22 of the next tick write. You must therefore read
-``vbase_nd`` and ``vbase_nq`` only while ``vref_n_valid`` is set, which the
-assertions of imb_mod check. This saves two registers.
+``vbase_nd`` and ``vbase_nq`` only while ``vref_n_valid`` is set. The
+sharing saves two registers.
 
 Cross-unit reads
 ----------------
@@ -358,12 +358,11 @@ contents left by the previous tick.
    ``omega * (v+ - v-)`` is formed first, at shift 14, with omega(k-1) and
    the sequences of imb_sync of this tick. imb_sync exports the sequences in
    alpha-beta as its DSOGI forms them, so no rotation back from dq is
-   needed. ``ig - ic`` is minus
-   the capacitor current, and ``c_f * j omega (v+ - v-)`` is the capacitor
-   current at the fundamental, because the positive sequence turns at
-   +omega and the negative sequence at -omega. The sum is therefore minus the
-   capacitor current without its fundamental, and imb_mod adds ``k_d``
-   times it to the voltage reference.
+   needed. ``ig - ic`` is minus the capacitor current, and
+   ``c_f * j omega (v+ - v-)`` is the capacitor current at the fundamental,
+   because the positive sequence turns at +omega and the negative sequence
+   at -omega. The sum is therefore minus the capacitor current without its
+   fundamental, and imb_mod adds ``k_d`` times it to the voltage reference.
 #. Errors: ``e = ref - i`` on each of the four axes with the decoupled
    currents of this tick. Flags f0, f1, f4 and f5 store the signs of ed+,
    eq+, ed- and eq-. The negative frame also forms ``pd- = ref_d- - fd-`` and
@@ -748,8 +747,8 @@ longer read. Their second use is listed after the step number that writes it.
        step 87: ed-, eq- in r9 and r10, from step 91: pd- and pq- in r6 and
        r7, from step 94: omega fq- in r11
    * - r12, r13
-     - Grid current alpha, beta. From step 106: negative bases d- and q-
-       (export)
+     - Grid current alpha, beta. From steps 106 and 110: negative bases d-
+       and q- (export)
    * - r14, r15
      - ``omega * (vn_beta - vp_beta)`` and ``omega * (vp_alpha - vn_alpha)``
    * - r16
@@ -814,12 +813,12 @@ and the backstop flag to the next tick. Every tick the testbench compares the
 currents before and after the decoupling, the filter states, the
 integrators, the outputs, the negative bases and the damping term with the
 model within 2e-4 pu, checks the clock of each valid bit and of ``o_done``,
-and checks that the bases do not change after ``vref_n_valid`` rises. The test script
-then checks this document against the compiled table and bank, checks that
-``CC_N_REGS`` is one more than the highest register of the schedule, and
-replays every logged tick through the engine model of dv/model with its own
-implementation of the side logic above, which must match the register file
-and flags bit for bit.
+and checks that the bases do not change after ``vref_n_valid`` rises. The
+test script then checks this document against the compiled table and bank,
+checks that ``CC_N_REGS`` is one more than the highest register of the
+schedule, and replays every logged tick through the engine model of
+dv/model with its own implementation of the side logic above, which must
+match the register file and flags bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -894,6 +893,12 @@ and flags bit for bit.
      - Result
    * - Ticks replayed bit for bit through the engine model (13 runs)
      - 9,366 of 9,366
+   * - Largest damping component for a capacitor current at the fundamental
+       in both sequences, ``k_d`` 1.5 and 3.0
+     - 8.6e-6 pu
+   * - Largest difference of the damping term from minus ``k_d`` times a
+       1,100 Hz component, ``k_d`` 1.5
+     - 6.4e-6 pu
    * - Sequence separation after 800 ticks, worst deviation from the true
        sequences
      - 6.2e-5 pu

@@ -117,6 +117,10 @@ module tb_cc;
     return (value < 0.0) ? -value : value;
   endfunction
 
+  function automatic real max_real(input real a, input real b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Bank contents in engineering units, rounded back after packing
   real gain[6];
   real offset[6];
@@ -1476,6 +1480,7 @@ module tb_cc;
   task automatic case_damping();
     real resonance_alpha;
     real resonance_beta;
+    real worst;
     $display("cc: damping of a fundamental capacitor current in both sequences");
     k_d = 1.5;
     build_bank();
@@ -1491,6 +1496,7 @@ module tb_cc;
       ign_d = 0.1;
       ign_q = 0.05;
       set_fundamental_capacitor();
+      if (index == 0) worst = 0.0;
 
       // A k_d commit must leave the fundamental out as well
       if (index == 20) begin
@@ -1503,7 +1509,11 @@ module tb_cc;
         fail($sformatf("tick %0d: damping of the fundamental (%g, %g) pu", tick - 1,
                        to_real(cc_exp.damp_alpha), to_real(cc_exp.damp_beta)));
       end
+      worst = max_real(worst, abs_real(to_real(cc_exp.damp_alpha)));
+      worst = max_real(worst, abs_real(to_real(cc_exp.damp_beta)));
     end
+    $display("cc: largest damping component of a fundamental capacitor current %.2e pu", worst);
+    worst = 0.0;
 
     $display("cc: a resonance-frequency component passes in both directions of rotation");
     k_d = 1.5;
@@ -1524,7 +1534,10 @@ module tb_cc;
                   to_real(cc_exp.damp_alpha), -k_d * resonance_alpha, 5.0e-5);
       check_close($sformatf("tick %0d resonance in damping beta", tick - 1),
                   to_real(cc_exp.damp_beta), -k_d * resonance_beta, 5.0e-5);
+      worst = max_real(worst, abs_real(to_real(cc_exp.damp_alpha) + k_d * resonance_alpha));
+      worst = max_real(worst, abs_real(to_real(cc_exp.damp_beta) + k_d * resonance_beta));
     end
+    $display("cc: largest difference from minus k_d times the resonance component %.2e pu", worst);
   endtask
 
   task automatic case_bases();
