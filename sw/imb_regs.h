@@ -949,7 +949,7 @@
 #define IMB_SYNC_COEF_OFS_VA_RESET               0x00000000u
 
 /* cc coefficient bank */
-#define IMB_CC_BANK_WORDS                        28u
+#define IMB_CC_BANK_WORDS                        29u
 #define IMB_CC_BANK0                             0x500u
 #define IMB_CC_BANK0_RESET                       0x00000000u
 #define IMB_CC_BANK0_WMASK                       0xFFFFFFFFu
@@ -1034,8 +1034,16 @@
 #define IMB_CC_BANK27                            0x56Cu
 #define IMB_CC_BANK27_RESET                      0x00000010u
 #define IMB_CC_BANK27_WMASK                      0x0003FFFFu
+#define IMB_CC_BANK28                            0x570u
+#define IMB_CC_BANK28_RESET                      0x00003333u
+#define IMB_CC_BANK28_WMASK                      0x0003FFFFu
 
 /* cc bank fields */
+#define IMB_CC_COEF_C_F_ADDR                     0x570u
+#define IMB_CC_COEF_C_F_SHIFT                    0u
+#define IMB_CC_COEF_C_F_WIDTH                    32u
+#define IMB_CC_COEF_C_F_MASK                     0xFFFFFFFFu
+#define IMB_CC_COEF_C_F_RESET                    0x00003333u
 #define IMB_CC_COEF_K_TRACK_ADDR                 0x56Cu
 #define IMB_CC_COEF_K_TRACK_SHIFT                0u
 #define IMB_CC_COEF_K_TRACK_WIDTH                32u

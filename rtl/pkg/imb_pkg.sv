@@ -110,6 +110,10 @@ package imb_pkg;
     q_t vp_q;
     q_t vn_d;
     q_t vn_q;
+    q_t vp_alpha;
+    q_t vp_beta;
+    q_t vn_alpha;
+    q_t vn_beta;
     q_t vp_mag;
     q_t vn_mag;
     q_t omega_cur;
@@ -119,6 +123,7 @@ package imb_pkg;
     coef_t cos_mod_cur;
     logic vp_dq_valid;
     logic vn_dq_valid;
+    logic v_ab_valid;
     logic mag_valid;
     logic omega_cur_valid;
     logic trig_cur_valid;
@@ -133,11 +138,15 @@ package imb_pkg;
   } sync_flags_t;
 
   // voltage references exported by imb_cc (same tick)
+  // vbase_nd and vbase_nq are the negative-sequence reference without its
+  // proportional term, valid with vref_n_valid.
   typedef struct packed {
     q_t vref_pd;
     q_t vref_pq;
     q_t vref_nd;
     q_t vref_nq;
+    q_t vbase_nd;
+    q_t vbase_nq;
     q_t damp_alpha;
     q_t damp_beta;
     q_t id_p;

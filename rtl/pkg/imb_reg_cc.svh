@@ -1,8 +1,9 @@
 // cc coefficient bank
 
-localparam int unsigned CC_BANK_WORDS = 28;
+localparam int unsigned CC_BANK_WORDS = 29;
 
 typedef struct packed {
+  logic [31:0] c_f;
   logic [31:0] k_track;
   logic [31:0] k_lpf_keep;
   logic [31:0] k_lpf;
@@ -35,6 +36,7 @@ typedef struct packed {
 
 // Reset values, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
+  32'h0000_3333,
   32'h0000_0010,
   32'h0001_F8F1,
   32'h0000_070F,
@@ -67,6 +69,7 @@ localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
 
 // Write masks, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_WMASK = {
+  32'h0003_FFFF,
   32'h0003_FFFF,
   32'h0003_FFFF,
   32'h0003_FFFF,

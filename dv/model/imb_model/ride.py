@@ -132,7 +132,7 @@ def reset_bank(pkg=PKG):
         kp=coef(cc[12]), ki_ts=signed18(cc[13]) / 2.0**18, x_dec=coef(cc[14]), k_ff=coef(cc[15]),
         k_d=coef(cc[16]), int_max=q20(cc[17]), out_max=q20(cc[18]), kp_n=coef(cc[21]),
         ki_ts_n=signed18(cc[22]) / 2.0**18, k_lpf=signed18(cc[25]) / 2.0**17,
-        k_track=coef(cc[27]),
+        k_track=coef(cc[27]), c_f=signed18(cc[28]) / 2.0**18,
         pll_kp=signed18(sync["kp"]) / 2.0**14, pll_ki=signed18(sync["ki"]) / 2.0**22,
         freq_lo=q20(sync["freq_lo"]), freq_hi=q20(sync["freq_hi"]),
         dsogi_k=signed18(sync["dsogi_k"]) / 2.0**14, pj_lim=q20(sync["pj_lim"]),

@@ -50,9 +50,11 @@ iterative CORDIC, each on a fixed schedule.
   clamp, anti-windup, phase-jump and loss-of-sync flags, and sin/cos
   prediction one tick ahead.
 - Dual-sequence dq current control with DDSRF decoupling, omega L
-  decoupling, grid-voltage feedforward, capacitor-current active damping and
-  back-calculation anti-windup against the vector that the modulator applied.
-  Every integrator is held while the gates are off.
+  decoupling, grid-voltage feedforward, capacitor-current active damping of
+  the resonance (the fundamental capacitor current is predicted from the
+  grid-voltage sequences and left out) and back-calculation anti-windup
+  against the vector that the modulator applied. Every integrator is preset
+  to the grid voltage while the gates are off.
 - Outer loop every fourth tick: DC-link voltage PI, reactive current by
   set-point or voltage droop, a ride-through supervisor (NORMAL, SAG,
   RECOVERY, TRIP) with a reactive-current curve, negative-sequence injection
@@ -199,6 +201,12 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 which `make test` reads. The list below holds the failing tests, the targets
 that are missed, what is not measured and the weaknesses found so far.
 
+- `model_tuning` fails. The reset gains of imb_cc (`kp` 1.25, `ki_ts`
+  0.0015, `k_d` 1.5, `kp_n` 1.25, `ki_ts_n` 0.0015, `k_track` 0.00122) come
+  from the model of the whole control law, but the gains that the test
+  compares them with, in `dv/model/imb_model/tuning.py` and doc/tuning.rst,
+  are still the earlier ones. With the new gains the test's own loop model
+  gives 2.48 % overshoot at SCR 6 and pole radii of at most 0.928.
 - `top_windup` and `top_nseq_windup` fail. Anti-windup against the vector
   limit of imb_mod has now been built twice, first as conditional integration
   and then as back-calculation against the applied vector in every axis of
