@@ -653,8 +653,8 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        linear step at SCR 6 takes 27 ticks to 90 %) and leave the limit
        within 120 ticks. Compared with the model.
      - 3, 17
-   * - ``top_sag_scr3``, ``top_sag_scr6``, ``top_sag_scr12``
-     - Balanced-sag matrix under the outer loop, one SCR per test, below.
+   * - ``top_sag``
+     - Balanced-sag matrix under the outer loop, one run per case, below.
      -
    * - ``top_outer_windup``
      - Outer loop at SCR 6. ``IMAX`` is lowered to 0.3 pu for 400 ticks, so
@@ -748,7 +748,9 @@ the chip:
 
 * modulators: DC inputs of 0, +-0.5 and +-0.85 within 4/R^2 of full scale at
   R = 32, 64 and 256, with and without jitter, and a 50 Hz sine within 2e-4
-  of the float sinc3 average of the same input at R = 256; a stopped clock
+  of the float sinc3 average of the same input at R = 256 (the input aligned
+  to the decimated bits within one bit, because the bits in flight in the
+  isolators depend on where the edges fall against the clock); a stopped clock
   stops the return clock;
 * plant: a reference NPC modulator with dead time drives the plant at SCR 6
   on a stiff link, and the fundamental of the grid current over one cycle
@@ -793,26 +795,26 @@ sample by sample, so that a step response can be followed tick by tick.
 Balanced-sag matrix
 ~~~~~~~~~~~~~~~~~~~
 
-Each of ``top_sag_scr3``, ``top_sag_scr6`` and ``top_sag_scr12`` brings the
-stage up once at its SCR and then runs the sags of ``+retained`` in turn,
-from the shallowest. A case sags all three phases of the source to the
-retained voltage for ``+sag_ms`` (110 ms), follows the recovery until the
-supervisor is back in NORMAL (at most 200 outer ticks plus 25 ms) and waits
-another 40 ticks. The case rides through when, from the start of the sag to
-its end:
+``top_sag`` runs every case of the matrix (an SCR and a retained voltage) as
+a run of its own, so the nine cases run as parallel jobs. Each run brings the
+stage up at its SCR, sags all three phases of the source to the retained
+voltage for ``+sag_ms`` (110 ms), follows the recovery until the supervisor is
+back in NORMAL (at most 200 outer ticks plus 25 ms) and waits another 40
+ticks. The case rides through when, from the start of the sag to its end:
 
 * ``u_ctrl.i_tripped`` was never high,
 * ``LOSS_OF_SYNC`` was never flagged and the supervisor never reached TRIP,
 * the supervisor entered SAG and ended in NORMAL, and
 * ``GLB_STAT`` shows ``RUN`` and ``LOCKED`` at the end.
 
-A case that misses is followed by a new bring-up. Every case at SCR 6 or
-higher with 0.5 pu or more retained must ride through, or its test fails.
-The other cases are reported. Each case writes one line to ``sag.txt`` in
-its run folder, and the ``test.py`` of each folder prints the table of every
-group found in the build folder with the list of misses. You can print the
-whole table after a run with
-``python3 dv/tests/top_sag_scr6/test.py build/top_sag_scr6``.
+A run whose ``+retained`` lists several levels runs them in turn after one
+bring-up, and a case that misses is then followed by a new bring-up. Every
+case at SCR 6 or higher with 0.5 pu or more retained must ride through, or
+the test fails. The other cases are reported. Each case writes one line to
+``sag.txt`` in its run folder. ``test.py`` prints the whole matrix with the
+list of misses, and it fails when a case listed in ``runs`` has no line or
+more than one. You can print the table again after a run with
+``python3 dv/tests/top_sag/test.py build/top_sag``.
 
 The sag lasts 110 ms because imb_sync flags loss of sync only after 1,600
 bad ticks in a row (100 ms with the reset ``los_ticks``). A shorter sag
@@ -824,16 +826,13 @@ longer sag adds only steady state. The envelope of the reset bank allows
 out.
 
 Each run brings the stage up in about 1,650 ticks (800 to PLL lock, 250 of
-settling and about 560 until the link is within 1 %), and each case takes
-about 2,700 ticks (1,760 of sag, 800 of RECOVERY and the margins), so a run
-simulates 49 M clocks. The last matrix took 817 to 833 CPU-seconds per run,
-41 CPU-minutes in all, at 59,000 to 60,000 clocks per second with four to
-eight runs on the eight cores, and a run before it with eight runs took 735
-CPU-seconds at 65,000 clocks per second. This is more than the 25
-CPU-minutes that the matrix may cost. With imb_prot, imb_outer and the
-recorder the whole chip simulates at about 60,000 clocks per second, so the
-run lengths above were set for a speed that the chip no longer reaches. On
-two cores the three runs need two rounds, about 28 minutes of wall time.
+settling and about 560 until the link is within 1 %) and then runs its case
+in about 2,700 ticks (1,760 of sag, 800 of RECOVERY and the margins), so a
+run simulates about 22 M clocks, about 215 CPU-seconds at the speed given
+under Run lengths and speed. The nine runs were not run to the end in this
+release, so the table below is still the one from the three runs of three
+cases each, in which the second and third case of a run followed the first
+without a new bring-up.
 
 .. list-table:: Results of the last matrix
    :header-rows: 1
@@ -1193,70 +1192,175 @@ and the tick logs. Plusargs of ``imb_tb_top``:
 Run lengths and speed
 ---------------------
 
-The chip with the plant and the modulators simulates about 170,000 clocks per
-second in one run alone and 100,000 to 145,000 clocks per second per run when
-eight runs share the eight cores of the CI machine. The PLL needs about 800
-ticks after reset to report lock with the reset bank, so the cases that need
-a locked PLL spend most of their time there. The run lengths below keep the
-longest test near one minute, which leaves ``make test`` within ten minutes
-with the builds.
+Every top-level run settles the stage, applies its event (a sag, a step or a
+limit) and then follows the recovery for as long as its own bound needs. These
+lengths come from the envelope, the supervisor and the bounds of the
+specification, as the table below gives them, and never from the speed of the
+simulation. A tick is 62.5 us. The outer-loop bring-up consists of PLL lock
+(about 800 ticks with the reset bank), 250 ticks of integrator settling, the
+wait until the link is within 1 % of its reference (at most 1,200 ticks,
+about 560 in the sag runs) and 40 more ticks.
 
-.. list-table:: Results of the last full set of runs (eight in parallel)
+.. list-table:: Run lengths of the top-level cases
    :header-rows: 1
 
    * - Test
-     - Ticks
-     - Simulated clocks
-     - Wall time
-     - Figures
-   * - ``top_startup``
-     - 1,230
-     - 6.16 M
-     - 45 s
-     - offsets within 1.2e-5 of full scale, lock after 800 ticks, -0.47 pu
-       of d-axis current 40 ticks after gate enable, within 0.03 pu of zero
-       once settled
+     - Settling before the event
+     - Event
+     - Recovery and checks
+     - Source of the lengths
+   * - ``top_sag``
+     - outer-loop bring-up
+     - balanced sag of 110 ms (1,760 ticks)
+     - until the supervisor is in NORMAL, at most 200 outer ticks plus
+       25 ms, then 40 ticks
+     - The sag outlasts the 1,600 bad ticks (100 ms) after which imb_sync
+       flags loss of sync with the reset ``los_ticks`` and stays inside the
+       reset envelope (150 ms below 0.15 pu, 1 s below 0.45 pu). RECOVERY
+       lasts ``OUTER_RAMP``, 200 outer ticks (doc/outer.rst).
+   * - ``top_sup_trip``
+     - outer-loop bring-up, envelope breakpoint 0 at 10 ms below 0.5 pu
+     - balanced sag to 0.2 pu for 60 ms
+     - trip event within 50 ms, 20 ms after the sag, a clear and 408 ticks
+     - The sag outlasts the 10 ms of the breakpoint. The link must recover
+       within the 400 ticks of the test.
+   * - ``top_nseq_limit``
+     - outer-loop bring-up
+     - phase a at 0.1 pu with a 25 degree jump for 120 ms
+     - 80 ms
+     - The peak phase current is measured over two cycles from 40 ms into
+       the sag.
+   * - ``top_nseq_zero``
+     - outer-loop bring-up
+     - phases a and b at 0.3 and 0.7 pu with a 30 degree jump for 160 ms
+     - 80 ms
+     - The bounds of doc/cc.rst hold over the two cycles from 40 ms and
+       from 100 ms into the sag.
+   * - ``top_outer_windup``
+     - outer-loop bring-up
+     - ``IMAX`` at 0.3 pu for 400 ticks
+     - 1,100 ticks
+     - The link must be within 2 % from 990 ticks, six time constants of the
+       97 rad/s crossover (doc/outer.rst).
+   * - ``top_outer_overmod``
+     - outer-loop bring-up
+     - ``Q_REF`` of -1.0 pu for 300 ticks
+     - 400 ticks
+     - The link must come back within the 400 ticks of the test.
+   * - ``top_outer_precharge``
+     - gates off for 1,600 ticks
+     - gate enable
+     - 40 ticks
+     - The PV source charges the link from 600 V to about 1,200 V.
    * - ``top_profile``
-     - 1,453
-     - 7.27 M
-     - 52 s
-     - latency 261 clocks on every tick
+     - PLL lock and 250 ticks
+     - 400-tick profile with a balanced and an unbalanced sag of 4 ms each
+     - none
+     - The 400-tick profile run of the requirements.
    * - ``top_overshoot``
-     - 1,293
-     - 6.47 M
-     - 45 s
-     - overshoot -0.52 % above the reference (0.60 % above the final
-       value), 90 % of the step after 2.6 ms
-   * - ``top_reset``
-     - 72
-     - 0.40 M
-     - 7 s
-     - 20 resets in five leg states, no gate rule broken
-   * - ``top_osr``
-     - 354
-     - 1.78 M
-     - 16 s
-     - no step above 1 % at any OSR change
-   * - ``top_overmod``
-     - 1,354
-     - 6.77 M
-     - 46 s
-     - limit active from tick 50 on, no compare saturation, integrators
-       within 0.49 pu, Vp - Vn from 80 V to -31 V
-   * - ``top_dclink``
-     - 302
-     - 1.52 M
-     - 15 s
-     -
-   * - ``top_watchdog``
-     - 12
-     - 0.07 M
-     - 1.6 s
-     - trip 6,215 clocks after the stop, outer gates low in the clock of the
-       fault and all gates 2 clocks later
+     - PLL lock, 250 and 40 ticks
+     - current step of 0.5 pu
+     - 200 ticks, final value over the last 50
+     - The step reaches 90 % in about 2.6 ms (42 ticks).
+   * - ``top_windup``
+     - PLL lock, 250 and 20 ticks
+     - two holds of 100 ticks at the vector limit
+     - 120 ticks after each release
+     - The error must be within 20 % after 40 ticks and the limit clear
+       after 120 ticks.
+   * - ``top_nseq_step``, ``top_nseq_windup``
+     - PLL lock, 250 and 40 ticks
+     - two steps, or two holds of 300 ticks at the limit
+     - 320 ticks and one grid cycle after each step or release
+     - The bounds of doc/cc.rst at 25 ticks and over the cycle from 320
+       ticks.
 
-The model comparison matched every logged tick of these runs, including the
-logs that start at a reset. The runs start from random register contents.
+The other top-level cases apply no sag, and their lengths are given in the
+table of cases above.
+
+Speed
+~~~~~
+
+The whole chip with the plant, the modulators, the monitor and the logger is
+simulated with Verilator ``--timing``, so every process that waits is a
+coroutine, and the cost of the testbench lies mostly in the scheduling of
+those processes. The testbench keeps it small:
+
+* The plant is stepped once per modulator bit (50 ns) in the clocked
+  process that samples the gates, so an edge inside a step counts for its
+  exact number of clocks without a process of its own.
+* The isolator delays of the modulator bank are timed events, applied at the
+  falling clock edge before their time (see Modulators), so
+  no process is started per edge and no time step is added between clock
+  edges.
+* A process that idles until a variable changes waits with
+  ``while (!cond) @(var)``. Verilator 5.052 resumes a process blocked in
+  ``wait (cond)`` in every time step to evaluate the condition, which cost
+  more than a third of the run time with the eleven request processes of the
+  cases.
+* All host transfers run in one process of the APB host, and each case is
+  forked from the main process. A task that waits is expanded at every call
+  site, and this keeps every simulator function small enough to compile in
+  parallel.
+* The C++ is compiled with ``-O2`` (Verilator's default is ``-Os``), and
+  Verilator runs with ``-O3``.
+
+Nothing of the chip or the plant is left out. The runs keep ``--x-initial
+unique``, ``+verilator+rand+reset+2`` and every assertion. The output and the
+tick log of ``top_dclink`` are identical before and after these changes, and
+the top-level tests that were run with them passed. The figures below were
+measured with ``top_dclink`` (1.52 M clocks, one run alone while the machine
+was shared with other work, so CPU time is given).
+
+.. list-table:: Whole-chip simulation speed (``make test-top_dclink``)
+   :header-rows: 1
+
+   * - Testbench
+     - CPU time
+     - Clocks per CPU-second
+   * - Before (one process per isolator edge, ``wait``, ``-Os``)
+     - 41.8 s
+     - 36,300
+   * - Isolator edges as timed events
+     - 28.4 s
+     - 53,400
+   * - Also ``-O2`` and ``-O3``, one host process, forked cases
+     - 25.9 s
+     - 58,600
+   * - Also ``@(var)`` in place of ``wait``
+     - 14.7 s
+     - 103,000
+
+Jobs and CPU time
+~~~~~~~~~~~~~~~~~
+
+``make test`` runs every line of every ``runs`` file as a job of its own
+under the job limit of make (``JOBS``, the number of cores by default), after
+the one simulator build that the tests with the same file list share. The
+whole-chip simulator is on the critical path, so the build with the largest
+expected run time gets ``BUILD_JOBS`` compile jobs (all cores by default) and
+every other build gets one. The jobs start in the order of their CPU time in
+the last ``make test`` of the build folder (``build/run_times.txt``), or else
+in the order of ``dv/tests/run_times.txt``, the longest first, so that the
+wall time is not set by a long run that starts late. A run that neither list knows starts
+first. A test is judged once all its runs have ended, and a run that did not
+take place fails its test. Every run is limited to 1,200 CPU-seconds
+(``RUN_CPU_LIMIT``), which does not depend on the load of the machine, and to
+one hour of wall time (``RUN_TIMEOUT``) in case it stops using the CPU.
+
+The summary of ``make test`` adds up the CPU time of every run, build and
+check. The wall time on a machine with N cores is then at least the CPU time
+divided by N, and at least the longest run.
+
+When ``COV_FLAGS`` is set (for example ``--coverage-line --coverage-user``),
+its flags are added to the Verilator build and to the key of the simulator
+cache, and every run writes its coverage data to ``coverage.dat`` in its own
+run folder. With line and user coverage ``top_dclink`` took 1.54 times the CPU
+time of the same run without coverage (22.6 against 14.7 CPU-seconds), with
+the same tick log.
+
+The model comparison must match every logged tick of a top-level run,
+including the logs that start at a reset. The runs start from random register contents.
 Assertions are switched off with ``$assertoff`` until the reset pin has been
 low for four clocks, because every flop holds a random value until the
 synchronized reset arrives two clocks after the pin. The gate monitor ignores

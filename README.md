@@ -103,8 +103,8 @@ make lint elab test formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/imb_top.f` |
 | `make elab` | Yosys elaboration of `imb_top`, fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Every test under `dv/tests/` in parallel, with the known-issues list applied. Tests with the same file list share one simulator build |
-| `make test-NAME` | One test |
+| `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build. The summary gives the CPU time of all runs, builds and checks |
+| `make test-NAME` | One test, its runs in parallel |
 | `make formal` | SymbiYosys proofs under `formal/` |
 | `make mutants` | The mutant table against the enabled unit tests |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
@@ -124,7 +124,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 261 clocks | `make test-ctrl_random`, `make test-top_profile` |
 | Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.67 % above the final value | `make test-top_overshoot` |
 | Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
-| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
+| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
@@ -135,13 +135,14 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `syn/netlist_x/run.sh` after `make synth` |
 | Full-size layout | every net routed, no DRC, no negative slack | not run in this release | `make pnr` |
-| `make test` wall time, 47 tests | under 10 minutes | 24 min 39 s beside a synthesis run (the three sag groups take about 14 minutes each) | `make test` |
-| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | 36 min 53 s (lint and elab under a minute, test 24 min, formal about a minute, mutants about 11 min); that run ended in the mutant step, before the survivor rows were marked, and `make mutants` was then run again alone | `.ci/run` |
-| Whole-chip simulation speed, one Verilator run | | about 60,000 clocks/s in the sag runs | `make test-top_sag_scr6` |
+| `make test` wall time, 46 tests (the sag matrix is now one test with a run per case) | under 10 minutes | not measured to the end: on the shared 8-core machine (Xeon 2.0 GHz, load average 25 to 31 from other work) the builds alone took 15 minutes, the whole-chip runs got about a tenth of a core each, and six of the nine sag runs were stopped. From the 1,012 CPU-seconds of the 14 builds and the 103,000 clocks per CPU-second below, the whole `make test` is estimated at about 80 CPU-minutes, about 10 minutes on 8 idle cores and 40 on 2 | `make test` |
+| `make test` CPU time | | printed by the summary of every `make test`; builds 16.9 CPU-minutes (14 simulators, measured under load), unit-level runs and model checks under 3 CPU-minutes, top-level runs not measured in full | `make test` |
+| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | not run in this release; the last run, before the test runner was changed, took 36 min 53 s | `.ci/run` |
+| Whole-chip simulation speed, one Verilator run | | 103,000 clocks per CPU-second, before this release 36,300 (top_dclink alone, 1.52 M clocks) | `make test-top_dclink` |
+| Whole-chip simulation with line and user coverage (`COV_FLAGS="--coverage-line --coverage-user"`) | | 1.54 times the CPU time (22.6 against 14.7 CPU-seconds), build 223 CPU-seconds | `make test-top_dclink` |
 | Control-datapath harness speed | | 323,000 to 380,000 clocks/s | `make test-ctrl_random` |
 
-Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag_scr3`,
-`make test-top_sag_scr6`, `make test-top_sag_scr12`):
+Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag`):
 
 | SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states |
 | --- | --- | --- | --- | --- | --- |
@@ -219,9 +220,13 @@ that are missed, what is not measured and the weaknesses found so far.
 - `top_sup_trip` fails. The supervisor trip, the turn-off, the first-fault
   code and the clear are as specified, but after the restart the link rises
   from 1,573 V to 1,665 V in 400 ticks instead of returning to its reference.
-- The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
-  about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
-  On a two-core machine `make test` will take well over half an hour.
+- The wall time of `make test` and of `.ci/run` was not measured to the end
+  in this release, so the targets of 10 and 30 minutes on 8 cores are not
+  shown. The estimate of about 80 CPU-minutes puts an idle 8-core machine at
+  the 10-minute target with no margin. Each of the nine sag runs simulates
+  about 22 M clocks, about 215 CPU-seconds at the measured speed, and the
+  builds cost about 17 CPU-minutes, most of it in the 14 simulators of the
+  unit tests.
 - The overmodulation test with the outer loop never reaches a sagging link,
   because the same d-axis drift raises the link under the limit. The droop
   mode is not tested at the top level.
