@@ -106,7 +106,7 @@ make lint elab test formal mutants
 | `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build. The summary gives the CPU time of all runs, builds and checks |
 | `make test-NAME` | One test, its runs in parallel |
 | `make formal` | SymbiYosys proofs under `formal/` |
-| `make mutants` | The mutant table against the enabled unit tests |
+| `make mutants` | The mutant table against the enabled unit tests, `JOBS` mutants at a time, each stopped at its first failing run |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
 | `make synth` | Synthesis of the whole chip, timing at the slow corner, area per unit and multiplier count (needs `$PDK_ROOT`) |
 | `make pnr` | Full-size layout with the OpenROAD flow scripts (`$FLOW_HOME`), then the router, timing and netlist-from-X checks. Outside CI, it takes more than two hours on four cores, and its configuration does not carry the recorder macro yet |
