@@ -142,13 +142,17 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Whole-chip simulation with line and user coverage (`COV_FLAGS="--coverage-line --coverage-user"`) | | 1.54 times the CPU time (22.6 against 14.7 CPU-seconds), build 223 CPU-seconds | `make test-top_dclink` |
 | Control-datapath harness speed | | 323,000 to 380,000 clocks/s | `make test-ctrl_random` |
 
-Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag`):
+Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag`).
+The SCR 3 rows come from this release, with a bring-up in every run (216.6 to
+218.4 CPU-seconds per run). The SCR 6 and 12 rows come from the earlier runs of
+three cases after one bring-up, because those six runs were not run to the end
+in this release:
 
 | SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states |
 | --- | --- | --- | --- | --- | --- |
 | 3 | 0.8 pu | yes | 0.680 pu | 1,097 V | NORMAL, SAG, RECOVERY |
-| 3 | 0.5 pu | yes | 0.900 pu | 1,000 V | NORMAL, SAG, RECOVERY |
-| 3 | 0.2 pu | yes | 1.146 pu | 969 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.5 pu | yes | 0.897 pu | 1,097 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.2 pu | yes | 1.157 pu | 1,112 V | NORMAL, SAG, RECOVERY |
 | 6 | 0.8 pu | yes | 0.682 pu | 1,101 V | NORMAL, SAG, RECOVERY |
 | 6 | 0.5 pu | yes | 0.979 pu | 1,015 V | NORMAL, SAG, RECOVERY |
 | 6 | 0.2 pu | yes | 1.156 pu | 988 V | NORMAL, SAG, RECOVERY |
