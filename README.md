@@ -135,7 +135,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `syn/netlist_x/run.sh` after `make synth` |
 | Full-size layout | every net routed, no DRC, no negative slack | not run in this release | `make pnr` |
-| `make test` wall time, 46 tests (the sag matrix is now one test with a run per case) | under 10 minutes | not measured to the end: on the shared 8-core machine (Xeon 2.0 GHz, load average 25 to 31 from other work) the builds alone took 15 minutes, the whole-chip runs got about a tenth of a core each, and six of the nine sag runs were stopped. From the 1,012 CPU-seconds of the 14 builds and the 103,000 clocks per CPU-second below, the whole `make test` is estimated at about 80 CPU-minutes, about 10 minutes on 8 idle cores and 40 on 2 | `make test` |
+| `make test` wall time, 46 tests (the sag matrix is now one test with a run per case) | under 10 minutes | not measured to the end: on the shared 8-core machine (Xeon 2.0 GHz, load average 25 to 31 from other work) the builds alone took 15 minutes, the whole-chip runs got about a tenth of a core each (a sag run took 1,388 s of wall time for 217 CPU-seconds), and six of the nine sag runs were stopped. From the 1,012 CPU-seconds of the 14 builds and the 103,000 clocks per CPU-second below, the whole `make test` is estimated at about 80 CPU-minutes, about 10 minutes on 8 idle cores and 40 on 2 | `make test` |
 | `make test` CPU time | | printed by the summary of every `make test`; builds 16.9 CPU-minutes (14 simulators, measured under load), unit-level runs and model checks under 3 CPU-minutes, top-level runs not measured in full | `make test` |
 | Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | not run in this release; the last run, before the test runner was changed, took 36 min 53 s | `.ci/run` |
 | Whole-chip simulation speed, one Verilator run | | 103,000 clocks per CPU-second, before this release 36,300 (top_dclink alone, 1.52 M clocks) | `make test-top_dclink` |
