@@ -112,8 +112,10 @@ make lint elab test coverage formal mutants
 | `make test` | Every test under `dv/tests/` in parallel, with the known-issues list applied. Tests with the same file list share one simulator build |
 | `make test-NAME` | One test |
 | `make coverage` | Merges the Verilator line, branch and cover point counts of every run of the last `make test` built with `COV=1`, which is the default when `coverage` is in the same command, and checks them against the targets (doc/testbench.rst, Coverage) |
+| `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build. The summary gives the CPU time of all runs, builds and checks |
+| `make test-NAME` | One test, its runs in parallel |
 | `make formal` | SymbiYosys proofs under `formal/` |
-| `make mutants` | The mutant table against the enabled unit tests |
+| `make mutants` | The mutant table against the enabled unit tests, `JOBS` mutants at a time, each stopped at its first failing run |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
 | `make synth` | Synthesis of the whole chip, timing at the slow corner, area per unit and multiplier count (needs `$PDK_ROOT`) |
 | `make pnr` | Full-size layout with the OpenROAD flow scripts (`$FLOW_HOME`), then the router, timing and netlist-from-X checks. Outside CI, it takes more than two hours on four cores, and its configuration does not carry the recorder macro yet |
@@ -134,6 +136,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | from 570 ticks, lowest link 1,126.9 V against a bound of 1,104 V, with the new DC-link reset gains (measured alone, on 2 cores) | `make test-top_outer_windup` |
 | Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values and the proposed law of doc/tuning.rst | every required case | 16 of 17 required cases pass (25 of 26 in all); the windup case fails | `make test-model_ride` |
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
+| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 32 killed and 2 proved equivalent by eqy (M01, M29) of 37 rows, M34 proved equivalent from reset by SymbiYosys (`dv/mutants/eqy/prove_M34`) and reported by `make mutants` as a known survivor, 2 waived (M03, M40), 3 rows gone (M09, M16, M31). `make mutants` was not run in full after the review fixes: M01, M02, M12, M27, M30, M32, M33 and M35 to M39 were run again, the other rows keep the result of the earlier run | `dv/mutants/run` with the row ids |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
@@ -144,19 +147,24 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `syn/netlist_x/run.sh` after `make synth` |
 | Full-size layout | every net routed, no DRC, no negative slack | not run in this release | `make pnr` |
-| `make test` wall time, 47 tests | under 10 minutes | 24 min 39 s beside a synthesis run (the three sag groups take about 14 minutes each) | `make test` |
-| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | 36 min 53 s (lint and elab under a minute, test 24 min, formal about a minute, mutants about 11 min); that run ended in the mutant step, before the survivor rows were marked, and `make mutants` was then run again alone | `.ci/run` |
-| Whole-chip simulation speed, one Verilator run | | about 60,000 clocks/s in the sag runs | `make test-top_sag_scr6` |
+| `make test` wall time, 46 tests (the sag matrix is now one test with a run per case) | under 10 minutes | not measured to the end: on the shared 8-core machine (Xeon 2.0 GHz, load average 25 to 31 from other work) the builds alone took 15 minutes, the whole-chip runs got about a tenth of a core each (a sag run took 1,388 s of wall time for 217 CPU-seconds), and six of the nine sag runs were stopped. From the 1,012 CPU-seconds of the 14 builds and the 103,000 clocks per CPU-second below, the whole `make test` is estimated at about 80 CPU-minutes, about 10 minutes on 8 idle cores and 40 on 2 | `make test` |
+| `make test` CPU time | | printed by the summary of every `make test`; builds 16.9 CPU-minutes (14 simulators, measured under load), unit-level runs and model checks under 3 CPU-minutes, top-level runs not measured in full | `make test` |
+| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | not run in this release; the last run, before the test runner was changed, took 36 min 53 s | `.ci/run` |
+| Whole-chip simulation speed, one Verilator run | | 103,000 clocks per CPU-second, before this release 36,300 (top_dclink alone, 1.52 M clocks) | `make test-top_dclink` |
+| Whole-chip simulation with line and user coverage (`COV_FLAGS="--coverage-line --coverage-user"`) | | 1.54 times the CPU time (22.6 against 14.7 CPU-seconds), build 223 CPU-seconds | `make test-top_dclink` |
 | Control-datapath harness speed | | 323,000 to 380,000 clocks/s | `make test-ctrl_random` |
 
-Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag_scr3`,
-`make test-top_sag_scr6`, `make test-top_sag_scr12`):
+Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag`).
+The SCR 3 rows come from this release, with a bring-up in every run (216.6 to
+218.4 CPU-seconds per run). The SCR 6 and 12 rows come from the earlier runs of
+three cases after one bring-up, because those six runs were not run to the end
+in this release:
 
 | SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states |
 | --- | --- | --- | --- | --- | --- |
 | 3 | 0.8 pu | yes | 0.680 pu | 1,097 V | NORMAL, SAG, RECOVERY |
-| 3 | 0.5 pu | yes | 0.900 pu | 1,000 V | NORMAL, SAG, RECOVERY |
-| 3 | 0.2 pu | yes | 1.146 pu | 969 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.5 pu | yes | 0.897 pu | 1,097 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.2 pu | yes | 1.157 pu | 1,112 V | NORMAL, SAG, RECOVERY |
 | 6 | 0.8 pu | yes | 0.682 pu | 1,101 V | NORMAL, SAG, RECOVERY |
 | 6 | 0.5 pu | yes | 0.979 pu | 1,015 V | NORMAL, SAG, RECOVERY |
 | 6 | 0.2 pu | yes | 1.156 pu | 988 V | NORMAL, SAG, RECOVERY |
@@ -261,6 +269,13 @@ that are missed, what is not measured and the weaknesses found so far.
 - The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
   about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
   On a two-core machine `make test` will take well over half an hour.
+- The wall time of `make test` and of `.ci/run` was not measured to the end
+  in this release, so the targets of 10 and 30 minutes on 8 cores are not
+  shown. The estimate of about 80 CPU-minutes puts an idle 8-core machine at
+  the 10-minute target with no margin. Each of the nine sag runs simulates
+  about 22 M clocks, about 215 CPU-seconds at the measured speed, and the
+  builds cost about 17 CPU-minutes, most of it in the 14 simulators of the
+  unit tests.
 - The overmodulation test with the outer loop never reaches a sagging link,
   because the same d-axis drift raises the link under the limit. The droop
   mode is not tested at the top level.
