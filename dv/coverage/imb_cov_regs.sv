@@ -16,8 +16,8 @@ module imb_cov_regs (
 
   logic rst_n_r;
 
-  // The reset row needs the clock before the reset, so this flop runs
-  // without a reset of its own.
+  // The reset row needs the clock before the reset, so this flop and its
+  // cover point run without a reset.
   always_ff @(posedge i_clk) begin
     rst_n_r <= i_rst_n;
   end
@@ -26,7 +26,7 @@ module imb_cov_regs (
   endclocking
 
   c_apb_reset_in_access :
-  cover property (i_access && rst_n_r && !i_rst_n);
+  cover property (disable iff (1'b0) i_access && rst_n_r && !i_rst_n);
 
   default disable iff (!i_rst_n);
 
