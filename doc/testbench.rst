@@ -1337,6 +1337,15 @@ line and a branch figure for each file and the count of every cover point.
 ``build/coverage/annotated`` holds the sources annotated by
 ``verilator_coverage``.
 
+A simulator built for coverage runs only a little slower than a plain one
+(the README gives the figure), so CI runs the suite once, built for
+coverage, with ``make lint elab test coverage formal mutants``. When
+``coverage`` is one of the goals, ``COV`` defaults to 1 and ``test`` builds
+its simulators for coverage. ``make test`` alone builds them plain, and
+``COV=0`` turns coverage off in any command. A run built for coverage can
+take longer than ``RUN_TIMEOUT`` on a loaded machine, and a run that times
+out leaves no data.
+
 Exclusions
 ~~~~~~~~~~
 
