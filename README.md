@@ -129,7 +129,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
-| RTL line coverage, every run of the simulation tests merged (doc/testbench.rst, Coverage) | at least 90 % | 99.7 % (1,392 of 1,396 lines) over the 14 simulated unit tests and 6 of the 26 top-level tests; the other top-level tests were not yet run with coverage | `make coverage` |
+| RTL line coverage, every run of the simulation tests merged (doc/testbench.rst, Coverage) | at least 90 % | 99.7 % (1,392 of 1,396 lines) over the 14 simulated unit tests and 9 of the 26 top-level tests; the other top-level tests were not yet run with coverage | `make coverage` |
 | RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 98.2 % (840 of 855 arms) over the same runs | `make coverage` |
 | Cover points of the test plan and of the RTL | every point hit or excluded with a reason | 63 of 68 hit over the same runs, 5 at zero, none excluded; target missed so far | `make coverage` |
 | Simulation CPU time of a whole-chip run built for coverage, against a plain build | | +8 % (198 s against 183 s for `top_overshoot`, measured on a loaded machine) | `make COV=1 test-top_overshoot` |
@@ -242,9 +242,10 @@ that are missed, what is not measured and the weaknesses found so far.
   covered by the unit and formal tests only. `i_gate_en` of imb_prot has no
   reader.
 - `make coverage` has not yet been run over the whole suite. Its figures
-  come from the 14 simulated unit tests and 6 of the 26 top-level tests
-  (`top_commit_trip`, `top_dual`, `top_dclink`, `top_nseq_step`,
-  `top_nseq_windup`, `top_osr`). Every RTL file is already in those runs, so
+  come from the 14 simulated unit tests and 9 of the 26 top-level tests
+  (`top_commit_trip`, `top_dual`, `top_dclink`, `top_nseq_limit`,
+  `top_nseq_step`, `top_nseq_windup`, `top_osr`, `top_outer_overmod`,
+  `top_outer_precharge`). Every RTL file is already in those runs, so
   the other runs can only add to the counts. The arms still missed are
   counter saturations and clamp arms (imb_outer, imb_outer_sup, imb_sync,
   imb_seq, imb_pwm), listed in `build/coverage/uncovered.txt`.
