@@ -3,11 +3,14 @@ Design review
 
 The plan was reviewed before design work started (rows 1 to 11), and a second
 set of cases was raised against the plan later (rows 12 to 16). Rows 17 to 19
-came from a code review of the landed design, and rows from 20 on from a review
+came from a code review of the landed design, and rows 20 to 26 from a review
 of the specification of imb_outer, imb_prot, the negative-sequence controller
-and the recorder. Each row gives the failing case, its severity, the fix and
-the test or run that covers it. The fixes of rows 1 to 26 are part of the
-specification. A row whose unit or case is not built yet names the test that
+and the recorder. Rows 27 to 31 come from the review of the control-law change
+(vector limit shared by sequence, integrator preset, ``k_ff`` move), and rows
+32 to 35 from running that change on the floating-point loop model and the
+top-level testbench before it was built. Each row gives the failing case, its
+severity, the fix and the test or run that covers it. The fixes of rows 1 to
+35 are part of the specification. A row whose unit or case is not built yet names the test that
 the test plan holds for it, marked as planned.
 
 .. list-table::
@@ -308,3 +311,101 @@ the test plan holds for it, marked as planned.
      - Fixed. ``MOD_N_REGS`` = 36 in the RTL, stated on the page like
        ``CC_N_REGS`` and ``OUTER_N_REGS``.
      - ``make synth`` (area per unit), ``make test-mod``
+   * - 27
+     - Night start on the bare capacitor. The link sits at the rectified line
+       peak, VLIM is about 1.00 pu, and a 0.5 pu capacitive set-point raises
+       d to 1.07 pu. A plain d priority clamps d at 1.00 and cuts q to 0, so
+       no active current flows, the link never charges and drains to a DC
+       undervoltage trip.
+     - high
+     - A q request that draws active power into the link keeps up to the
+       ``RESERVE`` word of the modulator bank, and d is cut instead.
+     - ``make test-mod`` (reserve cases), ``make test-top_start_bare``,
+       ``make test-top_sag_bare``, ``make test-model_ride`` (night start)
+   * - 28
+     - Unbalanced sag, phase a at 0.3 pu, VLIM 1.10 pu, 1.0 pu capacitive. In
+       the positive frame v- turns 2.25 degrees a tick, the total d reaches
+       VLIM in about 30 of every 160 ticks, and a d priority on the total
+       forces q to 0 there, opening the active loop and half the damping.
+     - medium
+     - The damping bound and the negative-sequence share are taken from VLIM
+       first. The d priority acts on the positive vector against the rest,
+       VLIM+, and a radial limit of the total stays as a backstop.
+     - ``make test-mod`` (both sequences at the limit), ``make
+       test-top_nseq_recover``
+   * - 29
+     - After the sag of row 28 the negative integrators hold 0.117 pu. A
+       positive d that stays at the limit would keep them frozen and drive
+       about 0.09 pu of negative-sequence current into a balanced grid for as
+       long as the limit lasts.
+     - medium
+     - The negative integrators hold only in ticks in which the radial
+       backstop or the compare backstop acted.
+     - ``make test-cc`` (backstop hold), ``make test-top_nseq_recover``
+   * - 30
+     - Test lengths set from a measured simulation speed shorten the sag and
+       the recovery, so a case that would trip late on its voltage-time
+       envelope, or whose link recovers slowly, passes because the run ends
+       first.
+     - medium
+     - Every run length is fixed in the testbench page from the envelope and
+       the recovery bounds. The budget is met by simulation speed and the
+       size of the matrix only.
+     - Run-length table of the testbench page, ``make test`` wall time and
+       CPU-minutes in the README
+   * - 31
+     - The stage exports 1 pu with ``k_ff`` 0.5, so the d integrator holds
+       about 0.5 pu. A commit of ``k_ff`` 1.0 makes the d request 1.5 pu at
+       the next apex, the limit cuts q to 0 and the export stops until the
+       integrator unwinds.
+     - medium
+     - In the first tick after a swap that changes ``k_ff``, each integrator
+       moves by (old - new) ``k_ff`` times its v-dq. A change of ``k_d`` no
+       longer moves the fundamental of the damping term, because that term
+       carries no fundamental (row 33).
+     - ``make test-cc`` (``k_ff`` move), ``make test-top_kff_commit``
+   * - 32
+     - A step of the active-current reference puts ``kp`` ed into d. Once d
+       reaches VLIM+, a d priority over the whole of d cuts q to nearly
+       zero, so id cannot follow, ed grows and d stays clipped. With a PV
+       link the stage then imports, and on the loop model the link runs to
+       2.1 kV after every sag. With the law of rows 27 and 28 alone, 2 of
+       the 26 cases of the loop model pass.
+     - high
+     - d keeps its priority only up to the grid voltage (the positive d
+       voltage of imb_sync). Then q is cut, and d above that floor gets what
+       is left: ``floor = min(max(d, 0), max(v+d, 0), sqrt(VLIM+^2 -
+       q_keep^2))``, ``q' = sign(q) min(|q|, sqrt(VLIM+^2 - floor^2))``,
+       ``d' = clamp(d, sqrt(VLIM+^2 - q'^2))``.
+     - ``make test-mod``, ``make test-model_ride``, ``make test-top_sag``
+   * - 33
+     - The damping term ``k_d`` (ig - ic) carries the capacitor current at the
+       fundamental, 0.1 pu at ``k_d`` 2.0, which the preset does not contain
+       and which the share of row 28 takes from VLIM+ on every tick.
+     - medium
+     - The damping term adds ``j omega C_F (v+ab - v-ab)`` before ``k_d``, so
+       only the resonance remains. ``C_F`` is a word of the imb_cc bank, and
+       imb_sync exports its sequences in alpha-beta.
+     - ``make test-cc`` (``damping`` case), ``make test-model_ride``
+   * - 34
+     - In a positive-sequence transient the DDSRF cross terms swing the
+       proportional part of v- by up to 0.4 pu, and the share of row 28 takes
+       all of it from VLIM+.
+     - medium
+     - The negative-sequence share is the magnitude of v- without its
+       proportional term (``vbase_nd``, ``vbase_nq`` exported by imb_cc). The
+       radial backstop still bounds the total.
+     - ``make test-cc`` (``bases`` case), ``make test-mod``, ``make
+       test-model_ride``
+   * - 35
+     - The testbench plant tied the star point of the filter capacitors, the
+       leg neutral and the grid neutral together in its equations, although
+       the testbench page calls the star point floating. An unbalanced sag
+       then drove up to 1.1 pu of zero-sequence current that no controller
+       sees, on top of the phase current and with the gates off.
+     - high (testbench)
+     - The plant removes the zero sequence of the capacitor voltages and of
+       the grid source from the filter currents, as the three-wire circuit
+       has no return path.
+     - ``make test-top_jump_a3b7_k0``, ``make test-top_jump_a1_k0``, ``make
+       test-top_nseq_zero``
