@@ -340,7 +340,8 @@ the test plan holds for it, marked as planned.
        long as the limit lasts.
      - medium
      - The negative integrators hold only in ticks in which the radial
-       backstop or the compare backstop acted.
+       backstop acted, or the compare backstop acted while the error pushes
+       the same way as the output.
      - ``make test-cc`` (backstop hold), ``make test-top_nseq_recover``
    * - 30
      - Test lengths set from a measured simulation speed shorten the sag and
