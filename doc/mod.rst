@@ -21,14 +21,15 @@ with its leg in P and -Vn with its leg in N.
 Tick timing
 -----------
 
-The schedule has 401 steps, and step k is read in clock F+1+k. The shadow
-request is raised in clock F+397, the write-back clock of step 394. Steps 395
-to 400 only finish the differences that go back to imb_cc, and ``o_done``
-follows in clock F+404. The requirement of 480 clocks from F to the shadow
-load therefore keeps about 80 clocks in hand, and elaboration stops if a
-change to the table moves the shadow request past F+440. The latency is set
-by the CORDIC slots: the total vector cannot be measured before the slot at
-F+292, after the two rotations of imb_sync.
+The schedule has 414 steps, and step k is read in clock F+1+k. The shadow
+request is raised in clock F+410, the write-back clock of step 407. Steps 408
+to 413 only finish the differences that go back to imb_cc, and ``o_done``
+follows in clock F+417. The shadow load comes one clock after the request,
+at F+411, which leaves 69 clocks to the 480 of the requirements, and
+elaboration stops if a change to the table moves the shadow request past
+F+440. The latency is set by the three square roots of the vector limit in
+series, followed by the CORDIC slots that measure and rotate the total
+vector.
 
 .. list-table::
    :header-rows: 1
@@ -40,20 +41,20 @@ F+292, after the two rotations of imb_sync.
    * - 10 and 38
      - CORDIC requests for the reciprocals of Vp and Vn
    * - 156
-     - CORDIC vectoring of the negative-sequence reference
-   * - 182 to 200
-     - VLIM+ and the two radicands
-   * - 196 and 223
-     - square roots for the d bound and the q bound, 26 clocks each
-   * - 227 to 276
-     - d and q limited, inverse Park of both sequences and the damping term
-   * - 292 and 320
+     - CORDIC vectoring of the negative-sequence base vector
+   * - 182 to 193
+     - VLIM+ and the radicand of the reserve bound
+   * - 196, 232 and 268
+     - square roots for the reserve bound, the q bound and the d bound, 26 clocks each
+   * - 223 to 306
+     - floor of d, q and d limited, inverse Park of both sequences and the damping term
+   * - 305 and 333
      - CORDIC vectoring of the total, then rotation of VLIM to its angle
-   * - 346 to 396
+   * - 359 to 409
      - radial backstop, inverse Clarke, zero sequence, duties and compare values
-   * - 397
+   * - 410
      - shadow request and compare saturation
-   * - 404
+   * - 417
      - ``o_done``, applied limit and flags written to the next copy for imb_cc
 
 Ports
@@ -93,11 +94,11 @@ Ports
    * - ``i_sync_exp``
      - in
      - ``sync_exp_t``
-     - ``sin_mod_cur``, ``cos_mod_cur`` and their valid bit
+     - ``sin_mod_cur``, ``cos_mod_cur``, the positive-sequence grid voltage ``vp_d`` and their valid bits
    * - ``i_cc_exp``
      - in
      - ``cc_exp_t``
-     - voltage references of both sequences, damping term and valid bits
+     - voltage references of both sequences, negative-sequence base vector, damping term and valid bits
    * - ``o_cordic_req``, ``o_cordic_mode``, ``o_cordic_x``, ``o_cordic_y``, ``o_cordic_z``
      - out
      - CORDIC request
@@ -130,7 +131,7 @@ Ports
 Engine inputs
 -------------
 
-The unit feeds its engine with ``N_A_EXT`` = 20, ``N_B_EXT`` = 10 and
+The unit feeds its engine with ``N_A_EXT`` = 22, ``N_B_EXT`` = 9 and
 ``N_COEF`` = 7, the frame shift as ``i_shift_ext``, and a reset value of zero
 for every register. Raw words are sign-extended to 32 bits.
 
@@ -164,12 +165,18 @@ for every register. Raw words are sign-extended to 32 bits.
    * - ``Q_RES``
      - A 17
      - reserved import q (see `Vector limit`_)
-   * - ``D_MAG``
+   * - ``FLOOR``
      - A 18
-     - ``min(|vref_pd|, max(r15, 0))``
+     - floor of d (see `Vector limit`_)
    * - ``ROOT``
      - A 19
      - result of the square root, at most ``max(r15, 0)``
+   * - ``Q_MAG``
+     - A 20
+     - ``min(|vref_pq|, ROOT)``
+   * - ``D_BOUND``
+     - A 21
+     - ``max(ROOT, max(r19, 0))``
    * - ``MANT``
      - B 0
      - normalisation mantissa of the frame
@@ -182,9 +189,9 @@ for every register. Raw words are sign-extended to 32 bits.
    * - ``SIGN_A``, ``SIGN_B``, ``SIGN_C``
      - B 5, 6, 7
      - +1 when r21, r22 or r23 is negative, otherwise -1
-   * - ``SUM_D``, ``SUM_Q``
-     - B 8, 9
-     - r17 or r19 rounded down to Q3.15 (``r >> 5``, saturated to 18 bits)
+   * - ``SUM``
+     - B 8
+     - r17 rounded down to Q3.15 (``r17 >> 5``, saturated to 18 bits)
 
 .. list-table::
    :header-rows: 1
@@ -208,14 +215,13 @@ for every register. Raw words are sign-extended to 32 bits.
      - -r17 (``-D_MAX``)
      - r17 (``D_MAX``)
    * - 6 ``Q``
-     - -r19 (``-Q_MAX``)
-     - r19 (``Q_MAX``)
+     - -r18 (``-Q_MAX``)
+     - r18 (``Q_MAX``)
 
-Pairs 7 to 15 are zero. The conditions are ``run`` (0), the sign bits of
-r27, r28 and r29 (1 to 3) and ``Q_RES`` (4), which is set when the reserved
-import q is not zero. Conditions 5 to 7 are zero. Because the limit pairs
-and conditions come straight from the register file, a step sees the value
-that a step at least one earlier wrote.
+Pairs 7 to 15 are zero. The conditions are ``run`` (0) and the sign bits of
+r27, r28 and r29 (1 to 3). Conditions 4 to 7 are zero. Because the limit
+pairs and conditions come straight from the register file, a step sees the
+value that a step at least one earlier wrote.
 
 .. list-table::
    :header-rows: 1
@@ -225,29 +231,27 @@ that a step at least one earlier wrote.
      - Written by
    * - 0
      - ``BACKSTOP``
-     - clamp of the total magnitude at step 317, which writes no register
+     - clamp of the total magnitude at step 330, which writes no register
    * - 1
      - ``SENS_NEG``
-     - sign of the sensitivity at step 234
+     - sign of the sensitivity at step 384
    * - 2
      - ``ZERO``
-     - clamp of the zero sequence at step 239
+     - clamp of the zero sequence at step 389
    * - 3, 4, 5
      - ``SAT_A``, ``SAT_B``, ``SAT_C``
-     - clamps of the compare values at steps 391 to 393
+     - clamps of the compare values at steps 404 to 406
    * - 6
      - ``D_CLAMP``
-     - clamp of the positive d at step 226
+     - clamp of the positive d at step 295
    * - 7
      - ``Q_CLAMP``
-     - clamp of the positive q at step 253
+     - clamp of the positive q at step 263
 
 In the schedule, predicate ``BACKSTOP`` writes when flag 0 is set,
-``SENS_NEG`` when flag 1 is set and ``SENS_POS`` when it is clear,
-``D_CLAMP`` when flag 6 is set and ``D_FREE`` when it is clear, ``Q_RES``
-when condition 4 is set and ``NO_Q_RES`` when it is clear. ``UPPER_x``
-writes when the phase voltage of x (r27 to r29) is zero or positive and
-``LOWER_x`` when it is negative.
+``SENS_NEG`` when flag 1 is set and ``SENS_POS`` when it is clear.
+``UPPER_x`` writes when the phase voltage of x (r27 to r29) is zero or
+positive and ``LOWER_x`` when it is negative.
 
 Registers
 ---------
@@ -281,8 +285,8 @@ second name is the value left at the end of the tick.
      - ``RECIP_P``, ``RECIP_N``
      - (2 - 2^-13) / Vp and -(2 - 2^-13) / Vn in Q3.28, saturated to 32 bits
    * - r11, r12
-     - ``VALPHA_POS``, ``VBETA_POS``, then ``DELTA_ALPHA``, ``DELTA_BETA``
-     - limited positive sequence in alpha-beta, then the rotated VLIM minus the total
+     - ``ALPHA_REST``, ``BETA_REST``, then ``DELTA_ALPHA``, ``DELTA_BETA``
+     - total without the positive d, then the rotated VLIM minus the total
    * - r13, r14
      - ``VALPHA``, ``VBETA``
      - total vector, replaced by the radial backstop when flag 0 is set; r13 is also phase a
@@ -290,17 +294,17 @@ second name is the value left at the end of the tick.
      - ``VLIM_POS``
      - VLIM+, the share of the positive sequence, at least 0
    * - r16
-     - ``RAD_D``, then ``VB``
-     - radicand of the d bound, then phase b
+     - ``RAD``, then ``VB``
+     - difference and radicand of each root, then phase b
    * - r17
-     - ``SUM_D``, ``D_MAX``, then ``VC``
-     - VLIM+ + ``Q_RES``, then the bound of d, then phase c
+     - ``SUM``, ``D_MAX``, then ``VC``
+     - sum of each radicand, then the bound of d, then phase c
    * - r18
-     - ``RAD_Q``, then ``V0_MM``
-     - radicand of the q bound, then the min-max zero sequence
+     - ``Q_MAX``, then ``V0_MM``
+     - bound of q, then the min-max zero sequence
    * - r19
-     - ``SUM_Q``, ``Q_MAX``, then ``Z_HI``
-     - VLIM+ + ``D_MAG``, then the bound of q, then Vp - max
+     - ``FLOOR``, then ``Z_HI``
+     - floor of d, then Vp - max
    * - r20
      - ``D_LIM``, then ``Z_LO``
      - limited positive d, then -Vn - min
@@ -362,88 +366,92 @@ Step  Acc    A                  B                Shift  Destination         Clam
 182   add    ext DAMP_BOUND     -65536           16
 183   add    r6 VLIM            65536            16     r15 VLIM_POS        POS
 186   start  r15 VLIM_POS       65536            16
-187   add    ext Q_RES          -65536           16     r16 RAD_D
+187   add    ext Q_RES          -65536           16     r16 RAD
 188   start  r15 VLIM_POS       65536            16
-189   add    ext Q_RES          65536            16     r17 SUM_D
-190   start  r15 VLIM_POS       65536            16
-191   add    ext D_MAG          -65536           16     r18 RAD_Q
-192   start  r16 RAD_D          ext SUM_D        15     r16 RAD_D
-193   start  r15 VLIM_POS       65536            16
-194   add    ext D_MAG          65536            16     r19 SUM_Q
-197   start  r18 RAD_Q          ext SUM_Q        15     r18 RAD_Q
-222   start  ext ROOT           65536            16     r17 D_MAX                  Q_RES
-223   start  r15 VLIM_POS       65536            16     r17 D_MAX                  NO_Q_RES
-226   start  ext VREF_PD        65536            16     r20 D_LIM           D                 D_CLAMP
-229   start  r20 D_LIM          65536            16
-230   add    ext VREF_PD        -65536           16     r4 DV_D
-249   start  ext ROOT           65536            16     r19 Q_MAX                  D_FREE
-250   start  ext Q_RES          65536            16     r19 Q_MAX                  D_CLAMP
-253   start  ext VREF_PQ        65536            16     r21 Q_LIM           Q                 Q_CLAMP
-256   start  r21 Q_LIM          65536            16
-257   add    ext VREF_PQ        -65536           16     r5 DV_Q
-258   start  r20 D_LIM          ext COS          16
-259   add    r21 Q_LIM          ext SIN_NEG      16     r11 VALPHA_POS
-260   start  r20 D_LIM          ext SIN          16
-261   add    r21 Q_LIM          ext COS          16     r12 VBETA_POS
-262   start  r11 VALPHA_POS     65536            16
-263   add    ext VREF_ND        ext COS          16
-264   add    ext VREF_NQ        ext SIN          16
-265   add    ext DAMP_ALPHA     65536            16     r13 VALPHA
-266   start  r12 VBETA_POS      65536            16
-267   add    ext VREF_ND        ext SIN_NEG      16
-268   add    ext VREF_NQ        ext COS          16
-269   add    ext DAMP_BETA      65536            16     r14 VBETA
-272   start  r13 VALPHA         65536            16     r22 ALPHA_TOT
-273   start  r14 VBETA          65536            16     r23 BETA_TOT
-317   start  ext CORDIC_X       65536            16                         VEC               BACKSTOP
-345   start  ext CORDIC_X       65536            16     r13 VALPHA                 BACKSTOP
-346   add    r22 ALPHA_TOT      -65536           16     r11 DELTA_ALPHA
-347   start  ext CORDIC_Y       65536            16     r14 VBETA                  BACKSTOP
-348   add    r23 BETA_TOT       -65536           16     r12 DELTA_BETA
-349   start  r13 VALPHA         -65536           17
-350   add    r14 VBETA          113512           17     r16 VB
-351   start  r13 VALPHA         -65536           17
-352   add    r14 VBETA          -113512          17     r17 VC
-355   start  ext MAX            -65536           17
-356   add    ext MIN            -65536           17     r18 V0_MM
-357   start  r2 VP              65536            16
-358   add    ext MAX            -65536           16     r19 Z_HI
-359   start  r3 VN              -65536           16
-360   add    ext MIN            -65536           16     r20 Z_LO
-361   start  r13 VALPHA         65536            16
-362   add    r18 V0_MM          65536            16     r21 LEVEL_A
-363   start  r16 VB             65536            16
-364   add    r18 V0_MM          65536            16     r22 LEVEL_B
-365   start  r17 VC             65536            16
-366   add    r18 V0_MM          65536            16     r23 LEVEL_C
-369   start  ext RAW_ICA        ext SIGN_A       0
-370   add    ext RAW_ICB        ext SIGN_B       0
-371   add    ext RAW_ICC        ext SIGN_C       0      r24 NP_SENS                           SENS
-372   start  r7 NP_POS          65536            16     r25 NP                     SENS_NEG
-373   start  r8 NP_NEG          65536            16     r25 NP                     SENS_POS
-374   start  r18 V0_MM          65536            16
-376   add    r25 NP             65536            16     r26 V0              ZERO              ZERO
-379   start  r13 VALPHA         65536            16
-380   add    r26 V0             65536            16     r27 PHASE_A
-381   start  r16 VB             65536            16
-382   add    r26 V0             65536            16     r28 PHASE_B
-383   start  r17 VC             65536            16
-384   add    r26 V0             65536            16     r29 PHASE_C
-385   start  r27 PHASE_A        reg r9 RECIP_P   15     r30 DUTY_A                 UPPER_A
-386   start  r27 PHASE_A        reg r10 RECIP_N  15     r30 DUTY_A                 LOWER_A
-387   start  r28 PHASE_B        reg r9 RECIP_P   15     r31 DUTY_B                 UPPER_B
-388   start  r28 PHASE_B        reg r10 RECIP_N  15     r31 DUTY_B                 LOWER_B
-389   start  r29 PHASE_C        reg r9 RECIP_P   15     r32 DUTY_C                 UPPER_C
-390   start  r29 PHASE_C        reg r10 RECIP_N  15     r32 DUTY_C                 LOWER_C
-391   start  r30 DUTY_A         ext T_HALF       20     r33 CMP_A           CMP               SAT_A
-392   start  r31 DUTY_B         ext T_HALF       20     r34 CMP_B           CMP               SAT_B
-393   start  r32 DUTY_C         ext T_HALF       20     r35 CMP_C           CMP               SAT_C
-395   start  r4 DV_D            65536            16
-396   add    r11 DELTA_ALPHA    ext COS          16
-397   add    r12 DELTA_BETA     ext SIN          16     r4 DV_D                    BACKSTOP
-398   start  r5 DV_Q            65536            16
-399   add    r11 DELTA_ALPHA    ext SIN_NEG      16
-400   add    r12 DELTA_BETA     ext COS          16     r5 DV_Q                    BACKSTOP
+189   add    ext Q_RES          65536            16     r17 SUM
+192   start  r16 RAD            ext SUM          15     r16 RAD
+222   start  r15 VLIM_POS       65536            16
+223   add    ext FLOOR          -65536           16     r16 RAD
+224   start  r15 VLIM_POS       65536            16
+225   add    ext FLOOR          65536            16     r17 SUM
+226   start  ext FLOOR          65536            16     r19 FLOOR
+228   start  r16 RAD            ext SUM          15     r16 RAD
+258   start  r15 VLIM_POS       65536            16
+259   add    ext Q_MAG          -65536           16     r16 RAD
+260   start  r15 VLIM_POS       65536            16
+261   add    ext Q_MAG          65536            16     r17 SUM
+262   start  ext ROOT           65536            16     r18 Q_MAX
+263   start  ext VREF_PQ        65536            16     r21 Q_LIM           Q                 Q_CLAMP
+264   start  r16 RAD            ext SUM          15     r16 RAD
+266   start  r21 Q_LIM          65536            16
+267   add    ext VREF_PQ        -65536           16     r5 DV_Q
+268   start  r21 Q_LIM          ext SIN_NEG      16
+269   add    ext VREF_ND        ext COS          16
+270   add    ext VREF_NQ        ext SIN          16
+271   add    ext DAMP_ALPHA     65536            16     r11 ALPHA_REST
+272   start  r21 Q_LIM          ext COS          16
+273   add    ext VREF_ND        ext SIN_NEG      16
+274   add    ext VREF_NQ        ext COS          16
+275   add    ext DAMP_BETA      65536            16     r12 BETA_REST
+294   start  ext D_BOUND        65536            16     r17 D_MAX
+295   start  ext VREF_PD        65536            16     r20 D_LIM           D                 D_CLAMP
+298   start  r11 ALPHA_REST     65536            16
+299   add    r20 D_LIM          ext COS          16     r13 VALPHA
+300   start  r12 BETA_REST      65536            16
+301   add    r20 D_LIM          ext SIN          16     r14 VBETA
+302   start  r20 D_LIM          65536            16
+303   add    ext VREF_PD        -65536           16     r4 DV_D
+304   start  r13 VALPHA         65536            16     r22 ALPHA_TOT
+305   start  r14 VBETA          65536            16     r23 BETA_TOT
+330   start  ext CORDIC_X       65536            16                         VEC               BACKSTOP
+358   start  ext CORDIC_X       65536            16     r13 VALPHA                 BACKSTOP
+359   add    r22 ALPHA_TOT      -65536           16     r11 DELTA_ALPHA
+360   start  ext CORDIC_Y       65536            16     r14 VBETA                  BACKSTOP
+361   add    r23 BETA_TOT       -65536           16     r12 DELTA_BETA
+362   start  r13 VALPHA         -65536           17
+363   add    r14 VBETA          113512           17     r16 VB
+364   start  r13 VALPHA         -65536           17
+365   add    r14 VBETA          -113512          17     r17 VC
+368   start  ext MAX            -65536           17
+369   add    ext MIN            -65536           17     r18 V0_MM
+370   start  r2 VP              65536            16
+371   add    ext MAX            -65536           16     r19 Z_HI
+372   start  r3 VN              -65536           16
+373   add    ext MIN            -65536           16     r20 Z_LO
+374   start  r13 VALPHA         65536            16
+375   add    r18 V0_MM          65536            16     r21 LEVEL_A
+376   start  r16 VB             65536            16
+377   add    r18 V0_MM          65536            16     r22 LEVEL_B
+378   start  r17 VC             65536            16
+379   add    r18 V0_MM          65536            16     r23 LEVEL_C
+382   start  ext RAW_ICA        ext SIGN_A       0
+383   add    ext RAW_ICB        ext SIGN_B       0
+384   add    ext RAW_ICC        ext SIGN_C       0      r24 NP_SENS                           SENS
+385   start  r7 NP_POS          65536            16     r25 NP                     SENS_NEG
+386   start  r8 NP_NEG          65536            16     r25 NP                     SENS_POS
+387   start  r18 V0_MM          65536            16
+389   add    r25 NP             65536            16     r26 V0              ZERO              ZERO
+392   start  r13 VALPHA         65536            16
+393   add    r26 V0             65536            16     r27 PHASE_A
+394   start  r16 VB             65536            16
+395   add    r26 V0             65536            16     r28 PHASE_B
+396   start  r17 VC             65536            16
+397   add    r26 V0             65536            16     r29 PHASE_C
+398   start  r27 PHASE_A        reg r9 RECIP_P   15     r30 DUTY_A                 UPPER_A
+399   start  r27 PHASE_A        reg r10 RECIP_N  15     r30 DUTY_A                 LOWER_A
+400   start  r28 PHASE_B        reg r9 RECIP_P   15     r31 DUTY_B                 UPPER_B
+401   start  r28 PHASE_B        reg r10 RECIP_N  15     r31 DUTY_B                 LOWER_B
+402   start  r29 PHASE_C        reg r9 RECIP_P   15     r32 DUTY_C                 UPPER_C
+403   start  r29 PHASE_C        reg r10 RECIP_N  15     r32 DUTY_C                 LOWER_C
+404   start  r30 DUTY_A         ext T_HALF       20     r33 CMP_A           CMP               SAT_A
+405   start  r31 DUTY_B         ext T_HALF       20     r34 CMP_B           CMP               SAT_B
+406   start  r32 DUTY_C         ext T_HALF       20     r35 CMP_C           CMP               SAT_C
+408   start  r4 DV_D            65536            16
+409   add    r11 DELTA_ALPHA    ext COS          16
+410   add    r12 DELTA_BETA     ext SIN          16     r4 DV_D                    BACKSTOP
+411   start  r5 DV_Q            65536            16
+412   add    r11 DELTA_ALPHA    ext SIN_NEG      16
+413   add    r12 DELTA_BETA     ext COS          16     r5 DV_Q                    BACKSTOP
 ====  =====  =================  ===============  =====  ==================  =====  =========  ========
 
 The calibration, the three sums and the inverse Clarke are the usual
@@ -484,31 +492,33 @@ the current table the requests are:
      - step 68
    * - F+156
      - ``CORDIC_VEC``
-     - ``vref_nd``
-     - ``vref_nq``
+     - ``vbase_nd``
+     - ``vbase_nq``
      - 0
      - step 181
-   * - F+292
+   * - F+305
      - ``CORDIC_VEC``
      - r13
      - r14
      - 0
-     - step 317 and the next request
-   * - F+320
+     - step 330 and the next request
+   * - F+333
      - ``CORDIC_ROT``
      - r6
      - 0
      - ``i_cordic_z``
-     - steps 345 and 347
+     - steps 358 and 360
 
 Every result is read while the CORDIC still holds it, that is after its
 valid clock and before the next slot's result. Elaboration stops when a slot
 row moves so that this no longer holds, when a request would read a register
 before its write, when the cc exports (``CC_STEP_EXPORT_VREF_P``,
-``CC_STEP_EXPORT_VREF_N``, ``CC_STEP_EXPORT_DAMP``) move to less than three
-steps before their reads, when the roots below no longer meet their steps,
-or when a step outside the named ``MOD_STEP_`` steps reads a CORDIC result,
-a root or a cc export.
+``CC_STEP_EXPORT_VREF_N``, ``CC_STEP_EXPORT_DAMP``) or the grid voltage of
+imb_sync (``SYNC_STEP_EXPORT_VP``) move to less than three steps before their
+reads, when imb_cc could still be running at F+156 (``CC_N_STEPS`` + 4 above
+156), when the roots below no longer meet their steps, or when a step
+outside the named ``MOD_STEP_`` steps reads a CORDIC result, a root, a value
+formed from a root or a cc export.
 
 The dividend 2 - 2^-13 instead of 2 places a phase at exactly its half-link
 at 1 - 2^-14 of the carrier. The rounding of the reciprocal and of ``B_REG``
@@ -519,52 +529,103 @@ Vector limit
 ~~~~~~~~~~~~
 
 The linear range ``VLIM`` (r6) is shared in a fixed order. The negative
-sequence and the damping term are served first, the positive sequence gets
-the rest, and inside its share the d axis has priority over q, except for a
-reserve of q that charges the link. A radial limit of the total vector stays
-as a backstop.
+sequence and the damping term are served first, and the positive sequence
+gets the rest, VLIM+. A positive request outside VLIM+ keeps d up to the grid
+voltage first, then q, then the rest of d, except that a q which charges the
+link keeps up to a reserve. A radial limit of the total vector stays as a
+backstop.
 
-#. The negative-sequence magnitude ``|v-|`` comes from the CORDIC vectoring
-   of (``vref_nd``, ``vref_nq``) at F+156. The damping magnitude is bounded
-   by ``DAMP_BOUND = max(a, b) + floor((min(a, b) + 1) / 2)`` with
+#. The negative-sequence share is the magnitude of the base vector
+   (``vbase_nd``, ``vbase_nq``), which imb_cc exports as its negative-sequence
+   output without the proportional term (integrator, feedforward and
+   decoupling). The CORDIC measures it at F+156. The proportional term is
+   left out because the DDSRF cross terms swing it by tenths of a pu in a
+   positive-sequence transient, which would take that much from VLIM+ in
+   exactly the ticks in which the positive sequence needs it.
+#. The damping magnitude is bounded by
+   ``DAMP_BOUND = max(a, b) + floor((min(a, b) + 1) / 2)`` with
    ``a = |damp_alpha|`` and ``b = |damp_beta|``, saturated to 0x7FFF_FFFF
    (the magnitude of 0x8000_0000 counts as 0x7FFF_FFFF). The bound is never
    below the true magnitude and at most 11.8 % above it.
-#. ``VLIM+ = max(0, VLIM - |v-| - DAMP_BOUND)`` (r15, step 183).
+#. ``VLIM+ = max(0, VLIM - |vbase_n| - DAMP_BOUND)`` (r15, step 183).
 #. The reserved import is ``Q_RES = min(-vref_pq, RESERVE, VLIM+)`` when
    ``vref_pq`` is negative and ``RESERVE`` is zero or positive, and 0
    otherwise. A negative q voltage drives a negative id+, which charges the
    link, because the currents are positive from the converter into the grid
    and the d axis lies on the grid voltage (``v = vg + j omega L i``).
-#. The bound of d is ``D_MAX = root((VLIM+ - Q_RES) * SUM_D)`` when
-   ``Q_RES`` is not zero, and exactly ``VLIM+`` when it is (steps 222 and
-   223). Step 226 clamps ``vref_pd`` to ``[-D_MAX, D_MAX]`` into ``D_LIM``
-   and sets flag 6 when it clamps.
-#. The bound of q is ``Q_MAX = root((VLIM+ - D_MAG) * SUM_Q)`` when flag 6
-   is clear, and ``Q_RES`` when it is set (steps 249 and 250). Step 253
-   clamps ``vref_pq`` to ``[-Q_MAX, Q_MAX]`` into ``Q_LIM`` and sets flag 7
-   when it clamps.
-#. The inverse Park of (``D_LIM``, ``Q_LIM``), the negative sequence and the
-   damping term are added into the total (r13, r14), which is kept in r22
-   and r23.
-#. The CORDIC measures the total at F+292. Step 317 clamps its magnitude to
+#. The reserve bound is ``KEEP = root((VLIM+ - Q_RES) * SUM)`` with
+   ``SUM = VLIM+ + Q_RES`` when ``Q_RES`` is not zero, and exactly VLIM+ when
+   it is. The first root forms it.
+#. The floor of d is ``FLOOR = min(max(vref_pd, 0), max(vp_d, 0), KEEP)``,
+   where ``vp_d`` is the positive-sequence d voltage of imb_sync, the grid
+   voltage. Step 226 keeps it in r19.
+#. The bound of q is ``Q_MAX = root((VLIM+ - FLOOR) * SUM)`` with
+   ``SUM = VLIM+ + FLOOR`` (second root, step 262). Step 263 clamps
+   ``vref_pq`` to ``[-Q_MAX, Q_MAX]`` into ``Q_LIM`` and sets flag 7 when it
+   clamps.
+#. The bound of d is ``D_MAX = max(root((VLIM+ - Q_MAG) * SUM), FLOOR)`` with
+   ``Q_MAG = |Q_LIM|`` and ``SUM = VLIM+ + Q_MAG`` (third root, step 294).
+   Step 295 clamps ``vref_pd`` to ``[-D_MAX, D_MAX]`` into ``D_LIM`` and sets
+   flag 6 when it clamps.
+#. The inverse Park of (``D_LIM``, ``Q_LIM``), the negative sequence
+   (``vref_nd``, ``vref_nq``, with its proportional term) and the damping
+   term are added into the total (r13, r14), which is kept in r22 and r23.
+#. The CORDIC measures the total at F+305. Step 330 clamps its magnitude to
    ``VLIM`` and sets flag 0 when it is above. The CORDIC rotates (``VLIM``,
-   0) to the angle of the total at F+320, and steps 345 and 347 write that
+   0) to the angle of the total at F+333, and steps 358 and 360 write that
    vector over r13 and r14 when flag 0 is set.
 
-With ``SUM_D = VLIM+ + Q_RES`` and ``SUM_Q = VLIM+ + D_MAG``, the radicands
-are ``VLIM+^2 - Q_RES^2`` and ``VLIM+^2 - D_MAG^2``. The smaller factor is
-the full-precision A operand and the larger one is rounded down to Q3.15, so
-a radicand is never more than half an LSB above its exact value, and the
-engine rounds the product at shift 15. When flag 6 is clear, ``D_MAG`` is
-``|vref_pd|`` and the q bound is ``sqrt(VLIM+^2 - d^2)``. When flag 6 is
-set, q is clamped to the reserve, so an import q keeps exactly ``Q_RES``
-and any other q becomes 0.
+Because ``FLOOR^2 + Q_LIM^2`` never exceeds ``VLIM+^2``, d never falls below
+its floor when it asks for more, and the ``max`` with ``FLOOR`` in step 294
+keeps that true through the rounding of the roots. A request inside VLIM+
+meets bounds that are never below it, so it passes unchanged, except that a
+request within about 2^-16 pu of VLIM+ can lose a few LSBs to the rounding
+below. For example, with VLIM+ = 1.0 pu, a grid voltage of 0.97 pu and
+``RESERVE`` = 0.3 pu:
 
-``RESERVE`` is bank word 6 (doc/regs_mod.rst). Its reset value of 0.1 pu
-lets the DC-link loop draw about 0.7 pu of charging current through the
-filter reactance of 0.14 pu (``x_dec``) while it lowers d by only 0.5 % at
-VLIM+ = 1 pu. A reserve of 0 gives a plain d priority.
+.. list-table::
+   :header-rows: 1
+
+   * - Request (d, q)
+     - FLOOR
+     - Applied (d, q)
+     - Reason
+   * - (0.90, 0.30)
+     - 0.90
+     - (0.90, 0.30)
+     - inside VLIM+
+   * - (0.90, 0.80)
+     - 0.90
+     - (0.90, 0.436)
+     - q cut, d kept up to the grid voltage
+   * - (1.10, 0.20)
+     - 0.97
+     - (0.980, 0.20)
+     - q kept, the rest of d cut
+   * - (1.10, 0.60)
+     - 0.97
+     - (0.97, 0.243)
+     - q cut, d cut to the grid voltage
+   * - (1.10, -0.60)
+     - 0.954
+     - (0.954, -0.30)
+     - import reserve kept, d cut
+   * - (-1.20, 0.50)
+     - 0
+     - (-0.866, 0.50)
+     - q kept, d cut
+
+The radicand of each root is formed as a difference times a sum. The
+difference is the full-precision A operand, and the sum is rounded down to
+Q3.15 (``SUM``), so a radicand is never more than half an LSB above its
+exact value, and the engine rounds the product at shift 15. The sum
+saturates at 4 - 2^-15, which a VLIM+ below 2 pu never reaches.
+
+``RESERVE`` is bank word 6 (doc/regs_mod.rst). Its reset value of 0.3 pu
+lets the DC-link loop draw the whole current limit through the filter
+reactance of 0.14 pu (``x_dec``) while it lowers the floor of d by at most
+4.6 % at VLIM+ = 1 pu. A reserve of 0 gives a plain d priority up to the
+grid voltage.
 
 The root is a shift-subtract square root in ``imb_mod_limit``. It returns
 ``floor(sqrt(R * 2^20))`` for the radicand R (a Q12.20 word), or 0 when R
@@ -573,7 +634,9 @@ brings down one bit pair of R followed by 20 zero bits per clock. Each root
 takes 26 clocks, and its result is readable from 27 clocks after its start
 until the next start. The ``ROOT`` input of the engine is that result,
 limited to ``max(r15, 0)``, because the rounding of the radicand can carry a
-root a few LSBs above a small VLIM+.
+root a few LSBs above a small VLIM+. ``FLOOR``, ``Q_MAG`` and ``D_BOUND``
+are formed from the same limited result. Every radicand is r16, and each
+root starts in the clock after the step that writes it.
 
 .. list-table::
    :header-rows: 1
@@ -581,18 +644,26 @@ root a few LSBs above a small VLIM+.
    * - Root
      - Start
      - Radicand
-     - Read by
-   * - ``ROOT_D``
+     - First read
+   * - ``ROOT_1``
      - F+196
-     - r16 RAD_D
+     - r16 RAD
      - step 222
-   * - ``ROOT_Q``
-     - F+223
-     - r18 RAD_Q
-     - step 249
+   * - ``ROOT_2``
+     - F+232
+     - r16 RAD
+     - step 258
+   * - ``ROOT_3``
+     - F+268
+     - r16 RAD
+     - step 294
 
-The outcomes of the limit, and the cover property at the end of imb_mod that
-counts each one in the tick in which the applied limit is written, are:
+The unit also keeps where the floor came from, in the read clock of step 226
+(F+227): from the reserve when ``Q_RES`` is not zero and ``KEEP`` is below
+both other terms, otherwise from the grid when ``max(vp_d, 0)`` is below
+``max(vref_pd, 0)``, and otherwise from d. The outcomes of the limit, and
+the cover properties at the end of imb_mod that count them in the tick in
+which the applied limit is written, are:
 
 .. list-table::
    :header-rows: 1
@@ -605,18 +676,18 @@ counts each one in the tick in which the applied limit is written, are:
      - flags 0, 3 to 7 clear and VLIM+ above 0
      - ``vref_pd``, ``vref_pq``
      - ``c_lim_none``
-   * - d priority cuts q
-     - flag 6 clear, flag 7 set
-     - ``vref_pd``, q clamped to ``sqrt(VLIM+^2 - d^2)``
+   * - q cut
+     - flag 7 set, floor not from the reserve, VLIM+ above 0
+     - d down to its floor, q cut to ``sqrt(VLIM+^2 - FLOOR^2)``
      - ``c_lim_q_cut``
-   * - Import reserve cuts d
-     - flag 6 set, ``Q_RES`` above 0
-     - d clamped to ``sqrt(VLIM+^2 - Q_RES^2)``, ``-Q_RES``
+   * - Reserve kept
+     - floor from the reserve, VLIM+ above 0
+     - d cut to ``KEEP``, q down to ``-Q_RES``
      - ``c_lim_reserve``
-   * - d clamped at VLIM+
-     - flag 6 set, ``Q_RES`` 0, VLIM+ above 0
-     - ``+-VLIM+``, 0
-     - ``c_lim_d_clamp``
+   * - d cut at the end
+     - flag 6 set, flag 7 clear, floor not from the reserve, VLIM+ above 0
+     - d cut to ``sqrt(VLIM+^2 - q^2)``, ``vref_pq``
+     - ``c_lim_d_cut``
    * - VLIM+ zero
      - r15 = 0
      - 0, 0
@@ -630,13 +701,17 @@ counts each one in the tick in which the applied limit is written, are:
      - compare values saturated
      - ``c_lim_cmp``
 
-Because ``|v-| + DAMP_BOUND`` leaves VLIM+ for the positive sequence and the
-positive vector stays within VLIM+, the radial backstop acts only in ticks in
-which the negative sequence and the damping term alone come near or above
-VLIM. The rounding of the sums and of the CORDIC magnitude can set it for a
-few LSBs when all three parts reach their bounds in the same direction. With
-the reset value of ``K_LIM`` the limit is just below (Vp + Vn) / sqrt(3), the
-linear range of min-max modulation of the whole link.
+A further cover, ``c_lim_floor_grid``, counts ticks in which q is cut and
+the floor came from the grid voltage.
+
+The radial backstop acts when the negative sequence with its proportional
+term and the damping term leave less than the positive vector needs, that is
+when the proportional term of v- is larger than the share it was not given,
+or when ``|vbase_n| + DAMP_BOUND`` alone comes near VLIM. The rounding of the
+sums and of the CORDIC magnitude can also set it for a few LSBs when all
+parts reach their bounds in the same direction. With the reset value of
+``K_LIM`` the limit is just below (Vp + Vn) / sqrt(3), the linear range of
+min-max modulation of the whole link.
 
 Zero sequence and neutral point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -662,8 +737,8 @@ above it and ``Z_LO`` otherwise.
 Compare values
 ~~~~~~~~~~~~~~
 
-A phase that is zero or positive is divided by Vp (step 248, 250 or 252)
-and a negative phase by Vn with the sign removed (step 249, 251 or 253). The
+A phase that is zero or positive is divided by Vp (step 398, 400 or 402)
+and a negative phase by Vn with the sign removed (step 399, 401 or 403). The
 duty is multiplied by T_HALF and rounded to clocks, and the clamp to
 ``[0, T_HALF]`` sets the flag of that phase when it saturates. The shadow set
 of the request is:
@@ -680,9 +755,9 @@ Limit fed back to imb_cc
 imb_cc runs its anti-windup against the voltage that was applied, so the unit
 tells it, in the positive frame, how the request of the previous tick was
 changed. Without the radial backstop the differences are exact:
-``DV_D = D_LIM - vref_pd`` (step 230) and ``DV_Q = Q_LIM - vref_pq`` (step
-257). When flag 0 is set, steps 395 to 400 add the change of the total
-vector by the backstop, ``DELTA = (r13, r14) - (r22, r23)`` after step 347,
+``DV_D = D_LIM - vref_pd`` (step 303) and ``DV_Q = Q_LIM - vref_pq`` (step
+267). When flag 0 is set, steps 408 to 413 add the change of the total
+vector by the backstop, ``DELTA = (r13, r14) - (r22, r23)`` after step 360,
 projected on the positive frame with the modulation angle:
 ``DV_D += DELTA_ALPHA cos + DELTA_BETA sin`` and
 ``DV_Q += -DELTA_ALPHA sin + DELTA_BETA cos``. In a backstop tick the
@@ -699,7 +774,7 @@ the damping term. The negative-sequence integrators of imb_cc use
 
    * - Field
      - Type
-     - Next copy, written at F+404 of tick k
+     - Next copy, written at F+417 of tick k
      - Reset
    * - ``dv_d_cur``
      - ``q_t``, Q12.20
@@ -730,7 +805,7 @@ The next copy moves to the current copy at F of tick k+1, so imb_cc reads the
 limit of tick k during the whole of tick k+1. After reset the current copy is
 the open limit (both differences 0, every flag clear) and valid, and the next
 copy counts as written, so the first tick reads a valid open limit. If a
-frame strobe comes before F+404 of the tick, ``limit_cur_valid`` is clear for
+frame strobe comes before F+417 of the tick, ``limit_cur_valid`` is clear for
 the following tick and an assertion fails. T_HALF is at least 512 clocks, so
 this does not happen in operation.
 
@@ -753,17 +828,23 @@ Cross-unit reads
      - Read at steps
      - Written by
    * - ``vref_pd``, ``vref_pq``
-     - 226, 230, 253, 257, and through ``Q_RES`` and ``D_MAG`` at 187 to 194 and 250
+     - 263, 267, 295, 303, and through ``Q_RES``, ``FLOOR`` and ``Q_MAG`` at 187 to 189, 223 to 226 and 259 to 261
      - imb_cc, ``CC_STEP_EXPORT_VREF_P`` (85)
    * - ``vref_nd``, ``vref_nq``
-     - the CORDIC request at F+156, and 263, 264, 267, 268
+     - 269, 270, 273, 274
      - imb_cc, ``CC_STEP_EXPORT_VREF_N`` (111)
+   * - ``vbase_nd``, ``vbase_nq``
+     - the CORDIC request at F+156
+     - imb_cc, valid with ``vref_n_valid``, before its ``o_done`` at F+121
    * - ``damp_alpha``, ``damp_beta``
-     - 265, 269, and through ``DAMP_BOUND`` at 182
+     - 271, 275, and through ``DAMP_BOUND`` at 182
      - imb_cc, ``CC_STEP_EXPORT_DAMP`` (39)
    * - ``sin_mod_cur``, ``cos_mod_cur``
-     - 258 to 268 and 395 to 400
+     - 268 to 301 and 408 to 413
      - imb_sync, in the previous tick
+   * - ``vp_d``
+     - through ``FLOOR`` at 223 to 226
+     - imb_sync, ``SYNC_STEP_EXPORT_VP`` (49)
 
 An assertion checks the valid bit of each of these inputs in the read clock
 of every step that uses it, and another checks that every CORDIC result the

@@ -73,7 +73,16 @@ module imb_mod
                  || k == MOD_STEP_MAG || k == MOD_STEP_ROT_X || k == MOD_STEP_ROT_Y)) begin
           return 1'b0;
         end
-        if (index == MOD_A_ROOT && !(k == MOD_STEP_ROOT_D || k == MOD_STEP_ROOT_Q)) begin
+        if (index == MOD_A_FLOOR && !(k >= MOD_STEP_FLOOR_FIRST && k <= MOD_STEP_FLOOR)) begin
+          return 1'b0;
+        end
+        if (index == MOD_A_Q_MAG && !(k >= MOD_STEP_Q_MAG_FIRST && k <= MOD_STEP_Q_MAG_LAST)) begin
+          return 1'b0;
+        end
+        if (index == MOD_A_ROOT && k != MOD_STEP_Q_MAX) begin
+          return 1'b0;
+        end
+        if (index == MOD_A_D_BOUND && k != MOD_STEP_ROOT_3) begin
           return 1'b0;
         end
         if ((index == MOD_A_VREF_PD || index == MOD_A_VREF_PQ)
@@ -81,8 +90,7 @@ module imb_mod
                  || k == MOD_STEP_DV_Q)) begin
           return 1'b0;
         end
-        if ((index == MOD_A_Q_RES || index == MOD_A_D_MAG)
-            && !(k >= MOD_STEP_SUMS_FIRST && k <= MOD_STEP_SUMS_LAST || k == MOD_STEP_Q_MAX_RES)) begin
+        if (index == MOD_A_Q_RES && !(k >= MOD_STEP_RES_FIRST && k <= MOD_STEP_RES_LAST)) begin
           return 1'b0;
         end
         if (index == MOD_A_DAMP_BOUND && k != MOD_STEP_MAG_NEG + 1) begin
@@ -93,13 +101,12 @@ module imb_mod
           return 1'b0;
         end
         if ((index == MOD_A_DAMP_ALPHA || index == MOD_A_DAMP_BETA)
-            && !(k == MOD_STEP_ALPHA || k == MOD_STEP_BETA)) begin
+            && !(k == MOD_STEP_ALPHA || k == MOD_STEP_BETA_REST)) begin
           return 1'b0;
         end
       end
-      if (MOD_TABLE[k].mac && MOD_TABLE[k].b_src == B_EXT
-          && (int'(MOD_TABLE[k].b_idx) == MOD_B_SUM_D && k != MOD_STEP_RAD_D
-              || int'(MOD_TABLE[k].b_idx) == MOD_B_SUM_Q && k != MOD_STEP_RAD_Q)) begin
+      if (MOD_TABLE[k].mac && MOD_TABLE[k].b_src == B_EXT && int'(MOD_TABLE[k].b_idx) == MOD_B_SUM
+          && !(k == MOD_STEP_RAD_1 || k == MOD_STEP_RAD_2 || k == MOD_STEP_RAD_3)) begin
         return 1'b0;
       end
     end
@@ -109,11 +116,11 @@ module imb_mod
   // Check the schedule against the slots, the other units and the budget
   localparam bit BUDGET_OK = (MOD_STEP_SHADOW == MOD_STEP_CMP_C + 1)
       && (MOD_N_STEPS > MOD_STEP_SHADOW) && (SHADOW_CLOCK <= SHADOW_CLOCK_MAX);
-  localparam bit EXPORTS_OK = (MOD_STEP_D_LIM >= CC_STEP_EXPORT_VREF_P + 3)
-      && (MOD_STEP_SUMS_FIRST >= CC_STEP_EXPORT_VREF_P + 3)
+  localparam bit EXPORTS_OK = (MOD_STEP_RES_FIRST >= CC_STEP_EXPORT_VREF_P + 3)
       && (MOD_STEP_PARK_N_FIRST >= CC_STEP_EXPORT_VREF_N + 3)
-      && (CLOCK_VEC_NEG >= CC_STEP_EXPORT_VREF_N + 4)
-      && (MOD_STEP_MAG_NEG >= CC_STEP_EXPORT_DAMP + 3);
+      && (CLOCK_VEC_NEG >= CC_STEP_EXPORT_VREF_N + 4) && (CLOCK_VEC_NEG >= CC_N_STEPS + 4)
+      && (MOD_STEP_MAG_NEG >= CC_STEP_EXPORT_DAMP + 3)
+      && (MOD_STEP_FLOOR_FIRST >= SYNC_STEP_EXPORT_VP + 3);
   localparam bit REQUESTS_OK = (CLOCK_RECIP_P >= MOD_STEP_VP + 4)
       && (CLOCK_RECIP_N >= MOD_STEP_VN + 4) && (CLOCK_VEC >= MOD_STEP_BETA + 4);
   localparam bit SLOTS_OK = (CORDIC_SLOTS[MOD_SLOT_VEC_NEG].owner == OWN_MOD)
@@ -122,12 +129,15 @@ module imb_mod
       && (CORDIC_SLOTS[MOD_SLOT_VEC].mode == CORDIC_VEC)
       && (CORDIC_SLOTS[MOD_SLOT_ROT].owner == OWN_MOD)
       && (CORDIC_SLOTS[MOD_SLOT_ROT].mode == CORDIC_ROT) && (MOD_SLOT_ROT == MOD_SLOT_VEC + 1);
-  localparam bit ROOTS_OK = (MOD_STEP_ROOT_D + 1 == MOD_CLOCK_ROOT_D + MOD_ROOT_CLOCKS + 1)
-      && (MOD_STEP_ROOT_Q + 1 >= MOD_CLOCK_ROOT_Q + MOD_ROOT_CLOCKS + 1)
-      && (MOD_STEP_RAD_Q + 4 <= MOD_CLOCK_ROOT_Q)
-      && (MOD_STEP_ROOT_Q + 1 == MOD_STEP_Q_MAX_RES)
-      && (MOD_STEP_D_LIM >= MOD_STEP_ROOT_D + 4) && (MOD_STEP_ROOT_Q >= MOD_STEP_D_LIM + 3)
-      && (MOD_STEP_Q_LIM >= MOD_STEP_Q_MAX_RES + 3) && (MOD_STEP_VLIM_POS + 3 <= MOD_STEP_SUMS_FIRST);
+  localparam bit ROOTS_OK = (MOD_STEP_VLIM_POS + 3 <= MOD_STEP_RES_FIRST - 1)
+      && (MOD_STEP_ROOT_1 == MOD_CLOCK_ROOT_1 + MOD_ROOT_CLOCKS)
+      && (MOD_STEP_FLOOR_FIRST > MOD_STEP_ROOT_1) && (MOD_CLOCK_ROOT_2 > MOD_STEP_FLOOR + 1)
+      && (MOD_STEP_ROOT_2 == MOD_CLOCK_ROOT_2 + MOD_ROOT_CLOCKS)
+      && (MOD_STEP_Q_MAG_FIRST > MOD_STEP_ROOT_2) && (MOD_CLOCK_ROOT_3 > MOD_STEP_Q_MAX + 1)
+      && (MOD_STEP_Q_LIM == MOD_STEP_Q_MAX + 1)
+      && (MOD_STEP_ROOT_3 == MOD_CLOCK_ROOT_3 + MOD_ROOT_CLOCKS)
+      && (MOD_STEP_D_LIM == MOD_STEP_ROOT_3 + 1) && (MOD_STEP_PARK_P_FIRST >= MOD_STEP_D_LIM + 4)
+      && (MOD_STEP_DV_Q >= MOD_STEP_Q_LIM + 3) && (MOD_STEP_PARK_N_FIRST >= MOD_STEP_Q_LIM + 3);
   localparam bit RECIP_P_HELD = holds_result(MOD_SLOT_RECIP_P, MOD_STEP_RECIP_P);
   localparam bit RECIP_N_HELD = holds_result(MOD_SLOT_RECIP_N, MOD_STEP_RECIP_N);
   localparam bit MAG_NEG_HELD = holds_result(MOD_SLOT_VEC_NEG, MOD_STEP_MAG_NEG);
@@ -194,8 +204,8 @@ module imb_mod
       CLOCK_VEC_NEG: begin
         o_cordic_req = 1'b1;
         o_cordic_mode = CORDIC_VEC;
-        o_cordic_x = i_cc_exp.vref_nd;
-        o_cordic_y = i_cc_exp.vref_nq;
+        o_cordic_x = i_cc_exp.vbase_nd;
+        o_cordic_y = i_cc_exp.vbase_nq;
       end
       CLOCK_VEC: begin
         o_cordic_req = 1'b1;
@@ -242,45 +252,64 @@ module imb_mod
   // Share the linear range and take the square roots
   q_t    damp_bound;
   q_t    q_res;
-  logic  q_res_on;
-  q_t    d_mag;
-  coef_t sum_d;
-  coef_t sum_q;
+  q_t    floor_value;
+  logic  floor_grid;
+  logic  floor_reserve;
+  q_t    q_mag;
+  q_t    d_bound;
+  coef_t sum;
   q_t    root;
   logic  root_start;
-  q_t    radicand;
   /* verilator lint_off UNUSEDSIGNAL */
   // Busy is observed by the assertions only.
   logic  root_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    root_start = (int'(tick_clock_r) == MOD_CLOCK_ROOT_D) || (int'(tick_clock_r) == MOD_CLOCK_ROOT_Q);
-    radicand = (int'(tick_clock_r) == MOD_CLOCK_ROOT_D) ? regs[MOD_R_RAD_D] : regs[MOD_R_RAD_Q];
-  end
+  assign root_start = (int'(tick_clock_r) == MOD_CLOCK_ROOT_1) || (int'(tick_clock_r) == MOD_CLOCK_ROOT_2)
+      || (int'(tick_clock_r) == MOD_CLOCK_ROOT_3);
 
   imb_mod_limit u_limit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_damp_alpha(i_cc_exp.damp_alpha),
-      .i_damp_beta (i_cc_exp.damp_beta),
-      .i_vref_d    (i_cc_exp.vref_pd),
-      .i_vref_q    (i_cc_exp.vref_pq),
-      .i_vlim_pos  (regs[MOD_R_VLIM_POS]),
-      .i_reserve   (coef[MOD_K_RESERVE]),
-      .i_sum_d     (regs[MOD_R_SUM_D]),
-      .i_sum_q     (regs[MOD_R_SUM_Q]),
-      .i_root_start(root_start),
-      .i_radicand  (radicand),
-      .o_damp_bound(damp_bound),
-      .o_q_res     (q_res),
-      .o_q_res_on  (q_res_on),
-      .o_d_mag     (d_mag),
-      .o_sum_d     (sum_d),
-      .o_sum_q     (sum_q),
-      .o_root      (root),
-      .o_root_busy (root_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_damp_alpha   (i_cc_exp.damp_alpha),
+      .i_damp_beta    (i_cc_exp.damp_beta),
+      .i_vref_d       (i_cc_exp.vref_pd),
+      .i_vref_q       (i_cc_exp.vref_pq),
+      .i_grid_d       (i_sync_exp.vp_d),
+      .i_vlim_pos     (regs[MOD_R_VLIM_POS]),
+      .i_reserve      (coef[MOD_K_RESERVE]),
+      .i_floor        (regs[MOD_R_FLOOR]),
+      .i_sum          (regs[MOD_R_SUM]),
+      .i_root_start   (root_start),
+      .i_radicand     (regs[MOD_R_RAD]),
+      .o_damp_bound   (damp_bound),
+      .o_q_res        (q_res),
+      .o_floor        (floor_value),
+      .o_floor_grid   (floor_grid),
+      .o_floor_reserve(floor_reserve),
+      .o_q_mag        (q_mag),
+      .o_d_bound      (d_bound),
+      .o_sum          (sum),
+      .o_root         (root),
+      .o_root_busy    (root_busy)
   );
+
+  // Keep where the floor of d came from, for the outcome of the limit
+  logic floor_grid_r;
+  logic floor_reserve_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      floor_grid_r <= 1'b0;
+      floor_reserve_r <= 1'b0;
+    end else if (i_start) begin
+      floor_grid_r <= 1'b0;
+      floor_reserve_r <= 1'b0;
+    end else if (int'(tick_clock_r) == MOD_STEP_FLOOR + 1) begin
+      floor_grid_r <= floor_grid;
+      floor_reserve_r <= floor_reserve;
+    end
+  end
 
   // Assemble the engine inputs
   q_t    [MOD_N_A_EXT-1:0] a_ext;
@@ -305,8 +334,10 @@ module imb_mod
     a_ext[MOD_A_RAW_ICC] = q_t'(i_frame.raw[CH_ICC]);
     a_ext[MOD_A_DAMP_BOUND] = damp_bound;
     a_ext[MOD_A_Q_RES] = q_res;
-    a_ext[MOD_A_D_MAG] = d_mag;
+    a_ext[MOD_A_FLOOR] = floor_value;
     a_ext[MOD_A_ROOT] = root;
+    a_ext[MOD_A_Q_MAG] = q_mag;
+    a_ext[MOD_A_D_BOUND] = d_bound;
     b_ext[MOD_B_MANT] = coef_t'(i_frame.norm.mant);
     b_ext[MOD_B_COS] = i_sync_exp.cos_mod_cur;
     b_ext[MOD_B_SIN] = i_sync_exp.sin_mod_cur;
@@ -315,8 +346,7 @@ module imb_mod
     b_ext[MOD_B_SIGN_A] = regs[MOD_R_LEVEL_A][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_SIGN_B] = regs[MOD_R_LEVEL_B][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_SIGN_C] = regs[MOD_R_LEVEL_C][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
-    b_ext[MOD_B_SUM_D] = sum_d;
-    b_ext[MOD_B_SUM_Q] = sum_q;
+    b_ext[MOD_B_SUM] = sum;
   end
 
   // Drive the limit pairs
@@ -346,7 +376,6 @@ module imb_mod
     cond[MOD_C_NEG_A] = regs[MOD_R_PHASE_A][Q_W-1];
     cond[MOD_C_NEG_B] = regs[MOD_R_PHASE_B][Q_W-1];
     cond[MOD_C_NEG_C] = regs[MOD_R_PHASE_C][Q_W-1];
-    cond[MOD_C_Q_RES] = q_res_on;
   end
 
   // Look up the step
@@ -526,7 +555,7 @@ module imb_mod
 
   a_vref_p_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
-      MOD_STEP_SUMS_FIRST, MOD_STEP_DV_Q
+      MOD_STEP_RES_FIRST, MOD_STEP_DV_D
   ) |-> i_cc_exp.vref_p_valid)
   else $error("imb_mod: positive-sequence reference read while not valid");
 
@@ -540,13 +569,13 @@ module imb_mod
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
       MOD_STEP_ALPHA, MOD_STEP_ALPHA
   ) || reading(
-      MOD_STEP_BETA, MOD_STEP_BETA
+      MOD_STEP_BETA_REST, MOD_STEP_BETA_REST
   ) |-> i_cc_exp.damp_valid)
   else $error("imb_mod: damping term read while not valid");
 
   a_trig_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
-      MOD_STEP_PARK_P_FIRST, MOD_STEP_PARK_N_LAST
+      MOD_STEP_PARK_N_FIRST, MOD_STEP_BETA
   ) || reading(
       MOD_STEP_SHADOW + 1, MOD_N_STEPS - 1
   ) |-> i_sync_exp.trig_mod_cur_valid)
@@ -555,7 +584,13 @@ module imb_mod
   a_vref_n_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     int'(tick_clock_r) == CLOCK_VEC_NEG |-> i_cc_exp.vref_n_valid)
-  else $error("imb_mod: negative-sequence reference sent to the CORDIC while not valid");
+  else $error("imb_mod: negative-sequence base vector sent to the CORDIC while not valid");
+
+  a_grid_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
+      MOD_STEP_FLOOR_FIRST, MOD_STEP_FLOOR
+  ) |-> i_sync_exp.vp_dq_valid)
+  else $error("imb_mod: grid voltage read while not valid");
 
   a_damp_bound_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
@@ -586,13 +621,19 @@ module imb_mod
   ) || int'(tick_clock_r) == CLOCK_ROT |-> i_cordic_owner == OWN_MOD)
   else $error("imb_mod: CORDIC result of another owner read at clock %0d", tick_clock_r);
 
-  // Check that the positive sequence never exceeds its share of the range
+  // Check that the positive sequence stays inside its share and keeps its floor
   a_positive_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    int'(tick_clock_r) == MOD_STEP_Q_LIM + 4 |-> regs[MOD_R_VLIM_POS] >= 0 && regs[MOD_R_VLIM_POS] <= regs[MOD_R_VLIM]
+    int'(tick_clock_r) == MOD_STEP_D_LIM + 4 |-> regs[MOD_R_VLIM_POS] >= 0 && regs[MOD_R_VLIM_POS] <= regs[MOD_R_VLIM]
     && regs[MOD_R_D_LIM] <= regs[MOD_R_VLIM_POS] && regs[MOD_R_D_LIM] >= -regs[MOD_R_VLIM_POS]
     && regs[MOD_R_Q_LIM] <= regs[MOD_R_VLIM_POS] && regs[MOD_R_Q_LIM] >= -regs[MOD_R_VLIM_POS])
   else $error("imb_mod: limited positive sequence outside VLIM+");
+
+  a_floor_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    int'(tick_clock_r) == MOD_STEP_D_LIM + 4 && i_cc_exp.vref_pd >= regs[MOD_R_FLOOR]
+    |-> regs[MOD_R_D_LIM] >= regs[MOD_R_FLOOR])
+  else $error("imb_mod: limited d below its floor");
 
   // Check that each tick writes the next limit before the next frame strobe
   a_limit_written :
@@ -614,15 +655,16 @@ module imb_mod
 
   c_lim_q_cut :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && !flags[MOD_FL_D_CLAMP] && flags[MOD_FL_Q_CLAMP]);
+    export_written && flags[MOD_FL_Q_CLAMP] && !floor_reserve_r && !vlim_pos_zero);
 
   c_lim_reserve :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && flags[MOD_FL_D_CLAMP] && q_res_on);
+    export_written && floor_reserve_r && !vlim_pos_zero);
 
-  c_lim_d_clamp :
+  c_lim_d_cut :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && flags[MOD_FL_D_CLAMP] && !q_res_on && !vlim_pos_zero);
+    export_written && flags[MOD_FL_D_CLAMP] && !flags[MOD_FL_Q_CLAMP] && !floor_reserve_r
+    && !vlim_pos_zero);
 
   c_lim_zero :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && vlim_pos_zero);
@@ -632,6 +674,10 @@ module imb_mod
 
   c_lim_cmp :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && cmp_sat);
+
+  c_lim_floor_grid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    export_written && floor_grid_r && flags[MOD_FL_Q_CLAMP]);
 `endif
 
 endmodule

@@ -9,18 +9,21 @@ module imb_mod_limit
     input  q_t    i_damp_beta,
     input  q_t    i_vref_d,
     input  q_t    i_vref_q,
+    input  q_t    i_grid_d,
     input  q_t    i_vlim_pos,
     input  q_t    i_reserve,
-    input  q_t    i_sum_d,
-    input  q_t    i_sum_q,
+    input  q_t    i_floor,
+    input  q_t    i_sum,
     input  logic  i_root_start,
     input  q_t    i_radicand,
     output q_t    o_damp_bound,
     output q_t    o_q_res,
-    output logic  o_q_res_on,
-    output q_t    o_d_mag,
-    output coef_t o_sum_d,
-    output coef_t o_sum_q,
+    output q_t    o_floor,
+    output logic  o_floor_grid,
+    output logic  o_floor_reserve,
+    output q_t    o_q_mag,
+    output q_t    o_d_bound,
+    output coef_t o_sum,
     output q_t    o_root,
     output logic  o_root_busy
 );
@@ -50,6 +53,10 @@ module imb_mod_limit
     return (a < b) ? a : b;
   endfunction
 
+  function automatic mag_t positive(q_t value);
+    return value[Q_W-1] ? '0 : value[MAG_W-1:0];
+  endfunction
+
   // Round a sum down to Q3.15
   function automatic coef_t floor_q15(q_t value);
     q_t shifted;
@@ -75,23 +82,20 @@ module imb_mod_limit
     o_damp_bound = damp_sum[MAG_W] ? q_t'({1'b0, MAG_MAX}) : q_t'({1'b0, damp_sum[MAG_W-1:0]});
   end
 
-  // Pick the reserved import and the part of d that the limit can hold
+  // Pick the reserved import
   mag_t limit_mag;
   mag_t q_res;
-  mag_t d_mag;
+  logic q_res_on;
 
   always_comb begin
-    limit_mag = i_vlim_pos[Q_W-1] ? '0 : i_vlim_pos[MAG_W-1:0];
+    limit_mag = positive(i_vlim_pos);
     q_res = '0;
     if (i_vref_q[Q_W-1] && !i_reserve[Q_W-1]) begin
       q_res = smaller(smaller(magnitude(i_vref_q), i_reserve[MAG_W-1:0]), limit_mag);
     end
-    d_mag = smaller(magnitude(i_vref_d), limit_mag);
     o_q_res = q_t'({1'b0, q_res});
-    o_q_res_on = (q_res != '0);
-    o_d_mag = q_t'({1'b0, d_mag});
-    o_sum_d = floor_q15(i_sum_d);
-    o_sum_q = floor_q15(i_sum_q);
+    q_res_on = (q_res != '0);
+    o_sum = floor_q15(i_sum);
   end
 
   // Take the square root of the radicand followed by 20 zero bits
@@ -138,8 +142,37 @@ module imb_mod_limit
 
   // Keep the root inside the limit, because the rounding of the radicand can
   // carry it a few LSBs above VLIM+ when VLIM+ is small.
-  assign o_root = q_t'(smaller(MAG_W'(root_r), limit_mag));
+  mag_t root_mag;
+
+  assign root_mag = smaller(MAG_W'(root_r), limit_mag);
+  assign o_root = q_t'({1'b0, root_mag});
   assign o_root_busy = (count_r != '0);
+
+  // Keep d up to the grid voltage and the reserve bound
+  mag_t d_pos;
+  mag_t grid_pos;
+  mag_t keep_bound;
+  mag_t floor_low;
+  mag_t floor_mag;
+  mag_t floor_reg;
+
+  always_comb begin
+    d_pos = positive(i_vref_d);
+    grid_pos = positive(i_grid_d);
+    keep_bound = q_res_on ? root_mag : limit_mag;
+    floor_low = smaller(d_pos, grid_pos);
+    floor_mag = smaller(floor_low, keep_bound);
+    o_floor = q_t'({1'b0, floor_mag});
+    o_floor_reserve = q_res_on && (keep_bound < floor_low);
+    o_floor_grid = !o_floor_reserve && (grid_pos < d_pos);
+  end
+
+  // Bound q by the second root and d by the third, never below the floor
+  always_comb begin
+    floor_reg = positive(i_floor);
+    o_q_mag = q_t'({1'b0, smaller(magnitude(i_vref_q), root_mag)});
+    o_d_bound = q_t'({1'b0, (root_mag > floor_reg) ? root_mag : floor_reg});
+  end
 
 `ifndef SYNTHESIS
   a_root_idle :

@@ -22,9 +22,9 @@ typedef struct packed {
 } mod_coef_t;
 
 // Reset values, word 0 last: gains 2.0 in Q3.14, K_LIM 1/sqrt(3) in Q0.17, K_NP 1.0 in Q3.14,
-// RESERVE 0.1 pu in Q12.20
+// RESERVE 0.3 pu in Q12.20
 localparam logic [MOD_BANK_WORDS-1:0][31:0] MOD_BANK_RESET = {
-  32'h0001_999A, 32'h0000_4000, 32'h0001_279A, 32'h0000_8000, 32'h0000_0000, 32'h0000_8000, 32'h0000_0000
+  32'h0004_CCCD, 32'h0000_4000, 32'h0001_279A, 32'h0000_8000, 32'h0000_0000, 32'h0000_8000, 32'h0000_0000
 };
 
 // Write masks, word 0 last

@@ -14,22 +14,21 @@ localparam int unsigned MOD_R_NP_POS = 7;
 localparam int unsigned MOD_R_NP_NEG = 8;
 localparam int unsigned MOD_R_RECIP_P = 9;
 localparam int unsigned MOD_R_RECIP_N = 10;
-localparam int unsigned MOD_R_VALPHA_POS = 11;
+localparam int unsigned MOD_R_ALPHA_REST = 11;
 localparam int unsigned MOD_R_DELTA_ALPHA = 11;
-localparam int unsigned MOD_R_VBETA_POS = 12;
+localparam int unsigned MOD_R_BETA_REST = 12;
 localparam int unsigned MOD_R_DELTA_BETA = 12;
 localparam int unsigned MOD_R_VALPHA = 13;
 localparam int unsigned MOD_R_VBETA = 14;
 localparam int unsigned MOD_R_VLIM_POS = 15;
-localparam int unsigned MOD_R_RAD_D = 16;
+localparam int unsigned MOD_R_RAD = 16;
 localparam int unsigned MOD_R_VB = 16;
-localparam int unsigned MOD_R_SUM_D = 17;
+localparam int unsigned MOD_R_SUM = 17;
 localparam int unsigned MOD_R_D_MAX = 17;
 localparam int unsigned MOD_R_VC = 17;
-localparam int unsigned MOD_R_RAD_Q = 18;
+localparam int unsigned MOD_R_Q_MAX = 18;
 localparam int unsigned MOD_R_V0_MM = 18;
-localparam int unsigned MOD_R_SUM_Q = 19;
-localparam int unsigned MOD_R_Q_MAX = 19;
+localparam int unsigned MOD_R_FLOOR = 19;
 localparam int unsigned MOD_R_Z_HI = 19;
 localparam int unsigned MOD_R_D_LIM = 20;
 localparam int unsigned MOD_R_Z_LO = 20;
@@ -71,9 +70,11 @@ localparam int unsigned MOD_A_RAW_ICB = 14;
 localparam int unsigned MOD_A_RAW_ICC = 15;
 localparam int unsigned MOD_A_DAMP_BOUND = 16;
 localparam int unsigned MOD_A_Q_RES = 17;
-localparam int unsigned MOD_A_D_MAG = 18;
+localparam int unsigned MOD_A_FLOOR = 18;
 localparam int unsigned MOD_A_ROOT = 19;
-localparam int unsigned MOD_N_A_EXT = 20;
+localparam int unsigned MOD_A_Q_MAG = 20;
+localparam int unsigned MOD_A_D_BOUND = 21;
+localparam int unsigned MOD_N_A_EXT = 22;
 
 // B_EXT inputs
 localparam int unsigned MOD_B_MANT = 0;
@@ -84,9 +85,8 @@ localparam int unsigned MOD_B_T_HALF = 4;
 localparam int unsigned MOD_B_SIGN_A = 5;
 localparam int unsigned MOD_B_SIGN_B = 6;
 localparam int unsigned MOD_B_SIGN_C = 7;
-localparam int unsigned MOD_B_SUM_D = 8;
-localparam int unsigned MOD_B_SUM_Q = 9;
-localparam int unsigned MOD_N_B_EXT = 10;
+localparam int unsigned MOD_B_SUM = 8;
+localparam int unsigned MOD_N_B_EXT = 9;
 
 // Bank words
 localparam int unsigned MOD_K_OFS_VP = imb_reg_pkg::MOD_W_OFS_VP;
@@ -111,7 +111,6 @@ localparam int unsigned MOD_C_RUN = 0;
 localparam int unsigned MOD_C_NEG_A = 1;
 localparam int unsigned MOD_C_NEG_B = 2;
 localparam int unsigned MOD_C_NEG_C = 3;
-localparam int unsigned MOD_C_Q_RES = 4;
 
 // Engine flags
 localparam int unsigned MOD_FL_BACKSTOP = 0;
@@ -126,10 +125,6 @@ localparam int unsigned MOD_FL_Q_CLAMP = 7;
 // Predicates as {pred_en, pred_pol, pred_idx}
 localparam logic [5:0] MOD_P_ALWAYS = 6'b00_0000;
 localparam logic [5:0] MOD_P_BACKSTOP = {2'b11, 4'(MOD_FL_BACKSTOP)};
-localparam logic [5:0] MOD_P_D_CLAMP = {2'b11, 4'(MOD_FL_D_CLAMP)};
-localparam logic [5:0] MOD_P_D_FREE = {2'b10, 4'(MOD_FL_D_CLAMP)};
-localparam logic [5:0] MOD_P_Q_RES = {2'b11, 4'(N_FLAGS + MOD_C_Q_RES)};
-localparam logic [5:0] MOD_P_NO_Q_RES = {2'b10, 4'(N_FLAGS + MOD_C_Q_RES)};
 localparam logic [5:0] MOD_P_SENS_NEG = {2'b11, 4'(MOD_FL_SENS_NEG)};
 localparam logic [5:0] MOD_P_SENS_POS = {2'b10, 4'(MOD_FL_SENS_NEG)};
 localparam logic [5:0] MOD_P_UPPER_A = {2'b10, 4'(N_FLAGS + MOD_C_NEG_A)};
@@ -169,6 +164,7 @@ localparam int unsigned MOD_SLOT_ROT = 8;
 
 // Clocks of one square root of the limit
 localparam int unsigned MOD_ROOT_CLOCKS = 26;
+localparam int unsigned MOD_N_ROOTS = 3;
 
 localparam int MOD_SHIFT_FRAME = -1;
 localparam int MOD_NO_WB = -1;
@@ -180,37 +176,44 @@ localparam int unsigned MOD_STEP_RECIP_P = 40;
 localparam int unsigned MOD_STEP_RECIP_N = 68;
 localparam int unsigned MOD_STEP_MAG_NEG = 181;
 localparam int unsigned MOD_STEP_VLIM_POS = 183;
-localparam int unsigned MOD_STEP_SUMS_FIRST = 186;
-localparam int unsigned MOD_STEP_RAD_D = 192;
-localparam int unsigned MOD_STEP_SUMS_LAST = 194;
-localparam int unsigned MOD_STEP_RAD_Q = 197;
-localparam int unsigned MOD_STEP_ROOT_D = 222;
-localparam int unsigned MOD_STEP_D_LIM = 226;
-localparam int unsigned MOD_STEP_DV_D = 230;
-localparam int unsigned MOD_STEP_ROOT_Q = 249;
-localparam int unsigned MOD_STEP_Q_MAX_RES = 250;
-localparam int unsigned MOD_STEP_Q_LIM = 253;
-localparam int unsigned MOD_STEP_DV_Q = 257;
-localparam int unsigned MOD_STEP_PARK_P_FIRST = 258;
-localparam int unsigned MOD_STEP_PARK_P_LAST = 261;
-localparam int unsigned MOD_STEP_PARK_N_FIRST = 263;
-localparam int unsigned MOD_STEP_PARK_N_LAST = 268;
-localparam int unsigned MOD_STEP_ALPHA = 265;
-localparam int unsigned MOD_STEP_BETA = 269;
-localparam int unsigned MOD_STEP_MAG = 317;
-localparam int unsigned MOD_STEP_ROT_X = 345;
-localparam int unsigned MOD_STEP_ROT_Y = 347;
-localparam int unsigned MOD_STEP_SENS = 371;
-localparam int unsigned MOD_STEP_V0 = 376;
-localparam int unsigned MOD_STEP_CMP_A = 391;
-localparam int unsigned MOD_STEP_CMP_C = 393;
-localparam int unsigned MOD_STEP_SHADOW = 394;
-localparam int unsigned MOD_N_STEPS = 401;
+localparam int unsigned MOD_STEP_RES_FIRST = 187;
+localparam int unsigned MOD_STEP_RES_LAST = 189;
+localparam int unsigned MOD_STEP_RAD_1 = 192;
+localparam int unsigned MOD_STEP_ROOT_1 = 222;
+localparam int unsigned MOD_STEP_FLOOR_FIRST = 223;
+localparam int unsigned MOD_STEP_FLOOR = 226;
+localparam int unsigned MOD_STEP_RAD_2 = 228;
+localparam int unsigned MOD_STEP_ROOT_2 = 258;
+localparam int unsigned MOD_STEP_Q_MAG_FIRST = 259;
+localparam int unsigned MOD_STEP_Q_MAG_LAST = 261;
+localparam int unsigned MOD_STEP_Q_MAX = 262;
+localparam int unsigned MOD_STEP_Q_LIM = 263;
+localparam int unsigned MOD_STEP_RAD_3 = 264;
+localparam int unsigned MOD_STEP_DV_Q = 267;
+localparam int unsigned MOD_STEP_PARK_N_FIRST = 268;
+localparam int unsigned MOD_STEP_PARK_N_LAST = 274;
+localparam int unsigned MOD_STEP_ALPHA = 271;
+localparam int unsigned MOD_STEP_BETA_REST = 275;
+localparam int unsigned MOD_STEP_ROOT_3 = 294;
+localparam int unsigned MOD_STEP_D_LIM = 295;
+localparam int unsigned MOD_STEP_PARK_P_FIRST = 299;
+localparam int unsigned MOD_STEP_BETA = 301;
+localparam int unsigned MOD_STEP_DV_D = 303;
+localparam int unsigned MOD_STEP_MAG = 330;
+localparam int unsigned MOD_STEP_ROT_X = 358;
+localparam int unsigned MOD_STEP_ROT_Y = 360;
+localparam int unsigned MOD_STEP_SENS = 384;
+localparam int unsigned MOD_STEP_V0 = 389;
+localparam int unsigned MOD_STEP_CMP_A = 404;
+localparam int unsigned MOD_STEP_CMP_C = 406;
+localparam int unsigned MOD_STEP_SHADOW = 407;
+localparam int unsigned MOD_N_STEPS = 414;
 
-// The first root starts in the clock after its radicand is written, and the
-// second one as soon as the first has been read.
-localparam int unsigned MOD_CLOCK_ROOT_D = MOD_STEP_RAD_D + 4;
-localparam int unsigned MOD_CLOCK_ROOT_Q = MOD_CLOCK_ROOT_D + MOD_ROOT_CLOCKS + 1;
+// Each root starts in the clock after its radicand is written and is read
+// in the clock after its last bit.
+localparam int unsigned MOD_CLOCK_ROOT_1 = MOD_STEP_RAD_1 + 4;
+localparam int unsigned MOD_CLOCK_ROOT_2 = MOD_STEP_RAD_2 + 4;
+localparam int unsigned MOD_CLOCK_ROOT_3 = MOD_STEP_RAD_3 + 4;
 
 // Build one step. A negative shift selects the frame shift, a negative
 // destination writes nothing.
@@ -272,106 +275,111 @@ localparam step_t MOD_TABLE[MOD_N_STEPS] = '{
     181: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
     182: mod_step(0, A_EXT,  MOD_A_DAMP_BOUND, B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
     183: mod_step(0, A_REG,  MOD_R_VLIM,       B_IMM,  MOD_ONE,        16,              MOD_R_VLIM_POS,   MOD_LIM_POS,  MOD_P_ALWAYS,   MOD_F_NONE),
-    // Form both radicands as a difference times a sum
+    // Form the radicand of the reserve bound
     186: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    187: mod_step(0, A_EXT,  MOD_A_Q_RES,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD_D,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    187: mod_step(0, A_EXT,  MOD_A_Q_RES,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
     188: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    189: mod_step(0, A_EXT,  MOD_A_Q_RES,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM_D,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    190: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    191: mod_step(0, A_EXT,  MOD_A_D_MAG,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD_Q,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    192: mod_step(1, A_REG,  MOD_R_RAD_D,      B_EXT,  MOD_B_SUM_D,    15,              MOD_R_RAD_D,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    193: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    194: mod_step(0, A_EXT,  MOD_A_D_MAG,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM_Q,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    197: mod_step(1, A_REG,  MOD_R_RAD_Q,      B_EXT,  MOD_B_SUM_Q,    15,              MOD_R_RAD_Q,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Bound d by the first root, or by the limit itself when no reserve is taken
-    222: mod_step(1, A_EXT,  MOD_A_ROOT,       B_IMM,  MOD_ONE,        16,              MOD_R_D_MAX,      0,            MOD_P_Q_RES,    MOD_F_NONE),
-    223: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_R_D_MAX,      0,            MOD_P_NO_Q_RES, MOD_F_NONE),
-    226: mod_step(1, A_EXT,  MOD_A_VREF_PD,    B_IMM,  MOD_ONE,        16,              MOD_R_D_LIM,      MOD_LIM_D,    MOD_P_ALWAYS,   MOD_F_D_CLAMP),
-    229: mod_step(1, A_REG,  MOD_R_D_LIM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    230: mod_step(0, A_EXT,  MOD_A_VREF_PD,    B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DV_D,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Bound q by the second root, or by the reserve when d was cut
-    249: mod_step(1, A_EXT,  MOD_A_ROOT,       B_IMM,  MOD_ONE,        16,              MOD_R_Q_MAX,      0,            MOD_P_D_FREE,   MOD_F_NONE),
-    250: mod_step(1, A_EXT,  MOD_A_Q_RES,      B_IMM,  MOD_ONE,        16,              MOD_R_Q_MAX,      0,            MOD_P_D_CLAMP,  MOD_F_NONE),
-    253: mod_step(1, A_EXT,  MOD_A_VREF_PQ,    B_IMM,  MOD_ONE,        16,              MOD_R_Q_LIM,      MOD_LIM_Q,    MOD_P_ALWAYS,   MOD_F_Q_CLAMP),
-    256: mod_step(1, A_REG,  MOD_R_Q_LIM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    257: mod_step(0, A_EXT,  MOD_A_VREF_PQ,    B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DV_Q,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Rotate the limited positive sequence back
-    258: mod_step(1, A_REG,  MOD_R_D_LIM,      B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    259: mod_step(0, A_REG,  MOD_R_Q_LIM,      B_EXT,  MOD_B_SIN_NEG,  16,              MOD_R_VALPHA_POS, 0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    260: mod_step(1, A_REG,  MOD_R_D_LIM,      B_EXT,  MOD_B_SIN,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    261: mod_step(0, A_REG,  MOD_R_Q_LIM,      B_EXT,  MOD_B_COS,      16,              MOD_R_VBETA_POS,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Add the negative sequence and the damping term
-    262: mod_step(1, A_REG,  MOD_R_VALPHA_POS, B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    263: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    264: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_SIN,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    265: mod_step(0, A_EXT,  MOD_A_DAMP_ALPHA, B_IMM,  MOD_ONE,        16,              MOD_R_VALPHA,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    266: mod_step(1, A_REG,  MOD_R_VBETA_POS,  B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    267: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    268: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    269: mod_step(0, A_EXT,  MOD_A_DAMP_BETA,  B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    189: mod_step(0, A_EXT,  MOD_A_Q_RES,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    192: mod_step(1, A_REG,  MOD_R_RAD,        B_EXT,  MOD_B_SUM,      15,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Keep the floor of d and form the radicand of the q bound
+    222: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    223: mod_step(0, A_EXT,  MOD_A_FLOOR,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    224: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    225: mod_step(0, A_EXT,  MOD_A_FLOOR,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    226: mod_step(1, A_EXT,  MOD_A_FLOOR,      B_IMM,  MOD_ONE,        16,              MOD_R_FLOOR,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    228: mod_step(1, A_REG,  MOD_R_RAD,        B_EXT,  MOD_B_SUM,      15,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Cut q to the second root and form the radicand of the d bound
+    258: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    259: mod_step(0, A_EXT,  MOD_A_Q_MAG,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    260: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    261: mod_step(0, A_EXT,  MOD_A_Q_MAG,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    262: mod_step(1, A_EXT,  MOD_A_ROOT,       B_IMM,  MOD_ONE,        16,              MOD_R_Q_MAX,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    263: mod_step(1, A_EXT,  MOD_A_VREF_PQ,    B_IMM,  MOD_ONE,        16,              MOD_R_Q_LIM,      MOD_LIM_Q,    MOD_P_ALWAYS,   MOD_F_Q_CLAMP),
+    264: mod_step(1, A_REG,  MOD_R_RAD,        B_EXT,  MOD_B_SUM,      15,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    266: mod_step(1, A_REG,  MOD_R_Q_LIM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    267: mod_step(0, A_EXT,  MOD_A_VREF_PQ,    B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DV_Q,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Add q, the negative sequence and the damping term while the last root runs
+    268: mod_step(1, A_REG,  MOD_R_Q_LIM,      B_EXT,  MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    269: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    270: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_SIN,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    271: mod_step(0, A_EXT,  MOD_A_DAMP_ALPHA, B_IMM,  MOD_ONE,        16,              MOD_R_ALPHA_REST, 0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    272: mod_step(1, A_REG,  MOD_R_Q_LIM,      B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    273: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    274: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    275: mod_step(0, A_EXT,  MOD_A_DAMP_BETA,  B_IMM,  MOD_ONE,        16,              MOD_R_BETA_REST,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    // Bound d by the third root, never below the floor
+    294: mod_step(1, A_EXT,  MOD_A_D_BOUND,    B_IMM,  MOD_ONE,        16,              MOD_R_D_MAX,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    295: mod_step(1, A_EXT,  MOD_A_VREF_PD,    B_IMM,  MOD_ONE,        16,              MOD_R_D_LIM,      MOD_LIM_D,    MOD_P_ALWAYS,   MOD_F_D_CLAMP),
+    // Add d to the total
+    298: mod_step(1, A_REG,  MOD_R_ALPHA_REST, B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    299: mod_step(0, A_REG,  MOD_R_D_LIM,      B_EXT,  MOD_B_COS,      16,              MOD_R_VALPHA,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    300: mod_step(1, A_REG,  MOD_R_BETA_REST,  B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    301: mod_step(0, A_REG,  MOD_R_D_LIM,      B_EXT,  MOD_B_SIN,      16,              MOD_R_VBETA,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    302: mod_step(1, A_REG,  MOD_R_D_LIM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    303: mod_step(0, A_EXT,  MOD_A_VREF_PD,    B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DV_D,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Keep the total before the backstop
-    272: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_R_ALPHA_TOT,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    273: mod_step(1, A_REG,  MOD_R_VBETA,      B_IMM,  MOD_ONE,        16,              MOD_R_BETA_TOT,   0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    304: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_R_ALPHA_TOT,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    305: mod_step(1, A_REG,  MOD_R_VBETA,      B_IMM,  MOD_ONE,        16,              MOD_R_BETA_TOT,   0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Compare the magnitude of the total with the linear range
-    317: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        MOD_LIM_VEC,  MOD_P_ALWAYS,   MOD_F_BACKSTOP),
+    330: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        MOD_LIM_VEC,  MOD_P_ALWAYS,   MOD_F_BACKSTOP),
     // Take the radial backstop from the rotation and its change of the total
-    345: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_VALPHA,     0,            MOD_P_BACKSTOP, MOD_F_NONE),
-    346: mod_step(0, A_REG,  MOD_R_ALPHA_TOT,  B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DELTA_ALPHA, 0,           MOD_P_ALWAYS,   MOD_F_NONE),
-    347: mod_step(1, A_EXT,  MOD_A_CORDIC_Y,   B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_BACKSTOP, MOD_F_NONE),
-    348: mod_step(0, A_REG,  MOD_R_BETA_TOT,   B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DELTA_BETA, 0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    358: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_VALPHA,     0,            MOD_P_BACKSTOP, MOD_F_NONE),
+    359: mod_step(0, A_REG,  MOD_R_ALPHA_TOT,  B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DELTA_ALPHA, 0,           MOD_P_ALWAYS,   MOD_F_NONE),
+    360: mod_step(1, A_EXT,  MOD_A_CORDIC_Y,   B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_BACKSTOP, MOD_F_NONE),
+    361: mod_step(0, A_REG,  MOD_R_BETA_TOT,   B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DELTA_BETA, 0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Split into phases, phase a is alpha
-    349: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    350: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM,  MOD_HALF_SQRT3, 17,              MOD_R_VB,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    351: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    352: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM, -MOD_HALF_SQRT3, 17,              MOD_R_VC,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    362: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    363: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM,  MOD_HALF_SQRT3, 17,              MOD_R_VB,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    364: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    365: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM, -MOD_HALF_SQRT3, 17,              MOD_R_VC,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Form the min-max zero sequence and its limits
-    355: mod_step(1, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    356: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_R_V0_MM,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    357: mod_step(1, A_REG,  MOD_R_VP,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    358: mod_step(0, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_HI,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    359: mod_step(1, A_REG,  MOD_R_VN,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    360: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_LO,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    368: mod_step(1, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    369: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_R_V0_MM,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    370: mod_step(1, A_REG,  MOD_R_VP,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    371: mod_step(0, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_HI,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    372: mod_step(1, A_REG,  MOD_R_VN,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    373: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_LO,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Find the levels with the min-max zero sequence
-    361: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    362: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    363: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    364: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    365: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    366: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    374: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    375: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    376: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    377: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    378: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    379: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Sign the neutral-point offset by the current sensitivity
-    369: mod_step(1, A_EXT,  MOD_A_RAW_ICA,    B_EXT,  MOD_B_SIGN_A,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    370: mod_step(0, A_EXT,  MOD_A_RAW_ICB,    B_EXT,  MOD_B_SIGN_B,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    371: mod_step(0, A_EXT,  MOD_A_RAW_ICC,    B_EXT,  MOD_B_SIGN_C,   0,               MOD_R_NP_SENS,    0,            MOD_P_ALWAYS,   MOD_F_SENS),
-    372: mod_step(1, A_REG,  MOD_R_NP_POS,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_NEG, MOD_F_NONE),
-    373: mod_step(1, A_REG,  MOD_R_NP_NEG,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_POS, MOD_F_NONE),
+    382: mod_step(1, A_EXT,  MOD_A_RAW_ICA,    B_EXT,  MOD_B_SIGN_A,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    383: mod_step(0, A_EXT,  MOD_A_RAW_ICB,    B_EXT,  MOD_B_SIGN_B,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    384: mod_step(0, A_EXT,  MOD_A_RAW_ICC,    B_EXT,  MOD_B_SIGN_C,   0,               MOD_R_NP_SENS,    0,            MOD_P_ALWAYS,   MOD_F_SENS),
+    385: mod_step(1, A_REG,  MOD_R_NP_POS,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_NEG, MOD_F_NONE),
+    386: mod_step(1, A_REG,  MOD_R_NP_NEG,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_POS, MOD_F_NONE),
     // Keep the total zero sequence inside both half-links
-    374: mod_step(1, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    376: mod_step(0, A_REG,  MOD_R_NP,         B_IMM,  MOD_ONE,        16,              MOD_R_V0,         MOD_LIM_ZERO, MOD_P_ALWAYS,   MOD_F_ZERO),
+    387: mod_step(1, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    389: mod_step(0, A_REG,  MOD_R_NP,         B_IMM,  MOD_ONE,        16,              MOD_R_V0,         MOD_LIM_ZERO, MOD_P_ALWAYS,   MOD_F_ZERO),
     // Add the zero sequence to the phases
-    379: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    380: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    381: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    382: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    383: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    384: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    392: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    393: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    394: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    395: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    396: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    397: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
     // Divide by the active half-link
-    385: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_A,     0,            MOD_P_UPPER_A,  MOD_F_NONE),
-    386: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_A,     0,            MOD_P_LOWER_A,  MOD_F_NONE),
-    387: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_B,     0,            MOD_P_UPPER_B,  MOD_F_NONE),
-    388: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_B,     0,            MOD_P_LOWER_B,  MOD_F_NONE),
-    389: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_C,     0,            MOD_P_UPPER_C,  MOD_F_NONE),
-    390: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_C,     0,            MOD_P_LOWER_C,  MOD_F_NONE),
+    398: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_A,     0,            MOD_P_UPPER_A,  MOD_F_NONE),
+    399: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_A,     0,            MOD_P_LOWER_A,  MOD_F_NONE),
+    400: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_B,     0,            MOD_P_UPPER_B,  MOD_F_NONE),
+    401: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_B,     0,            MOD_P_LOWER_B,  MOD_F_NONE),
+    402: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_C,     0,            MOD_P_UPPER_C,  MOD_F_NONE),
+    403: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_C,     0,            MOD_P_LOWER_C,  MOD_F_NONE),
     // Scale to compare values, saturated at the carrier
-    391: mod_step(1, A_REG,  MOD_R_DUTY_A,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_A,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_A),
-    392: mod_step(1, A_REG,  MOD_R_DUTY_B,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_B,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_B),
-    393: mod_step(1, A_REG,  MOD_R_DUTY_C,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_C,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_C),
+    404: mod_step(1, A_REG,  MOD_R_DUTY_A,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_A,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_A),
+    405: mod_step(1, A_REG,  MOD_R_DUTY_B,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_B,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_B),
+    406: mod_step(1, A_REG,  MOD_R_DUTY_C,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_C,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_C),
     // Add the backstop to the differences fed back to imb_cc
-    395: mod_step(1, A_REG,  MOD_R_DV_D,       B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    396: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA, B_EXT, MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    397: mod_step(0, A_REG,  MOD_R_DELTA_BETA, B_EXT,  MOD_B_SIN,      16,              MOD_R_DV_D,       0,            MOD_P_BACKSTOP, MOD_F_NONE),
-    398: mod_step(1, A_REG,  MOD_R_DV_Q,       B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    399: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA, B_EXT, MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    400: mod_step(0, A_REG,  MOD_R_DELTA_BETA, B_EXT,  MOD_B_COS,      16,              MOD_R_DV_Q,       0,            MOD_P_BACKSTOP, MOD_F_NONE),
+    408: mod_step(1, A_REG,  MOD_R_DV_D,       B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    409: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA, B_EXT, MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    410: mod_step(0, A_REG,  MOD_R_DELTA_BETA, B_EXT,  MOD_B_SIN,      16,              MOD_R_DV_D,       0,            MOD_P_BACKSTOP, MOD_F_NONE),
+    411: mod_step(1, A_REG,  MOD_R_DV_Q,       B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    412: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA, B_EXT, MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    413: mod_step(0, A_REG,  MOD_R_DELTA_BETA, B_EXT,  MOD_B_COS,      16,              MOD_R_DV_Q,       0,            MOD_P_BACKSTOP, MOD_F_NONE),
     default: STEP_NOP
 };
 // verilog_format: on

@@ -248,7 +248,7 @@ class CcUnit(Unit):
 class ModUnit(Unit):
     name = "mod"
     carried = ("run_r", "t_half", "limit_cur", "limit_next", "sat_cur", "sat_next",
-               "backstop_cur", "backstop_next", "dv_cur", "dv_next", "roots")
+               "backstop_cur", "backstop_next", "dv_cur", "dv_next", "roots", "floor_source")
     MAG_MAX = (1 << 31) - 1
 
     # operands of the unit's CORDIC requests, in slot order
@@ -256,8 +256,12 @@ class ModUnit(Unit):
     DIVIDEND_N = to_signed(0xFFE00080, 32)
 
     # registers of the limit, from doc/mod.rst
-    VLIM, VLIM_POS, SUM_D, SUM_Q, DV_D, DV_Q = 6, 15, 17, 19, 4, 5
+    VLIM, VLIM_POS, RAD, SUM, FLOOR, DV_D, DV_Q = 6, 15, 16, 17, 19, 4, 5
     RESERVE_WORD = 6
+    FLOOR_STEP = 226
+
+    # cc registers exported as vbase_nd and vbase_nq (imb_cc copies its negative reference)
+    VBASE_N = (32, 33)
 
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.mod_table(), [0] * ctrl.reg_counts["mod"], exact)
@@ -273,6 +277,7 @@ class ModUnit(Unit):
         self.backstop_cur = self.backstop_next = 0
         self.dv_cur = self.dv_next = (0, 0)
         self.roots = []
+        self.floor_source = "d"
         self.shadow = None
 
     def start(self, inputs):
@@ -283,6 +288,7 @@ class ModUnit(Unit):
         self.backstop_cur = self.backstop_next
         self.dv_cur = self.dv_next
         self.roots = self.roots[-1:]
+        self.floor_source = "d"
         self.shadow = None
 
     @property
@@ -314,9 +320,6 @@ class ModUnit(Unit):
             return 0
         return min(self.magnitude(q), reserve, self.limit_pos())
 
-    def d_mag(self):
-        return min(self.magnitude(self.ctrl.cc.regs[30]), self.limit_pos())
-
     def floor_q15(self, value):
         return value / 32 if self.exact else sat(value >> 5, 18)
 
@@ -333,6 +336,26 @@ class ModUnit(Unit):
         else:
             value = math.isqrt(int(radicand) << 20)
         self.roots.append((clock + self.root_clocks + 1, value))
+
+    def vbase_n(self):
+        cc = self.ctrl.cc.regs
+        return cc[self.VBASE_N[0]], cc[self.VBASE_N[1]]
+
+    def floor_terms(self, number):
+        """d and the grid voltage, both at least 0, and the bound that the reserve leaves."""
+        d = max(self.ctrl.cc.regs[30], 0)
+        grid = max(self.ctrl.sync.vp_d(), 0)
+        keep = self.root(number) if self.q_res() != 0 else self.limit_pos()
+        return d, grid, keep
+
+    def floor(self, number):
+        return min(self.floor_terms(number))
+
+    def source_of_floor(self, number):
+        d, grid, keep = self.floor_terms(number)
+        if self.q_res() != 0 and keep < min(d, grid):
+            return "reserve"
+        return "grid" if grid < d else "d"
 
     def a_ext(self, index, number):
         regs = self.regs
@@ -361,9 +384,13 @@ class ModUnit(Unit):
         if index == 17:
             return self.q_res()
         if index == 18:
-            return self.d_mag()
+            return self.floor(number)
         if index == 19:
             return self.root(number)
+        if index == 20:
+            return min(self.magnitude(self.ctrl.cc.regs[31]), self.root(number))
+        if index == 21:
+            return max(self.root(number), max(regs[self.FLOOR], 0))
         return 0
 
     def b_ext(self, index, number):
@@ -381,9 +408,7 @@ class ModUnit(Unit):
         if 5 <= index <= 7:
             return 1 if self.regs[21 + index - 5] < 0 else -1
         if index == 8:
-            return self.floor_q15(self.regs[self.SUM_D])
-        if index == 9:
-            return self.floor_q15(self.regs[self.SUM_Q])
+            return self.floor_q15(self.regs[self.SUM])
         return 0
 
     def limit(self, pair):
@@ -399,7 +424,7 @@ class ModUnit(Unit):
         if pair == 5:
             return -regs[17], regs[17]
         if pair == 6:
-            return -regs[19], regs[19]
+            return -regs[18], regs[18]
         return 0, 0
 
     def cond(self, index, number):
@@ -407,14 +432,11 @@ class ModUnit(Unit):
             return self.run_r
         if 1 <= index <= 3:
             return int(self.regs[27 + index - 1] < 0)
-        if index == 4:
-            return int(self.q_res() != 0)
         return 0
 
     def side(self, clock):
         regs = self.regs
         cordic = self.ctrl.cordic
-        cc = self.ctrl.cc.regs
         slots = [s for s in cordic.slots if s[1] == OWN_MOD]
         for number, (offset, _, mode) in enumerate(slots):
             if offset != clock:
@@ -424,7 +446,7 @@ class ModUnit(Unit):
             elif number == 1:
                 cordic.request(clock, OWN_MOD, mode, regs[3], self.DIVIDEND_N, 0)
             elif number == 2:
-                cordic.request(clock, OWN_MOD, mode, cc[32], cc[33], 0)
+                cordic.request(clock, OWN_MOD, mode, *self.vbase_n(), 0)
             elif number == 3:
                 cordic.request(clock, OWN_MOD, mode, regs[13], regs[14], 0)
             elif number == 4:
@@ -434,6 +456,10 @@ class ModUnit(Unit):
         for start, register, _ in self.root_rows.values():
             if clock == start:
                 self.start_root(clock, regs[register])
+
+        # where the floor of d came from, in the read clock of the step that keeps it
+        if clock == self.FLOOR_STEP + 1:
+            self.floor_source = self.source_of_floor(self.FLOOR_STEP)
 
         flags = self.engine.flags
         cmp_sat = int(flags[3] or flags[4] or flags[5])

@@ -201,17 +201,16 @@ def _cc_b(text, context):
 MOD_A_EXT = {"RAW_VP": 0, "RAW_VN": 1, "CORDIC_X": 2, "CORDIC_Y": 3, "CORDIC_Z": 4,
              "VREF_PD": 5, "VREF_PQ": 6, "VREF_ND": 7, "VREF_NQ": 8, "DAMP_ALPHA": 9,
              "DAMP_BETA": 10, "MAX": 11, "MIN": 12, "RAW_ICA": 13, "RAW_ICB": 14,
-             "RAW_ICC": 15, "DAMP_BOUND": 16, "Q_RES": 17, "D_MAG": 18, "ROOT": 19}
+             "RAW_ICC": 15, "DAMP_BOUND": 16, "Q_RES": 17, "FLOOR": 18, "ROOT": 19,
+             "Q_MAG": 20, "D_BOUND": 21}
 MOD_B_EXT = {"MANT": 0, "COS": 1, "SIN": 2, "SIN_NEG": 3, "T_HALF": 4, "SIGN_A": 5,
-             "SIGN_B": 6, "SIGN_C": 7, "SUM_D": 8, "SUM_Q": 9}
+             "SIGN_B": 6, "SIGN_C": 7, "SUM": 8}
 MOD_BANK = {"OFS_VP": 0, "GAIN_VP": 1, "OFS_VN": 2, "GAIN_VN": 3, "K_LIM": 4, "K_NP": 5,
             "RESERVE": 6}
 MOD_LIMITS = {"POS": 1, "VEC": 2, "ZERO": 3, "CMP": 4, "D": 5, "Q": 6}
 MOD_PREDICATES = {"BACKSTOP": (0, 1), "SENS_NEG": (1, 1), "SENS_POS": (1, 0),
-                  "D_CLAMP": (6, 1), "D_FREE": (6, 0),
                   "UPPER_A": (9, 0), "LOWER_A": (9, 1), "UPPER_B": (10, 0),
-                  "LOWER_B": (10, 1), "UPPER_C": (11, 0), "LOWER_C": (11, 1),
-                  "Q_RES": (12, 1), "NO_Q_RES": (12, 0)}
+                  "LOWER_B": (10, 1), "UPPER_C": (11, 0), "LOWER_C": (11, 1)}
 MOD_FLAGS = {"BACKSTOP": ("FL_CLAMP", 0), "SENS": ("FL_SIGN", 1), "ZERO": ("FL_CLAMP", 2),
              "SAT_A": ("FL_CLAMP", 3), "SAT_B": ("FL_CLAMP", 4), "SAT_C": ("FL_CLAMP", 5),
              "D_CLAMP": ("FL_CLAMP", 6), "Q_CLAMP": ("FL_CLAMP", 7)}
@@ -288,10 +287,10 @@ def _mod_parse(path):
 
 
 def mod_roots(path=DOC / "mod.rst"):
-    """Start clock, radicand register and reading step of the two roots, and the root length."""
+    """Start clock, radicand register and first reading step of the three roots, and the root length."""
     text = " ".join(Path(path).read_text().split())
     roots = {}
-    for name in ("ROOT_D", "ROOT_Q"):
+    for name in ("ROOT_1", "ROOT_2", "ROOT_3"):
         match = re.search(rf"``{name}`` - F\+(\d+) - r(\d+) \S+ - step (\d+)", text)
         if not match:
             raise TableError(f"{path}: no row for the root {name}")

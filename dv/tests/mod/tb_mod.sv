@@ -6,7 +6,7 @@ module tb_mod;
   import imb_reg_pkg::*;
 
   localparam int unsigned WATCHDOG_CLOCKS = 400_000;
-  localparam int unsigned TICK_CLOCKS = 420;
+  localparam int unsigned TICK_CLOCKS = 440;
   localparam real TWO_PI = 6.283185307179586;
 
   logic clk;
@@ -105,6 +105,9 @@ module tb_mod;
     real   vpq;
     real   vnd;
     real   vnq;
+    real   vbd;
+    real   vbq;
+    real   vgd;
     real   damp_alpha;
     real   damp_beta;
     real   theta;
@@ -127,6 +130,9 @@ module tb_mod;
   endfunction
 
   // Build the directed vectors
+  // The base vector of the negative sequence is set apart from its reference
+  // in every class that has one, and the grid voltage is 1.0 pu unless a
+  // vector sets it.
   task automatic add_cases();
     real angle;
     // Cross the sector boundaries on a balanced link, every 30 degrees and just beside
@@ -134,9 +140,9 @@ module tb_mod;
       for (int side = -1; side <= 1; side++) begin
         angle = k / 12.0 + side * 0.0005;
         cases.push_back('{name: $sformatf("sector_%0d_%0d", k, side + 1), vp: 1.0, vn: 1.0,
-                        vpd: 0.9, vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0,
-                        damp_beta: 0.0, theta: angle, ia: 0.5, ib: -0.2, ic: -0.3, k_np: 1.0,
-                        k_lim: 75674.0 / 131072.0, reserve: 0.1});
+                        vpd: 0.9, vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vgd: 1.0,
+                        damp_alpha: 0.0, damp_beta: 0.0, theta: angle, ia: 0.5, ib: -0.2,
+                        ic: -0.3, k_np: 1.0, k_lim: 75674.0 / 131072.0, reserve: 0.3});
       end
     end
 
@@ -145,94 +151,114 @@ module tb_mod;
       angle = k / 18.0 + 0.013;
       cases.push_back(
           '{name: $sformatf("overmod_%0d", k), vp: 0.80, vn: 0.70, vpd: 0.95, vpq: 0.25,
-          vnd: 0.05, vnq: -0.03, damp_alpha: 0.01, damp_beta: -0.02, theta: angle,
-          ia: 0.8 * $cos(TWO_PI * angle), ib: 0.8 * $cos(TWO_PI * (angle - 1.0 / 3.0)),
-          ic: 0.8 * $cos(TWO_PI * (angle + 1.0 / 3.0)), k_np: 1.0, k_lim: 75674.0 / 131072.0, reserve: 0.1});
+          vnd: 0.05, vnq: -0.03, vbd: 0.03, vbq: -0.01, vgd: 0.9, damp_alpha: 0.01,
+          damp_beta: -0.02, theta: angle, ia: 0.8 * $cos(TWO_PI * angle),
+          ib: 0.8 * $cos(TWO_PI * (angle - 1.0 / 3.0)), ic: 0.8 * $cos(TWO_PI * (angle + 1.0 / 3.0)),
+          k_np: 1.0, k_lim: 75674.0 / 131072.0, reserve: 0.3});
     end
 
     // Clamp the offset on every tick inside the linear range
     for (int k = 0; k < 12; k++) begin
       angle = k / 12.0 + 0.021;
       cases.push_back('{name: $sformatf("zero_clamp_%0d", k), vp: 1.05, vn: 0.95, vpd: 1.0,
-                      vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0, damp_beta: 0.0,
-                      theta: angle, ia: 0.6 * $cos(TWO_PI * angle + 0.4),
+                      vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vgd: 1.0, damp_alpha: 0.0,
+                      damp_beta: 0.0, theta: angle, ia: 0.6 * $cos(TWO_PI * angle + 0.4),
                       ib: 0.6 * $cos(TWO_PI * (angle - 1.0 / 3.0) + 0.4),
                       ic: 0.6 * $cos(TWO_PI * (angle + 1.0 / 3.0) + 0.4), k_np: 3.5,
-                      k_lim: 75674.0 / 131072.0, reserve: 0.1});
+                      k_lim: 75674.0 / 131072.0, reserve: 0.3});
     end
 
     // Add the negative sequence and damping inside the range
     for (int k = 0; k < 6; k++) begin
       angle = k / 6.0 + 0.05;
       cases.push_back('{name: $sformatf("sequences_%0d", k), vp: 0.95, vn: 1.02, vpd: 0.6,
-                      vpq: -0.2, vnd: 0.15, vnq: 0.1, damp_alpha: 0.03, damp_beta: -0.04,
-                      theta: angle, ia: -0.3, ib: 0.4, ic: -0.1, k_np: 0.5,
-                      k_lim: 75674.0 / 131072.0, reserve: 0.1});
+                      vpq: -0.2, vnd: 0.15, vnq: 0.1, vbd: 0.1, vbq: 0.12, vgd: 0.6,
+                      damp_alpha: 0.03, damp_beta: -0.04, theta: angle, ia: -0.3, ib: 0.4,
+                      ic: -0.1, k_np: 0.5, k_lim: 75674.0 / 131072.0, reserve: 0.3});
     end
 
     // Set the limit above the linear range, so the carrier is the backstop
     for (int k = 0; k < 4; k++) begin
       angle = k / 4.0 + 0.03;
       cases.push_back('{name: $sformatf("backstop_%0d", k), vp: 0.9, vn: 0.9, vpd: 1.2,
-                      vpq: 0.0, vnd: 0.0, vnq: 0.0, damp_alpha: 0.0, damp_beta: 0.0,
-                      theta: angle, ia: 0.1, ib: 0.1, ic: -0.2, k_np: 0.0, k_lim: 0.75, reserve: 0.1});
+                      vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vgd: 1.2, damp_alpha: 0.0,
+                      damp_beta: 0.0, theta: angle, ia: 0.1, ib: 0.1, ic: -0.2, k_np: 0.0,
+                      k_lim: 0.75, reserve: 0.3});
     end
   endtask
 
   // Add one limit vector on a balanced link of 2 pu
-  task automatic add_limit(string name, real vpd, real vpq, real vnd, real vnq, real damp_alpha,
-                           real damp_beta, real theta, real reserve);
+  task automatic add_limit(string name, real vpd, real vpq, real vgd, real reserve, real theta,
+                           real vnd = 0.0, real vnq = 0.0, real vbd = 0.0, real vbq = 0.0,
+                           real damp_alpha = 0.0, real damp_beta = 0.0);
     cases.push_back('{name: name, vp: 1.0, vn: 1.0, vpd: vpd, vpq: vpq, vnd: vnd, vnq: vnq,
-                    damp_alpha: damp_alpha, damp_beta: damp_beta, theta: theta, ia: 0.3,
-                    ib: -0.1, ic: -0.2, k_np: 0.2, k_lim: 75674.0 / 131072.0, reserve: reserve});
+                    vbd: vbd, vbq: vbq, vgd: vgd, damp_alpha: damp_alpha, damp_beta: damp_beta,
+                    theta: theta, ia: 0.3, ib: -0.1, ic: -0.2, k_np: 0.2,
+                    k_lim: 75674.0 / 131072.0, reserve: reserve});
   endtask
 
   // Build the vectors of the limit
-  // VLIM is 1.1547 pu on this link, and the reserve is 0.1 pu unless a vector sets it.
+  // VLIM is 1.1547 pu on this link, so VLIM+ is 1.1547 pu when neither the
+  // base vector nor the damping term takes a share.
   task automatic add_limit_cases();
     real angle;
-    // Cut q by the d priority with the total at every 30 degrees
+    // Keep d as the floor and cut q, exporting and importing, with the total at every 30 degrees
     for (int k = 0; k < 12; k++) begin
       angle = k / 12.0 + 0.004;
-      add_limit($sformatf("qcut_%0d", k), 1.0, 0.7 - 1.4 * (k % 2), 0.0, 0.0, 0.0, 0.0, angle,
-                0.1);
+      add_limit($sformatf("qcut_%0d", k), 1.0, 0.7 - 1.4 * (k % 2), 1.05, 0.1, angle);
     end
 
-    // Bring d to VLIM+ and beyond, exporting and importing
-    add_limit("dlimit_at_0", 1.1546, 0.0, 0.0, 0.0, 0.0, 0.0, 0.1, 0.1);
-    add_limit("dlimit_at_1", -1.1546, 0.0, 0.0, 0.0, 0.0, 0.0, 0.6, 0.1);
-    add_limit("dlimit_beyond_0", 1.16, 0.0, 0.0, 0.0, 0.0, 0.0, 0.2, 0.1);
-    add_limit("dlimit_beyond_1", 1.5, 0.3, 0.0, 0.0, 0.0, 0.0, 0.3, 0.1);
-    add_limit("dlimit_beyond_2", -1.3, 0.05, 0.0, 0.0, 0.0, 0.0, 0.7, 0.1);
-    add_limit("dlimit_beyond_3", 1.3, -0.2, 0.0, 0.0, 0.0, 0.0, 0.8, 0.0);
+    // Take the floor from the grid voltage below d, with q cut and with d cut at the end
+    add_limit("grid_qcut_0", 1.1, 0.8, 0.95, 0.1, 0.12);
+    add_limit("grid_qcut_1", 1.1, -0.8, 0.95, 0.1, 0.37);
+    add_limit("grid_qcut_2", 1.25, 1.05, 0.6, 0.3, 0.62);
+    add_limit("grid_dcut_0", 1.1, 0.5, 0.95, 0.1, 0.21);
+    add_limit("grid_dcut_1", 1.15, -0.3, 0.95, 0.1, 0.71);
 
-    // Import q beyond and within the reserve with d beyond VLIM+
+    // Take the floor from the reserve root, importing q within and beyond the reserve
     for (int k = 0; k < 4; k++) begin
-      add_limit($sformatf("reserve_%0d", k), 1.3 + 0.05 * k, -0.3 + 0.08 * k, 0.0, 0.0, 0.0, 0.0,
-                0.25 * k + 0.05, 0.1 + 0.05 * k);
+      add_limit($sformatf("reserve_%0d", k), 1.3 + 0.05 * k, -0.3 + 0.08 * k, 1.2, 0.1 + 0.05 * k,
+                0.25 * k + 0.05);
     end
-    add_limit("reserve_inside_0", 1.3, -0.05, 0.0, 0.0, 0.0, 0.0, 0.4, 0.1);
-    add_limit("reserve_inside_1", -1.25, -0.08, 0.0, 0.0, 0.0, 0.0, 0.9, 0.1);
+    add_limit("reserve_4", 1.3, -0.6, 1.25, 0.3, 0.43);
 
-    // Import q beyond the reserve with d inside, so q is cut above the reserve
-    add_limit("qcut_import_0", 0.9, -0.9, 0.0, 0.0, 0.0, 0.0, 0.15, 0.1);
-    add_limit("qcut_import_1", 0.3, -1.4, 0.0, 0.0, 0.0, 0.0, 0.55, 0.1);
+    // Import q beyond the reserve with d as the floor, so q is cut above the reserve
+    add_limit("qcut_import_0", 1.1, -0.8, 1.2, 0.3, 0.15);
+    add_limit("qcut_import_1", 0.3, -1.4, 1.0, 0.3, 0.55);
+
+    // Ask for d beyond VLIM+ with no q, at VLIM+ inside the range, and with q cut to zero
+    add_limit("dlimit_at_0", 1.1546, 0.0, 1.2, 0.3, 0.1);
+    add_limit("dlimit_at_1", -1.1546, 0.0, 1.2, 0.3, 0.6);
+    add_limit("dlimit_beyond_0", 1.16, 0.0, 1.2, 0.3, 0.2);
+    add_limit("dlimit_qcut_0", 1.5, 0.3, 1.2, 0.3, 0.3);
+    add_limit("reserve_off_0", 1.3, -0.2, 1.2, -0.1, 0.8);
+    add_limit("reserve_off_1", 1.3, -0.2, 1.2, 0.0, 0.85);
+
+    // Ask for a negative d, and meet a negative grid voltage
+    add_limit("dneg_0", -1.3, 0.05, 1.0, 0.3, 0.7);
+    add_limit("dneg_1", -1.25, -0.08, 1.0, 0.3, 0.9);
+    add_limit("dneg_qcut_0", -0.9, 1.3, 1.0, 0.3, 0.45);
+    add_limit("grid_neg_0", 0.8, 0.9, -0.2, 0.3, 0.33);
+    add_limit("grid_neg_1", 0.9, 1.0, -0.05, 0.3, 0.58);
 
     // Serve both sequences and the damping term before the positive sequence
     for (int k = 0; k < 6; k++) begin
       angle = k / 6.0 + 0.02;
-      add_limit($sformatf("%s_%0d", (k % 2) ? "both_import" : "both", k), 1.0,
-                0.4 - 0.8 * (k % 2), 0.3, 0.2, 0.05, -0.03, angle, 0.1);
+      add_limit($sformatf("%s_%0d", (k % 2) ? "both_import" : "both", k), 1.0, 0.4 - 0.8 * (k % 2),
+                0.95, 0.1, angle, 0.3, 0.2, 0.2, 0.1, 0.05, -0.03);
     end
 
     // Leave no share for the positive sequence, so the radial backstop acts
     for (int k = 0; k < 4; k++) begin
       angle = k / 4.0 + 0.01;
-      add_limit($sformatf("zero_%0d", k), 0.5, 0.2, 0.9, 0.8, 0.02, 0.01, angle, 0.1);
+      add_limit($sformatf("zero_%0d", k), 0.5, 0.2, 1.0, 0.1, angle, 0.9, 0.8, 0.9, 0.8, 0.02, 0.01);
     end
+
+    // Take a base vector well below the reference, so the proportional part can reach the backstop
     for (int k = 0; k < 6; k++) begin
       angle = k / 6.0 + 0.07;
-      add_limit($sformatf("backstop_neg_%0d", k), 0.2, -0.1, 1.0, 0.0, 0.2, 0.0, angle, 0.1);
+      add_limit($sformatf("backstop_neg_%0d", k), 0.2, -0.1, 1.0, 0.1, angle, 1.0, 0.0, 0.6, 0.0,
+                0.2, 0.0);
     end
   endtask
 
@@ -261,6 +287,10 @@ module tb_mod;
     cc_exp.vref_pq = to_q(c.vpq);
     cc_exp.vref_nd = to_q(c.vnd);
     cc_exp.vref_nq = to_q(c.vnq);
+    cc_exp.vbase_nd = to_q(c.vbd);
+    cc_exp.vbase_nq = to_q(c.vbq);
+    sync_exp.vp_d = to_q(c.vgd);
+    sync_exp.vp_dq_valid = 1'b1;
     cc_exp.damp_alpha = to_q(c.damp_alpha);
     cc_exp.damp_beta = to_q(c.damp_beta);
     cc_exp.vref_p_valid = 1'b1;
@@ -375,10 +405,11 @@ module tb_mod;
       run_tick();
       run_tick();
       if (!mod_exp.limit_cur_valid) fail("applied limit not valid");
-      $fdisplay(log_fd, "V %s %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f", cases[n].name,
+      $fdisplay(log_fd, "V %s %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f", cases[n].name,
                 cases[n].vp, cases[n].vn, cases[n].vpd, cases[n].vpq, cases[n].vnd, cases[n].vnq,
                 cases[n].damp_alpha, cases[n].damp_beta, cases[n].theta, cases[n].ia, cases[n].ib,
-                cases[n].ic, cases[n].k_np, cases[n].k_lim, cases[n].reserve);
+                cases[n].ic, cases[n].k_np, cases[n].k_lim, cases[n].reserve, cases[n].vbd,
+                cases[n].vbq, cases[n].vgd);
       $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h %08h %08h %0d %0d", seen_shadow.cmp[0],
                 seen_shadow.cmp[1], seen_shadow.cmp[2], seen_shadow.upper, seen_sat,
                 mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags, mod_exp.dv_d_cur,
@@ -387,8 +418,9 @@ module tb_mod;
               32'(frame.raw[CH_VN]), 32'(frame.raw[CH_ICA]), 32'(frame.raw[CH_ICB]),
               32'(frame.raw[CH_ICC]), frame.norm.mant, frame.norm.shift, trig_word(
               sync_exp.sin_mod_cur), trig_word(sync_exp.cos_mod_cur));
-      $fwrite(log_fd, " %08h %08h %08h %08h %08h %08h", cc_exp.vref_pd, cc_exp.vref_pq,
-              cc_exp.vref_nd, cc_exp.vref_nq, cc_exp.damp_alpha, cc_exp.damp_beta);
+      $fwrite(log_fd, " %08h %08h %08h %08h %08h %08h %08h %08h %08h", cc_exp.vref_pd,
+              cc_exp.vref_pq, cc_exp.vref_nd, cc_exp.vref_nq, cc_exp.damp_alpha, cc_exp.damp_beta,
+              cc_exp.vbase_nd, cc_exp.vbase_nq, sync_exp.vp_d);
       $fwrite(log_fd, " %0d", t_half);
       for (int w = 0; w < int'(MOD_BANK_WORDS); w++) $fwrite(log_fd, " %08h", coef_words(w));
       $fwrite(log_fd, "\nR %02h", seen_flags);

@@ -20,27 +20,58 @@ MARGIN = 1.0 - 2.0 ** -14
 FLAG_MARGIN = 1e-4
 Q_ONE = float(1 << 20)
 
-# what every class of vector must show
+# what every class of vector must show: flags, the outcome of the limit and
+# where the floor of d came from
 CLASS_RULES = {
     "sector": {"limit": 0, "sat": 0, "branch": "none"},
-    "overmod": {"limit": 1, "sat": 0, "branch": "d_clamp"},
+    "overmod": {"limit": 1, "sat": 0, "branch": "q_cut"},
     "zero_clamp": {"limit": 0, "sat": 0, "zclamp": 1, "branch": "none"},
     "sequences": {"limit": 0, "sat": 0, "branch": "none"},
     "backstop": {"limit": 1, "sat": 1, "branch": "none"},
-    "qcut": {"limit": 1, "sat": 0, "branch": "q_cut"},
+    "qcut": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "d"},
+    "grid_qcut": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "grid"},
+    "grid_dcut": {"limit": 1, "sat": 0, "branch": "d_cut", "source": "grid"},
+    "reserve": {"limit": 1, "sat": 0, "branch": "reserve", "source": "reserve"},
+    "qcut_import": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "d"},
     "dlimit_at": {"limit": 0, "sat": 0, "branch": "none"},
-    "dlimit_beyond": {"limit": 1, "sat": 0, "branch": "d_clamp"},
-    "reserve": {"limit": 1, "sat": 0, "branch": "reserve"},
-    "reserve_inside": {"limit": 1, "sat": 0, "branch": "reserve"},
-    "qcut_import": {"limit": 1, "sat": 0, "branch": "q_cut"},
-    "both": {"limit": 1, "sat": 0, "branch": "d_clamp"},
-    "both_import": {"limit": 1, "sat": 0, "branch": "reserve"},
+    "dlimit_beyond": {"limit": 1, "sat": 0, "branch": "d_cut"},
+    "dlimit_qcut": {"limit": 1, "sat": 0, "branch": "q_cut"},
+    "reserve_off": {"limit": 1, "sat": 0, "branch": "q_cut"},
+    "dneg": {"limit": 1, "sat": 0, "branch": "d_cut", "source": "d"},
+    "dneg_qcut": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "d"},
+    "grid_neg": {"limit": 1, "sat": 0, "branch": "d_cut", "source": "grid"},
+    "both": {"limit": 1, "sat": 0, "branch": "q_cut"},
+    "both_import": {"limit": 1, "sat": 0, "branch": "reserve", "source": "reserve"},
     "zero": {"limit": 1, "branch": "zero"},
-    "backstop_neg": {"limit": 1, "branch": "zero"},
+    "backstop_neg": {"branch": "none"},
 }
 
-# branches that the vectors of one run must reach together
-BRANCHES = ("none", "q_cut", "reserve", "d_clamp", "zero", "backstop", "cmp")
+# outcomes and floor sources that the vectors of one run must reach together
+BRANCHES = ("none", "q_cut", "reserve", "d_cut", "zero", "backstop", "cmp")
+SOURCES = ("d", "grid", "reserve")
+
+
+def positive_limit(d, q, grid, limit, reserve):
+    """Float limit of the positive vector inside VLIM+: (d, q, floor source, margins)."""
+    q_keep = min(-q, reserve, limit) if q < 0 and reserve >= 0 else 0.0
+    keep = math.sqrt(max(0.0, limit ** 2 - q_keep ** 2))
+    terms = {"d": max(d, 0.0), "grid": max(grid, 0.0), "reserve": keep}
+    floor = min(terms.values())
+    if q_keep > 0 and keep < min(terms["d"], terms["grid"]):
+        source = "reserve"
+    else:
+        source = "grid" if terms["grid"] < terms["d"] else "d"
+    q_max = math.sqrt(max(0.0, limit ** 2 - floor ** 2))
+    q_lim = math.copysign(min(abs(q), q_max), q)
+    d_max = max(math.sqrt(max(0.0, limit ** 2 - q_lim ** 2)), floor)
+    d_lim = max(-d_max, min(d_max, d))
+
+    # distances from the decisions, leaving out a d that is its own floor
+    ordered = sorted(terms.values())
+    margins = [abs(abs(q) - q_max), ordered[1] - ordered[0]]
+    if not (source == "d" and d >= 0):
+        margins.append(abs(abs(d) - d_max))
+    return d_lim, q_lim, source, abs(q) > q_max, abs(d) > d_max, margins
 
 
 def expect(case, t_half):
@@ -51,27 +82,24 @@ def expect(case, t_half):
     vlim = case["k_lim"] * (vp + vn)
     d, q = case["vpd"], case["vpq"]
 
-    # share of the positive sequence
+    # share of the positive sequence, without the proportional part of v-
     damp_a, damp_b = abs(case["damp_alpha"]), abs(case["damp_beta"])
     damp_bound = max(damp_a, damp_b) + min(damp_a, damp_b) / 2
-    limit = max(0.0, vlim - math.hypot(case["vnd"], case["vnq"]) - damp_bound)
-    q_res = min(-q, case["reserve"], limit) if q < 0 and case["reserve"] >= 0 else 0.0
+    limit = max(0.0, vlim - math.hypot(case["vbd"], case["vbq"]) - damp_bound)
 
-    # d priority with the import reserve
-    d_max = math.sqrt(max(0.0, limit ** 2 - q_res ** 2))
-    margins = [abs(abs(d) - d_max)]
-    if abs(d) > d_max:
-        d_lim = math.copysign(d_max, d)
-        q_lim = max(-q_res, min(q_res, q))
-        branch = "reserve" if q_res > 0 else "d_clamp"
-        margins.append(q_res if q_res > 0 else 1.0)
-    else:
-        q_max = math.sqrt(max(0.0, limit ** 2 - d ** 2))
-        margins.append(abs(abs(q) - q_max))
-        d_lim, q_lim = d, max(-q_max, min(q_max, q))
-        branch = "q_cut" if abs(q) > q_max else "none"
+    # d up to the grid voltage, then q, then the rest of d
+    d_lim, q_lim, source, q_cut, d_cut, margins = positive_limit(
+        d, q, case["vgd"], limit, case["reserve"])
     if limit == 0.0:
         branch = "zero"
+    elif source == "reserve":
+        branch = "reserve"
+    elif q_cut:
+        branch = "q_cut"
+    elif d_cut:
+        branch = "d_cut"
+    else:
+        branch = "none"
 
     # total vector and the radial backstop
     alpha = d_lim * c - q_lim * s + case["vnd"] * c + case["vnq"] * s + case["damp_alpha"]
@@ -103,11 +131,11 @@ def expect(case, t_half):
     v0 = z_high if v0 > z_high else z_low if v0 < z_low else v0
 
     # compare values and levels
-    vector_limit = branch in ("q_cut", "reserve", "d_clamp") or backstop or (
-        branch == "zero" and (d != 0 or q != 0))
+    vector_limit = q_cut or d_cut or backstop
     result = {"limit": int(vector_limit), "zclamp": int(zclamp), "cmp": [], "upper": [],
               "phase": [], "sat": 0, "requested": phases, "margin": min(margins),
-              "branch": branch, "backstop": int(backstop), "dv": (dv_d, dv_q)}
+              "branch": branch, "source": source, "backstop": int(backstop),
+              "dv": (dv_d, dv_q)}
     for v in phases:
         phase = v + v0
         duty = phase / vp if phase >= 0 else -phase / vn
@@ -121,6 +149,7 @@ def expect(case, t_half):
     return result
 
 
+
 class Stub:
     """The parts of imb_ctrl that imb_mod reads, driven from one logged vector."""
 
@@ -130,6 +159,10 @@ class Stub:
     class Sync:
         cos_mod_cur = 0
         sin_mod_cur = 0
+        grid_d = 0
+
+        def vp_d(self):
+            return self.grid_d
 
     def __init__(self):
         self.reg_counts = pkg.register_counts()
@@ -146,18 +179,22 @@ class Inputs:
         mant, shift = words[5], words[6]
         self.norm = (shift << 27) | (mant << 9) | 256
         self.sin, self.cos = to_signed(words[7], 18), to_signed(words[8], 18)
-        self.cc = [to_signed(word, 32) for word in words[9:15]]
-        self.t_half = words[15]
+        self.cc = [to_signed(word, 32) for word in words[9:17]]
+        self.grid_d = to_signed(words[17], 32)
+        self.t_half = words[18]
         self.run = 1
-        self.banks = {"mod": words[16:]}
+        self.banks = {"mod": words[19:]}
 
 
 def run_model(stub, unit, inputs):
     """One tick of imb_mod. Returns the registers and flags at the shadow request and at done."""
     stub.cordic.reset()
     stub.sync.cos_mod_cur, stub.sync.sin_mod_cur = inputs.cos, inputs.sin
+    stub.sync.grid_d = inputs.grid_d
     regs = stub.cc.regs
-    regs[30], regs[31], regs[32], regs[33], regs[21], regs[22] = inputs.cc
+    vbase_d, vbase_q = unit.VBASE_N
+    (regs[30], regs[31], regs[32], regs[33], regs[21], regs[22], regs[vbase_d],
+     regs[vbase_q]) = inputs.cc
     unit.start(inputs)
     engine = unit.engine
     done = engine.done_clock()
@@ -185,6 +222,8 @@ def main():
     try:
         stub = Stub()
         unit = ModUnit(stub)
+        # the stub keeps the base vector apart from the reference of imb_cc
+        unit.VBASE_N = (62, 63)
     except (TableError, pkg.PackageError, OSError) as error:
         print(f"model cannot be built: {error}")
         return 1
@@ -196,6 +235,7 @@ def main():
     worst_line = 0.0
     worst_dv = 0.0
     branches = dict.fromkeys(BRANCHES, 0)
+    sources = dict.fromkeys(SOURCES, 0)
 
     def error(text):
         nonlocal errors
@@ -215,7 +255,8 @@ def main():
                 t_half = int(parts[1])
             elif parts[0] == "V":
                 names = ("vp", "vn", "vpd", "vpq", "vnd", "vnq", "damp_alpha", "damp_beta",
-                         "theta", "ia", "ib", "ic", "k_np", "k_lim", "reserve")
+                         "theta", "ia", "ib", "ic", "k_np", "k_lim", "reserve", "vbd", "vbq",
+                         "vgd")
                 case = dict(zip(names, map(float, parts[2:])))
                 case["name"] = parts[1]
             elif parts[0] == "S":
@@ -257,12 +298,14 @@ def main():
                 rules = CLASS_RULES[name.rstrip("_0123456789")]
                 seen_flags = {"limit": limit_seen, "sat": sat_seen, "zclamp": zclamp_seen}
                 for key, value in rules.items():
-                    if key == "branch":
-                        if want["branch"] != value:
-                            error(f"{name}: float branch {want['branch']}, the class needs {value}")
+                    if key in ("branch", "source"):
+                        if want[key] != value:
+                            error(f"{name}: float {key} {want[key]}, the class needs {value}")
                     elif seen_flags[key] != value:
                         error(f"{name}: {key} {seen_flags[key]}, the vector class needs {value}")
                 branches[want["branch"]] += 1
+                if want["branch"] != "none":
+                    sources[want["source"]] += 1
                 branches["backstop"] += backstop_seen
                 branches["cmp"] += sat_seen
 
@@ -278,7 +321,7 @@ def main():
                             error(f"{name}: line voltage {p}{q} off by {deviation:.5f} pu")
                 shadow_flags = flags_seen
             elif parts[0] == "I":
-                inputs = Inputs([int(word, 10 if index == 15 else 16)
+                inputs = Inputs([int(word, 10 if index == 18 else 16)
                                  for index, word in enumerate(parts[1:])])
                 expected = run_model(stub, unit, inputs)
             elif parts[0] in ("R", "D"):
@@ -314,9 +357,14 @@ def main():
     print(f"worst compare difference {worst_cmp} clocks, worst line-voltage error {worst_line:.6f} pu")
     print(f"worst difference fed back to imb_cc {worst_dv:.2e} pu (bound {DV_TOLERANCE:g})")
     print("limit outcomes: " + ", ".join(f"{name} {count}" for name, count in branches.items()))
+    print("floor sources of the limited vectors: "
+          + ", ".join(f"{name} {count}" for name, count in sources.items()))
     for name, count in branches.items():
         if not count:
             error(f"no vector reached the outcome {name}")
+    for name, count in sources.items():
+        if not count:
+            error(f"no limited vector took its floor from {name}")
     if exact != vectors:
         error(f"{vectors - exact} vectors differ from the integer model")
     print(f"{errors} errors, wall time {time.time() - started:.1f} s")
