@@ -861,10 +861,12 @@ request.
 Verification
 ------------
 
-The unit test (``make test-mod``) drives imb_mod and imb_cordic with 118
+The unit test (``make test-mod``) drives imb_mod and imb_cordic with 127
 directed vectors, once from reset and once more with a reset in the middle
 of a tick before every seventh vector and a frame strobe in the first clock
-after it. Every vector is checked in two ways:
+after it. The testbench drives the base vector (``vbase_nd``, ``vbase_nq``)
+apart from the negative-sequence reference, and the grid voltage ``vp_d`` of
+imb_sync, for every vector. Every vector is checked in two ways:
 
 * Against the integer model of this page (``ModUnit`` in the reference
   model): the register file and the flags at the shadow request and at
@@ -875,19 +877,29 @@ after it. Every vector is checked in two ways:
   of the larger half-link of the limited reference, the differences fed back
   to imb_cc within 2e-4 pu, and the limit, backstop and compare-saturation
   flags equal to the float ones wherever the float model is more than 1e-4
-  pu from a decision.
+  pu from a decision. Each class of vector also names the outcome of the
+  limit and the source of the floor that the float model must show.
 
 The vectors cover the sector boundaries every 30 degrees on a balanced link,
 overmodulation on a sagging and unbalanced link (Vp = 0.80, Vn = 0.70), the
 zero-sequence clamp case above, both sequences with damping inside the
 range, and a ``K_LIM`` of 0.75 that leaves the carrier as the backstop. The
-limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu): q cut by the d
-priority with the total at every 30 degrees, d at and beyond VLIM+ with
-exporting and importing q, importing q beyond and within the reserve, an
-importing q that is cut above the reserve, both sequences and the damping
-term at the limit, and a negative sequence that leaves no share to the
-positive sequence, so that the radial backstop acts. Every outcome of the
-limit table must be reached.
+limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu):
+
+* the floor from d with q cut, exporting and importing, with the total at
+  every 30 degrees,
+* the floor from the grid voltage with q cut and with d cut at the end,
+* the floor from the reserve root, importing within and beyond the reserve,
+* an importing q cut above the reserve because d is its own floor,
+* d at and beyond VLIM+ with no q, and a reserve of 0 or below,
+* a negative d, and a negative grid voltage,
+* both sequences and the damping term at the limit, with the base vector
+  smaller than the reference,
+* a base vector that leaves no share to the positive sequence, and one well
+  below its reference, so that the radial backstop acts.
+
+Every outcome of the limit table and every source of the floor must be
+reached.
 
 The control-datapath harness (``make test-ctrl_random``) compares three runs
 of 1,500 random ticks with the integer model and counts each outcome of the

@@ -54,6 +54,6 @@ as zero.
    * - 0x18
      - ``RESERVE``
      - 31:0
-     - 0x0001_999A
+     - 0x0004_CCCD
      - Q12.20
-     - Import q that the vector limit keeps before d (0.1 pu). A negative value acts as 0
+     - Import q that the vector limit keeps before d (0.3 pu). A negative value acts as 0

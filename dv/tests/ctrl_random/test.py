@@ -34,9 +34,8 @@ CASES = PHASES + ("outer ticks", "|V+| below 0.9 pu", "|V-| above 0.05 pu",
                   "unbalanced and limited", "limit applied",
                   "limit released with a reversed error", "host references",
                   "outer references")
-LIMITS = ("limit none", "limit d priority cuts q", "limit import reserve cuts d",
-          "limit d clamped at VLIM+", "limit VLIM+ zero", "limit radial backstop",
-          "limit compare backstop")
+LIMITS = ("limit none", "limit q cut", "limit reserve kept", "limit d cut at the end",
+          "limit VLIM+ zero", "limit radial backstop", "limit compare backstop")
 CASES += LIMITS
 
 
@@ -44,11 +43,12 @@ def limit_outcomes(model, out):
     """Outcomes of the vector limit of imb_mod in this tick, as its cover properties count them."""
     flags = [(out.flags["mod"] >> bit) & 1 for bit in range(8)]
     zero = out.regs["mod"][15] == 0
-    reserve = model.mod.q_res() != 0
+    reserve = model.mod.floor_source == "reserve"
     cmp_sat = flags[3] or flags[4] or flags[5]
     vector = flags[0] or flags[6] or flags[7]
-    return dict(zip(LIMITS, (not vector and not cmp_sat and not zero, not flags[6] and flags[7],
-                             flags[6] and reserve, flags[6] and not reserve and not zero, zero,
+    return dict(zip(LIMITS, (not vector and not cmp_sat and not zero,
+                             flags[7] and not reserve and not zero, reserve and not zero,
+                             flags[6] and not flags[7] and not reserve and not zero, zero,
                              flags[0], cmp_sat)))
 
 
