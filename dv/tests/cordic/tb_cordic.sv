@@ -4,7 +4,7 @@ module tb_cordic;
   import imb_pkg::*;
   import imb_sched_pkg::*;
 
-  localparam int unsigned TICK_CLOCKS = 320;
+  localparam int unsigned TICK_CLOCKS = 360;
   localparam int unsigned WATCHDOG_CLOCKS = 2_000_000;
   localparam q_t Q_MAX = 32'sh7fff_ffff;
   localparam q_t Q_MIN = -32'sh8000_0000;
