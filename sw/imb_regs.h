@@ -1198,7 +1198,7 @@
 #define IMB_MOD_BANK5_RESET                      0x00004000u
 #define IMB_MOD_BANK5_WMASK                      0x0003FFFFu
 #define IMB_MOD_BANK6                            0x718u
-#define IMB_MOD_BANK6_RESET                      0x0001999Au
+#define IMB_MOD_BANK6_RESET                      0x0004CCCDu
 #define IMB_MOD_BANK6_WMASK                      0xFFFFFFFFu
 
 /* mod bank words by name */
@@ -1215,7 +1215,7 @@
 #define IMB_MOD_COEF_RESERVE_SHIFT               0u
 #define IMB_MOD_COEF_RESERVE_WIDTH               32u
 #define IMB_MOD_COEF_RESERVE_MASK                0xFFFFFFFFu
-#define IMB_MOD_COEF_RESERVE_RESET               0x0001999Au
+#define IMB_MOD_COEF_RESERVE_RESET               0x0004CCCDu
 #define IMB_MOD_COEF_K_NP_ADDR                   0x714u
 #define IMB_MOD_COEF_K_NP_SHIFT                  0u
 #define IMB_MOD_COEF_K_NP_WIDTH                  32u
