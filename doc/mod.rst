@@ -905,4 +905,8 @@ The control-datapath harness (``make test-ctrl_random``) compares three runs
 of 1,500 random ticks with the integer model and counts each outcome of the
 limit over the matched ticks. Every 250 frames it lowers the link for 24
 frames to 0.45, 0.75 or 0.95 pu per half, and a run fails when an outcome
-is never reached.
+is never reached. imb_cc exports a copy of its negative-sequence reference
+as the base vector, so the harness forces the base vector to the
+negative-sequence integrators of imb_cc (``xd-``, ``xq-``) and the model
+reads the same registers. The share of VLIM is then taken from a vector that
+differs from the one that is applied.

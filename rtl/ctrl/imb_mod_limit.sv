@@ -170,7 +170,7 @@ module imb_mod_limit
   // Bound q by the second root and d by the third, never below the floor
   always_comb begin
     floor_reg = positive(i_floor);
-    o_q_mag = q_t'({1'b0, smaller(magnitude(i_vref_q), root_mag)});
+    o_q_mag   = q_t'({1'b0, smaller(magnitude(i_vref_q), root_mag)});
     o_d_bound = q_t'({1'b0, (root_mag > floor_reg) ? root_mag : floor_reg});
   end
 
