@@ -636,7 +636,13 @@ until the next start. The ``ROOT`` input of the engine is that result,
 limited to ``max(r15, 0)``, because the rounding of the radicand can carry a
 root a few LSBs above a small VLIM+. ``FLOOR``, ``Q_MAG`` and ``D_BOUND``
 are formed from the same limited result. Every radicand is r16, and each
-root starts in the clock after the step that writes it.
+root starts in the clock after the step that writes it. To keep the
+comparisons short in front of the engine, ``imb_mod_limit`` registers
+``DAMP_BOUND``, ``Q_RES``, ``|vref_pq|`` and the smaller of
+``max(vref_pd, 0)`` and ``max(vp_d, 0)`` one clock ahead. Their inputs hold
+still from the exports of imb_cc and imb_sync (and from step 183 for VLIM+)
+to the end of the tick, so the registered values equal those of the read
+clock.
 
 .. list-table::
    :header-rows: 1

@@ -72,6 +72,7 @@ module imb_mod_limit
   mag_t             damp_high;
   mag_t             damp_low;
   logic [MAG_W : 0] damp_sum;
+  q_t               damp_bound_r;
 
   always_comb begin
     damp_a = magnitude(i_damp_alpha);
@@ -79,24 +80,65 @@ module imb_mod_limit
     damp_high = (damp_a >= damp_b) ? damp_a : damp_b;
     damp_low = (damp_a >= damp_b) ? damp_b : damp_a;
     damp_sum = {1'b0, damp_high} + ((MAG_W + 1)'(damp_low) + 1'b1 >> 1);
-    o_damp_bound = damp_sum[MAG_W] ? q_t'({1'b0, MAG_MAX}) : q_t'({1'b0, damp_sum[MAG_W-1:0]});
   end
 
-  // Pick the reserved import
+  // Register the bound, because the damping term holds still from its export
+  // to the end of the tick.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      damp_bound_r <= '0;
+    end else begin
+      damp_bound_r <= damp_sum[MAG_W] ? q_t'({1'b0, MAG_MAX}) : q_t'({1'b0, damp_sum[MAG_W-1:0]});
+    end
+  end
+
+  assign o_damp_bound = damp_bound_r;
+
+  // Pick the reserved import and the terms of the floor
   mag_t limit_mag;
+  mag_t q_mag;
   mag_t q_res;
-  logic q_res_on;
+  mag_t d_pos;
+  mag_t grid_pos;
 
   always_comb begin
     limit_mag = positive(i_vlim_pos);
+    q_mag = magnitude(i_vref_q);
     q_res = '0;
     if (i_vref_q[Q_W-1] && !i_reserve[Q_W-1]) begin
-      q_res = smaller(smaller(magnitude(i_vref_q), i_reserve[MAG_W-1:0]), limit_mag);
+      q_res = smaller(smaller(q_mag, i_reserve[MAG_W-1:0]), limit_mag);
     end
-    o_q_res = q_t'({1'b0, q_res});
-    q_res_on = (q_res != '0);
+    d_pos = positive(i_vref_d);
+    grid_pos = positive(i_grid_d);
     o_sum = floor_q15(i_sum);
   end
+
+  // Register them to keep the comparisons out of the path into the engine.
+  // Their inputs hold still for many clocks before every read, so the
+  // registered value equals the one of the read clock.
+  mag_t q_mag_r;
+  mag_t q_res_r;
+  logic q_res_on_r;
+  mag_t floor_low_r;
+  logic grid_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_mag_r <= '0;
+      q_res_r <= '0;
+      q_res_on_r <= 1'b0;
+      floor_low_r <= '0;
+      grid_low_r <= 1'b0;
+    end else begin
+      q_mag_r <= q_mag;
+      q_res_r <= q_res;
+      q_res_on_r <= (q_res != '0);
+      floor_low_r <= smaller(d_pos, grid_pos);
+      grid_low_r <= (grid_pos < d_pos);
+    end
+  end
+
+  assign o_q_res = q_t'({1'b0, q_res_r});
 
   // Take the square root of the radicand followed by 20 zero bits
   // One result bit per clock: bring down the next bit pair and try 4 root + 1.
@@ -149,28 +191,20 @@ module imb_mod_limit
   assign o_root_busy = (count_r != '0);
 
   // Keep d up to the grid voltage and the reserve bound
-  mag_t d_pos;
-  mag_t grid_pos;
   mag_t keep_bound;
-  mag_t floor_low;
-  mag_t floor_mag;
   mag_t floor_reg;
 
   always_comb begin
-    d_pos = positive(i_vref_d);
-    grid_pos = positive(i_grid_d);
-    keep_bound = q_res_on ? root_mag : limit_mag;
-    floor_low = smaller(d_pos, grid_pos);
-    floor_mag = smaller(floor_low, keep_bound);
-    o_floor = q_t'({1'b0, floor_mag});
-    o_floor_reserve = q_res_on && (keep_bound < floor_low);
-    o_floor_grid = !o_floor_reserve && (grid_pos < d_pos);
+    keep_bound = q_res_on_r ? root_mag : limit_mag;
+    o_floor = q_t'({1'b0, smaller(floor_low_r, keep_bound)});
+    o_floor_reserve = q_res_on_r && (keep_bound < floor_low_r);
+    o_floor_grid = !o_floor_reserve && grid_low_r;
   end
 
   // Bound q by the second root and d by the third, never below the floor
   always_comb begin
     floor_reg = positive(i_floor);
-    o_q_mag   = q_t'({1'b0, smaller(magnitude(i_vref_q), root_mag)});
+    o_q_mag   = q_t'({1'b0, smaller(q_mag_r, root_mag)});
     o_d_bound = q_t'({1'b0, (root_mag > floor_reg) ? root_mag : floor_reg});
   end
 
