@@ -8,7 +8,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 from imb_model.compare import ErrorBound, Mismatch, check_latency, compare_ticks  # noqa: E402
-from imb_model.ctrl import CtrlModel  # noqa: E402
+from imb_model.ctrl import CtrlModel, ModUnit  # noqa: E402
 from imb_model.engine import to_signed  # noqa: E402
 from imb_model.current import CcCheck  # noqa: E402
 from imb_model.outer import OuterCheck  # noqa: E402
@@ -34,9 +34,8 @@ CASES = PHASES + ("outer ticks", "|V+| below 0.9 pu", "|V-| above 0.05 pu",
                   "unbalanced and limited", "limit applied",
                   "limit released with a reversed error", "host references",
                   "outer references")
-LIMITS = ("limit none", "limit d priority cuts q", "limit import reserve cuts d",
-          "limit d clamped at VLIM+", "limit VLIM+ zero", "limit radial backstop",
-          "limit compare backstop")
+LIMITS = ("limit none", "limit q cut", "limit reserve kept", "limit d cut at the end",
+          "limit VLIM+ zero", "limit radial backstop", "limit compare backstop")
 CASES += LIMITS
 
 
@@ -44,11 +43,12 @@ def limit_outcomes(model, out):
     """Outcomes of the vector limit of imb_mod in this tick, as its cover properties count them."""
     flags = [(out.flags["mod"] >> bit) & 1 for bit in range(8)]
     zero = out.regs["mod"][15] == 0
-    reserve = model.mod.q_res() != 0
+    reserve = model.mod.floor_source == "reserve"
     cmp_sat = flags[3] or flags[4] or flags[5]
     vector = flags[0] or flags[6] or flags[7]
-    return dict(zip(LIMITS, (not vector and not cmp_sat and not zero, not flags[6] and flags[7],
-                             flags[6] and reserve, flags[6] and not reserve and not zero, zero,
+    return dict(zip(LIMITS, (not vector and not cmp_sat and not zero,
+                             flags[7] and not reserve and not zero, reserve and not zero,
+                             flags[6] and not flags[7] and not reserve and not zero, zero,
                              flags[0], cmp_sat)))
 
 
@@ -113,6 +113,10 @@ outer_check = OuterCheck()
 cc_check = CcCheck()
 transitions = {}
 started = time.time()
+
+# read the base vector where the harness forces it, the negative-sequence
+# integrators xd- and xq- of imb_cc
+ModUnit.VBASE_N = (41, 27)
 
 # build the model from the specifications
 try:
