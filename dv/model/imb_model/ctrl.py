@@ -264,8 +264,8 @@ class ModUnit(Unit):
     RESERVE_WORD = 6
     FLOOR_STEP = 226
 
-    # cc registers exported as vbase_nd and vbase_nq (imb_cc copies its negative reference)
-    VBASE_N = (32, 33)
+    # cc registers exported as vbase_nd and vbase_nq, from doc/cc.rst
+    VBASE_N = (12, 13)
 
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.mod_table(), [0] * ctrl.reg_counts["mod"], exact)

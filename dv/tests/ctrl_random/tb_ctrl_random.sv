@@ -163,15 +163,6 @@ module tb_ctrl_random;
       .i_shadow_load(shadow_wr)
   );
 
-  // Feed the limit of imb_mod a negative-sequence base vector that is not the
-  // negative reference. imb_cc exports a copy of its reference there, so the
-  // harness puts the negative-sequence integrators of imb_cc in its place,
-  // and the model reads the same two registers.
-  initial begin
-    force u_ctrl.o_cc_exp.vbase_nd = u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_N];
-    force u_ctrl.o_cc_exp.vbase_nq = u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_N];
-  end
-
   // Log the sync flags beside the register file. The shared logger has no
   // record for them, so this harness adds a Y record to the same file.
   always @(posedge clk) begin

@@ -8,7 +8,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 from imb_model.compare import ErrorBound, Mismatch, check_latency, compare_ticks  # noqa: E402
-from imb_model.ctrl import CtrlModel, ModUnit  # noqa: E402
+from imb_model.ctrl import CtrlModel  # noqa: E402
 from imb_model.engine import to_signed  # noqa: E402
 from imb_model.current import CcCheck  # noqa: E402
 from imb_model.outer import OuterCheck  # noqa: E402
@@ -113,10 +113,6 @@ outer_check = OuterCheck()
 cc_check = CcCheck()
 transitions = {}
 started = time.time()
-
-# read the base vector where the harness forces it, the negative-sequence
-# integrators xd- and xq- of imb_cc
-ModUnit.VBASE_N = (41, 27)
 
 # build the model from the specifications
 try:
