@@ -124,6 +124,7 @@ def reset_bank(pkg=PKG):
     cc = word_list((pkg / "imb_reg_cc.svh").read_text(), "CC_BANK_RESET")
     sync = sync_words((pkg / "imb_reg_sync.svh").read_text())
     outer_text = (pkg / "imb_reg_outer.svh").read_text()
+    mod = word_list((pkg / "imb_reg_mod.svh").read_text(), "MOD_BANK_RESET")
 
     def coef(word):
         return signed18(word) / 2.0**14
@@ -133,6 +134,7 @@ def reset_bank(pkg=PKG):
         k_d=coef(cc[16]), int_max=q20(cc[17]), out_max=q20(cc[18]), kp_n=coef(cc[21]),
         ki_ts_n=signed18(cc[22]) / 2.0**18, k_lpf=signed18(cc[25]) / 2.0**17,
         k_track=coef(cc[27]), c_f=signed18(cc[28]) / 2.0**18,
+        k_lim=signed18(mod[4]) / 2.0**17, import_reserve=q20(mod[6]),
         pll_kp=signed18(sync["kp"]) / 2.0**14, pll_ki=signed18(sync["ki"]) / 2.0**22,
         freq_lo=q20(sync["freq_lo"]), freq_hi=q20(sync["freq_hi"]),
         dsogi_k=signed18(sync["dsogi_k"]) / 2.0**14, pj_lim=q20(sync["pj_lim"]),

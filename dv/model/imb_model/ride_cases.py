@@ -13,8 +13,8 @@ VDC_REF = 2.0 * V_BASE
 PV_ISC = 500.0
 IMAX_MARGIN = 0.10
 
-# the two imb_mod words that the register map does not carry yet, in real units
-MOD_WORDS = {"import_reserve": 0.30, "damp_max": 0.10}
+# damping clamp of the plain d-priority law, which is run only for comparison
+MOD_WORDS = {"damp_max": 0.10}
 
 
 @dataclass
