@@ -161,7 +161,7 @@ class Grid:
     pv_vk: float = 20.0
     r_load: float = 0.0
     dc_stiff: bool = False
-    zero_sequence: bool = True
+    zero_sequence: bool = False
 
     @property
     def z_grid(self):
@@ -175,9 +175,10 @@ class Plant:
     """LCL and grid in alpha-beta, stepped exactly over one tick.
 
     The converter voltage is held over the tick, the grid source turns at the
-    grid frequency. The testbench ties the filter star to the grid neutral
-    through its equations, so a zero-sequence grid voltage drives a
-    zero-sequence current, which is kept as a third (real) set of states.
+    grid frequency. The circuit has three wires, so a zero-sequence grid
+    voltage drives no current. ``zero_sequence`` ties the filter star to the
+    grid neutral instead, as the testbench plant once did, and keeps that
+    current as a third (real) set of states.
     """
 
     def __init__(self, grid, ts=TS):
