@@ -214,7 +214,7 @@ module imb_tb_plant (
   // advance the plant by one step
   task automatic step();
     int lo[3], hi[3], conn[3];
-    real v, vcm, vc_cm, e_cm, dt, shift, shift_lo, shift_hi;
+    real v, vcm, vc_cm, e_cm, ic_cm, dt, shift, shift_lo, shift_hi;
     int floating;
     real from_p, from_n;
     real i_old[3];
@@ -282,8 +282,12 @@ module imb_tb_plant (
       if (breaker_closed) i2[p] += dt / (l2 + lg) * (vc[p] - vc_cm - (e[p] - e_cm) - (r2 + rg) * i2[p]);
       else i2[p] = 0.0;
     end
+    // The floating star carries no current. A leg current cut to zero at a
+    // diode turn-off leaves the other two unbalanced for one step, so only
+    // the differential part of the capacitor currents charges the capacitors.
+    ic_cm = (i1[0] - i2[0] + i1[1] - i2[1] + i1[2] - i2[2]) / 3.0;
     for (int p = 0; p < 3; p++) begin
-      vc[p] += dt / cf * (i1[p] - i2[p]);
+      vc[p] += dt / cf * (i1[p] - i2[p] - ic_cm);
       if (switching[p] && (i_old[p] > 0.0 && i1[p] < 0.0 || i_old[p] < 0.0 && i1[p] > 0.0 ||
                            abs_real(i1[p]) < I_FLOOR))
         i1[p] = 0.0;
