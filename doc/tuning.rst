@@ -1,20 +1,17 @@
 Tuning
 ======
 
-The reset values of the imb_cc, imb_sync and imb_outer banks are checked on a
-floating-point model of the whole control law at tick rate
+The reset values of the imb_cc, imb_sync, imb_outer and imb_mod banks are
+checked on a floating-point model of the whole control law at tick rate
 (``dv/model/imb_model/ride.py``), closed around the plant of the testbench.
 The model runs every case that the ride-through, limit and start-up
 requirements name, and ``make test-model_ride`` runs them with the reset
-values that it reads from ``rtl/pkg/imb_reg_cc.svh``, ``imb_reg_sync.svh`` and
-``imb_reg_outer.svh``.
+values that it reads from the register package (``rtl/pkg/imb_reg_*.svh``).
 
-The values below hold for the control law of `Proposed control law`_: the
-angle-keeping vector limit with back-calculation against its scale, the
-integrator preset while the gates are off, the integrator move at a
-``k_ff`` change, and a damping term without its fundamental. With the d
-priority of the architecture, 2 of the 26 cases pass in the model, with any
-gains that were tried (`What the model shows`_).
+The values below hold for the law of `Control law`_, which the design
+builds. With the plain d priority of the first form of the change, 2 of the
+26 cases pass in the model with any gains that were tried (`What the model
+shows`_).
 
 Reset values
 ------------
@@ -64,10 +61,9 @@ their values, because no faster integrator keeps the step overshoot within
 their reset values. A 25 Hz PLL, the fastest that the format of ``ki``
 allows, was tried and rode through fewer cases.
 
-The proposed law needs the filter capacitance C_F = 0.05 pu as a new imb_cc
-word, or ``k_d`` C_F = 0.10 as one product. If the limit of the architecture
-is built instead, the model ran it with an import reserve of 0.30 pu and a
-bound of the damping magnitude of 0.10 pu.
+Two words are new. ``c_f`` of the imb_cc bank is the filter capacitance,
+0.05 pu, and ``RESERVE`` of the imb_mod bank is the import reserve, 0.30 pu
+of q voltage.
 
 Loop model
 ----------
@@ -99,50 +95,59 @@ and steps once per tick.
   channel 1.875 pu (240/256 of full scale, the reset saturation level of
   imb_sdm), on loss of sync, and on the supervisor's TRIP.
 
-Note that the plant of the testbench ties the star point of the filter
-capacitors to the grid neutral in its equations, although doc/testbench.rst
-calls the star point floating. An unbalanced sag therefore drives a
-zero-sequence current through L2, the grid and L1 that no controller can see
-or change. The model keeps it as a separate set of states: 0.69 pu for phase
-a at 0.3 pu and b at 0.7 pu, and 1.10 pu for phase a at 0.1 pu, at SCR 6. It
-adds to every phase current that the channels and the protection see, but
-not to the sequence figures below.
+The circuit has three wires, so a zero-sequence grid voltage drives no
+current in the model or in the testbench plant. An earlier plant tied the
+star point of the filter capacitors to the grid neutral in its equations,
+which drove up to 1.1 pu of zero-sequence current in the unbalanced sags and
+explained the trips at the top level that the model did not show.
 
-Proposed control law
---------------------
+Control law
+-----------
 
-The law keeps these parts of the architecture:
+The law keeps the structure of the architecture: the damping term and the
+negative sequence are taken from VLIM first, the positive vector is limited
+within the rest (VLIM+), a q request that charges the link keeps up to the
+import reserve, a radial backstop limits the total, imb_cc back-calculates
+its positive-frame integrators against the per-axis differences, every
+integrator is preset to (1 - ``k_ff``) v-dq while the gates are off, and a
+``k_ff`` change moves the integrators by (old - new) ``k_ff`` v-dq. The model
+showed that three parts of it must differ from the first form of the change:
 
-* While the gates are off, every imb_cc integrator is preset each tick to
-  (1 - ``k_ff``) times the v-dq of its own sequence.
-* In the first tick after a commit that changes ``k_ff``, every integrator
-  moves by (old ``k_ff`` - new ``k_ff``) times its v-dq.
+#. d priority only up to the grid voltage (imb_mod). With q_keep the
+   reserved import q, the limit of a request outside VLIM+ is
 
-It differs from the architecture in two places:
+   ``floor = min(max(d, 0), max(v+d, 0), sqrt(VLIM+^2 - q_keep^2))``,
+   ``q' = sign(q) min(|q|, sqrt(VLIM+^2 - floor^2))``,
+   ``d' = clamp(d, sqrt(VLIM+^2 - q'^2))``,
 
-#. Vector limit (imb_mod). The total vector (both sequences and the damping
-   term) is limited radially to VLIM and keeps its angle, and imb_mod feeds
-   back the scale ``s`` = VLIM / MAG. Each of the four imb_cc integrators
-   adds ``k_track (s - 1) v(k-1)`` of its own axis, as before the change.
-   There is no d priority, no import reserve, no bound of the damping
-   magnitude and no share of ``|v-|``.
-#. Damping term (imb_cc). The capacitor current at the fundamental is taken
-   out before ``k_d``:
+   where v+d is the positive d voltage of imb_sync. d keeps its priority up
+   to the grid voltage, then q is served, then the rest of d.
+#. Negative-sequence share without the proportional term (imb_mod). The
+   magnitude taken from VLIM is that of v- without ``kp_n`` times its error
+   (``vbase_nd``, ``vbase_nq`` of imb_cc).
+#. Damping without the fundamental (imb_cc). The damping term is
 
    ``damp = k_d (ig - ic + j omega(k-1) C_F (v+ab - v-ab))``
 
-   in alpha-beta, where v+ab and v-ab are the DSOGI sequence outputs of
-   imb_sync of the same tick. Without it the damping term carries
-   ``k_d`` C_F = 0.1 pu at 50 Hz, which the integrators must learn and which
-   the preset does not contain. The term needs four products and can run in
-   the decoupling steps, after imb_sync has exported its sequences.
+   in alpha-beta, with the DSOGI sequences of imb_sync of the same tick.
+   The added term is the capacitor current at the fundamental, so only the
+   resonance remains.
+
+An angle-keeping radial limit with back-calculation of all four integrators
+against its scale, together with the preset, the ``k_ff`` move and the
+damping of item 3, passes three more cases in the model (25 of 26, the
+windup case failing). It is not built, because it lowers the d voltage
+below the grid voltage at the limit, which the architecture rules out. The
+difference is listed among the known issues.
 
 What the model shows
 --------------------
 
-The cases were run with three laws and the reset values above: the law
-before the change (angle-keeping limit, integrators at zero while stopped),
-the law as the architecture states it, and the proposed law.
+The cases were run with four laws, the reset values above and the
+three-wire plant: the law before the change (angle-keeping limit,
+integrators at zero while stopped), the plain d priority of the first form
+of the change, the law of `Control law`_, and the angle-keeping limit with
+the preset, the ``k_ff`` move and the damping without its fundamental.
 
 .. list-table::
    :header-rows: 1
@@ -151,19 +156,21 @@ the law as the architecture states it, and the proposed law.
      - Cases passed (of 26)
      - Cases that fail
    * - Before the change
-     - 21
-     - vector limit and recovery, gate enable (0.50 pu), night start (trip),
-       ``k_ff`` commit (error 0.42 pu), SCR 12 at 0.2 pu
-   * - Architecture (d priority)
+     - 23
+     - vector limit and recovery, gate enable, ``k_ff`` commit
+   * - Plain d priority
      - 2
      - the step, every sag, the bare-capacitor sag, the vector limit, the
        night start, the ``k_ff`` commit, droop and overmodulation
-   * - Proposed
+   * - `Control law`_ (built)
+     - 22
+     - vector limit and recovery, phase a at 0.1 pu with K_NEG 2.5 at SCR 6,
+       both unbalanced sags with K_NEG 2.5 at SCR 3 (reported)
+   * - Angle-keeping limit with the preset and the damping of item 3
      - 25
      - vector limit and recovery
 
-With the old DC-link gains the law before the change passes 18 cases. The
-failures of the top-level tests compare with the model as follows.
+The failures of the top-level tests compare with the model as follows.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +178,7 @@ failures of the top-level tests compare with the model as follows.
    * - Failure
      - What the model showed
    * - ``top_windup``, ``top_nseq_windup``: id drifts along the limit
-     - Reproduced, and not cured by any of the three laws. With iq -0.8 pu
+     - Reproduced, and not cured by any of the four laws. With iq -0.8 pu
        held at the limit on 2 x 540 V, id drifts to 0.63 pu, and after a
        reference of zero to 1.05 pu. The current is not within 20 % of the
        step 120 ticks after either release. ``k_track`` from 0.004 to 0.25
@@ -183,10 +190,10 @@ failures of the top-level tests compare with the model as follows.
    * - ``top_nseq_zero``, ``top_nseq_limit``: trip in an unbalanced sag
      - Not reproduced. With the law and the gains before the change the
        averaged model rides through both sags with K_NEG 0 and 2.5, and
-       ``|I-|`` is 0.041 and 0.059 pu at 40 ms. The trip at the top level therefore comes from
-       something the model leaves out. The zero-sequence current of the
-       testbench plant (up to 1.1 pu on top of the phase current) and the
-       diodes are the first candidates.
+       ``|I-|`` is 0.041 and 0.059 pu at 40 ms. The trip at the top level
+       came from the zero-sequence current of the testbench plant (up to
+       1.1 pu on top of the phase current), whose equations tied the filter
+       star to the grid neutral. The plant is now a three-wire circuit.
    * - ``top_outer_windup``: slow link near the open-circuit voltage
      - Reproduced. With ``KP_DC`` 0.30 and ``KI_TS_DC`` 1.76e-3 the link
        moves from 1,192 V to 1,182 V in 1,100 ticks. The PV source changes
@@ -194,7 +201,7 @@ failures of the top-level tests compare with the model as follows.
        0.25 pu. With the new values the link is within 2 % after 563 ticks
        in the model and after 570 ticks in ``make test-top_outer_windup``,
        which now passes.
-   * - The d priority of the architecture
+   * - The plain d priority
      - A step of the active-current reference puts ``kp ed`` into d. Once d
        reaches VLIM+, the d priority cuts q to nearly zero, id cannot follow,
        ed grows and d stays clipped. With a PV link the stage then imports
@@ -204,16 +211,15 @@ failures of the top-level tests compare with the model as follows.
        windup case. The damping term carries 0.1 pu at the fundamental,
        which the reservation takes from VLIM+, and the DDSRF cross terms
        swing the proportional part of v- by up to 0.4 pu in a
-       positive-sequence transient. A variant that keeps d only up to the
-       grid voltage and reserves only the non-proportional part of v-
-       passed 21 cases and still failed the windup case.
+       positive-sequence transient. These three effects are the reasons for
+       the three items of `Control law`_.
    * - Half feedforward and a 65 ms integrator
      - A grid-voltage change that the feedforward does not carry is left to
        the integrator. The 5 % step overshoot allows ``ki_ts`` of about
        0.001 at ``k_ff`` 0.5, and ``k_ff`` 1.0 gives 10 to 13 % because the
        feedforward of the filtered capacitor voltage returns the drop of
-       the current on L2 and the grid with the DSOGI lag. With the proposed
-       law the sags ride through and ``|I-|`` meets the bounds of doc/cc.rst
+       the current on L2 and the grid with the DSOGI lag. With the law that
+       is built the sags ride through and ``|I-|`` meets the bounds of doc/cc.rst
        with the integrator as it is.
 
 Search
@@ -225,7 +231,8 @@ You can repeat the search below with::
    python3 -m imb_model.tuning --ride
 
 The figures of this section were measured with that command, outside make,
-with the proposed law and the reset values of the other words. The search
+with the angle-keeping law of the last row above and the reset values of
+the other words. The search was not repeated with the law that is built. The search
 first steps the current reference by 0.2 pu at SCR 6 on a stiff link of 2 x 1.2 pu with ``kp_n`` =
 ``kp``, ``ki_ts_n`` = ``ki_ts`` and ``k_track`` = ``ki_ts`` / ``kp``:
 
@@ -313,10 +320,10 @@ bound of 990.
 Results
 -------
 
-Measured by ``make test-model_ride`` with the reset values above and the
-proposed law. Peak is the largest ``|I+| + |I-|`` over two grid cycles from
-two cycles after the onset. A case at SCR 3, and a balanced case at 0.2 pu,
-is reported and not required.
+Measured by ``make test-model_ride`` with the reset values above and the law
+of `Control law`_. Peak is the largest ``|I+| + |I-|`` over two grid cycles
+from two cycles after the onset. A case at SCR 3, and a balanced case at
+0.2 pu, is reported and not required.
 
 .. list-table::
    :header-rows: 1
@@ -329,55 +336,62 @@ is reported and not required.
      - overshoot 4.3 %, 90 % after 25 ticks, no limit
    * - Balanced sags 0.8 and 0.5 pu at SCR 3, 6, 12
      - pass
-     - peak 0.67 to 1.07 pu, lowest link 1,059 V
+     - peak 0.67 to 1.07 pu, lowest link 1,007 V
    * - Balanced sags 0.2 pu at SCR 3, 6, 12
      - pass (reported)
-     - peak 0.96 to 1.03 pu, link up to 1,495 V
+     - peak 0.96 to 1.03 pu, link up to 1,665 V
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.83 pu, ``|I-|`` 0.034 pu at 40 ms, 0.013 pu at 100 ms
+     - peak 0.83 pu, ``|I-|`` 0.035 pu at 40 ms, 0.014 pu at 100 ms
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.81 pu, ``|I-|`` 0.052 pu at 40 ms, 0.020 pu at 100 ms
-   * - Both unbalanced sags, SCR 6, K_NEG 2.5
+     - peak 0.81 pu, ``|I-|`` 0.055 pu at 40 ms, 0.021 pu at 100 ms
+   * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 0.97 pu each, link up to 1,456 V
-   * - Both unbalanced sags, SCR 3, K_NEG 0 and 2.5
+     - peak 0.96 pu, link up to 2,013 V
+   * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 2.5
+     - fail
+     - peak 0.96 pu, the link rises to 2,122 V after the sag and the
+       voltage channel saturates (trip)
+   * - Unbalanced sags at SCR 3, K_NEG 0
      - pass (reported)
-     - peak 0.77 to 0.85 pu, ``|I-|`` at most 0.049 pu at 40 ms
+     - peak 0.80 and 0.79 pu, ``|I-|`` at most 0.053 pu at 40 ms
+   * - Unbalanced sags at SCR 3, K_NEG 2.5
+     - miss (reported)
+     - the link rises to 2,120 V after the sag, trip on voltage-channel
+       saturation
    * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
      - pass
      - link 1,186 V at the release, within 2 % after 563 ticks (bound 990)
    * - 0.5 pu sag on the bare capacitor
      - pass
-     - link 991 to 1,306 V, within 2 % after 427 ticks
+     - link 991 to 1,350 V, within 2 % after 555 ticks
    * - Vector limit and recovery
      - fail
-     - id drifts by 0.63 and 1.05 pu along the limit, not within 20 % after
+     - id drifts by 0.69 and 1.31 pu along the limit, not within 20 % after
        120 ticks
    * - Gate enable on a live grid
      - pass
      - peak grid current 0.051 pu in 20 ms
    * - Night start, bare capacitor, Q_REF -0.5 pu
      - pass
-     - link from 976 V to 1,127 V, never below its start, up to 1,267 V
+     - link from 976 V to 1,134 V, never below its start, up to 1,313 V
    * - ``k_ff`` 0.5 to 1.0 and back at 1 pu export
      - pass
-     - worst current error 0.006 pu
+     - worst current error 0.005 pu
    * - Droop, grid at 1.05 and 0.95 pu
      - pass
      - iq 0.079 and -0.063 pu, within 0.2 % of the droop
    * - Overmodulation, VDC_REF lowered to 1.7 pu with a 10 ohm load
      - pass
-     - limit in 1,619 ticks, peak 0.24 pu, tracking within 0.010 pu after
+     - limit in 1,691 ticks, peak 0.24 pu, tracking within 0.010 pu after
        the limit
 
-The test takes about 30 s on two cores. The vector-limit case fails, so the
-test is on the known-issues list.
+The test takes about 30 s on two cores. Two required cases fail, so the test
+is on the known-issues list.
 
 Note that the model figures are a design aid and were not measured on the
-chip. The proposed law is not in the RTL or in the integer model, and the
-top-level tests run the law that the RTL carries.
+chip. The top-level tests measure the chip.
 
 Simplified current loop
 -----------------------
