@@ -498,8 +498,12 @@ module tb_pwm;
     };
     int caught;
     int stuck;
+    int clear_first;
+    int clear_again;
     caught = 0;
     stuck = 0;
+    clear_first = 0;
+    clear_again = 0;
     cfg[0].t_half = 15'd520;
     cfg[0].dead_time = 8'd10;
     cfg[0].min_pulse = 16'd0;
@@ -521,11 +525,42 @@ module tb_pwm;
       inject[0] = value;
       inject_en[0] = 1;
       force g_unit[0].u_dut.gate_nxt = value;
+
+      // a clear in the forced clock must leave the error set
+      if (k % 4 == 1) begin
+        clear[0] = 1;
+        clear_first++;
+      end
       @(negedge clk);
       release g_unit[0].u_dut.gate_nxt;
       inject_en[0] = 0;
+      clear[0] = 0;
       if (interlock[0]) caught++;
       else fail($sformatf("forbidden %4b from %4b not caught", want, leg(0, p)));
+
+      // Clear the set error in the clock of a second forced clock. Under the
+      // stop only a leg still in P or N can be forbidden, by dropping its
+      // inner switch while the outer one is high.
+      if (k % 2 == 0) begin
+        int q;
+        q = -1;
+        for (int l = 0; l < 3; l++) if (leg(0, l) == LEG_P || leg(0, l) == LEG_N) q = l;
+        if (q >= 0) begin
+          #1;
+          value = gate_nxt[0];
+          value[4*q+:4] = 4'b0000;
+          inject[0] = value;
+          inject_en[0] = 1;
+          force g_unit[0].u_dut.gate_nxt = value;
+          clear[0] = 1;
+          @(negedge clk);
+          release g_unit[0].u_dut.gate_nxt;
+          inject_en[0] = 0;
+          clear[0] = 0;
+          if (!interlock[0]) fail($sformatf("clear with a forced leg %0d removed the error", q));
+          clear_again++;
+        end
+      end
       repeat (urange(300, 600)) @(negedge clk);
       if (gate[0] != 0) fail("gates not off after the interlock error");
       clear[0] = 1;
@@ -553,6 +588,9 @@ module tb_pwm;
       g_unit[0].u_mon.stuck = 0;
     end
     $display("[pwm0] %0d forbidden combinations injected, %0d caught", n, caught);
+    $display("[pwm0] clear in the forced clock: %0d with no error set, %0d with the error set",
+             clear_first, clear_again);
+    if (clear_first == 0 || clear_again == 0) fail("no clear met a forced clock in one case");
     $display("[pwm0] %0d trips with the sequencer output stuck", stuck);
   endtask
 

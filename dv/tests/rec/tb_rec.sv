@@ -696,6 +696,181 @@ module tb_rec;
     expect_status(REC_IDLE, int'(m_trig_index));
   endtask
 
+  // Step to two time units after the edge, clear of the apex counter that
+  // changes one unit after it.
+  task automatic next_clock();
+    @(posedge clk);
+    #2;
+  endtask
+
+  // stop in the clock that lies lead clocks before an apex clock
+  task automatic align_apex(input int lead);
+    do next_clock(); while (apex_phase != (TICK - lead) % TICK);
+  endtask
+
+  task automatic clear_glb_status();
+    bit err;
+    u_host.write(12'(int'(GLB_BASE) + 4 * GLB_STATUS_WORD), '1, err);
+  endtask
+
+  task automatic read_glb_status(output logic [31:0] data);
+    bit err;
+    u_host.read(12'(int'(GLB_BASE) + 4 * GLB_STATUS_WORD), data, err);
+  endtask
+
+  function automatic int trig_index_at(input int position, input int pre, input bit wrapped);
+    return (wrapped || position >= pre) ? pre : position;
+  endfunction
+
+  // a trigger from each source in a record write clock, then a restart from DONE
+  task automatic case_trigger_on_write();
+    string names[3] = '{"fault", "supervisor", "host"};
+    logic [31:0] data;
+    int position;
+    int index;
+    for (int source = 0; source < 3; source++) begin
+      $display("[rec] meet: %s trigger in a record write clock", names[source]);
+      arm(10, 3'(1 << source));
+      wait_ticks(25 + source);
+
+      // the host trigger is counted in the clock after the access clock
+      align_apex(source == 2 ? 2 : 0);
+      position = m_next;
+      case (source)
+        0: begin
+          fault_evt = 1'b1;
+          next_clock();
+          fault_evt = 1'b0;
+        end
+        1: begin
+          sup_state = SUP_SAG;
+          next_clock();
+        end
+        default: begin
+          wr(REC_CTRL_WORD, 32'h0000_0403);
+          next_clock();
+        end
+      endcase
+
+      // the record of the apex clock is the trigger record
+      index = trig_index_at(position, 10, 1'b0);
+      if (rec_stat.state != REC_TRIGGERED || int'(rec_stat.trig_index) != index
+          || int'(rec_stat.next) != position + 1)
+        report($sformatf(
+               "%s trigger at record %0d: state %s TRIG_INDEX %0d NEXT %0d, expected TRIGGERED %0d %0d",
+               names[source],
+               position,
+               rec_stat.state.name(),
+               rec_stat.trig_index,
+               rec_stat.next,
+               index,
+               position + 1
+               ));
+      wait_state(REC_DONE, 520);
+      expect_status(REC_DONE, index);
+      if (int'(rec_stat.next) != position - index)
+        report($sformatf("ring ended at %0d, expected %0d", rec_stat.next, position - index));
+      sup_state = SUP_NORMAL;
+    end
+
+    $display("[rec] meet: ARM = 1 written in DONE restarts the ring at once");
+    wr(REC_CTRL_WORD, 32'h0000_0101);
+    next_clock();
+    if (rec_stat.state != REC_ARMED || rec_stat.next != 0 || rec_stat.wrapped
+        || rec_stat.trig_index != 0)
+      report($sformatf("restart from DONE left REC_STATUS %h", rec_stat));
+    rd(REC_CTRL_WORD, data);
+    if (data[0] !== 1'b1) report($sformatf("REC_CTRL %h after the restart", data));
+    wait_ticks(15);
+    pulse_fault();
+    wait_state(REC_DONE, 520);
+    expect_status(REC_DONE, 10);
+    read_ring();
+  endtask
+
+  // host triggers while IDLE, alone and together with ARM = 1
+  task automatic case_trigger_idle();
+    logic [31:0] data;
+    rec_stat_t kept;
+    $display("[rec] meet: TRIGGER written while IDLE is ignored");
+    wr(REC_CTRL_WORD, 32'h0);
+    next_clock();
+    kept = rec_stat;
+    clear_glb_status();
+    wr(REC_CTRL_WORD, 32'h0000_0402);
+    wait_ticks(3);
+    if (rec_stat !== kept) report($sformatf("REC_STATUS %h moved from %h", rec_stat, kept));
+    read_glb_status(data);
+    if (data[STATUS_REC_TRIGGER]) report("a trigger in IDLE set REC_TRIGGER");
+
+    $display("[rec] meet: TRIGGER with ARM = 1 from IDLE arms and is ignored");
+    wr(2, 32'd200);
+    wr(REC_CTRL_WORD, 32'h0000_0403);
+    wait_ticks(530);
+    if (rec_stat.state != REC_ARMED || !rec_stat.wrapped)
+      report($sformatf("after 530 ticks REC_STATUS %h, expected ARMED and WRAPPED", rec_stat));
+    read_glb_status(data);
+    if (data[STATUS_REC_TRIGGER]) report("the TRIGGER written with ARM set REC_TRIGGER");
+    wr(REC_CTRL_WORD, 32'h0000_0403);
+    wait_state(REC_DONE, 320);
+    expect_status(REC_DONE, 200);
+    read_ring();
+  endtask
+
+  // ARM = 0 reaching the recorder in the apex clock of the trigger record
+  task automatic case_disarm_on_trigger();
+    logic [31:0] data;
+    int position;
+    int index;
+    for (int latched = 0; latched < 2; latched++) begin
+      string when;
+      when = latched ? "latched earlier in the tick" : "in the same clock";
+      $display("[rec] meet: ARM = 0 in the clock of the trigger record, trigger %s", when);
+      arm(10, 3'b001);
+      wait_ticks(20 + latched);
+      clear_glb_status();
+
+      // write with its setup clock two clocks before the apex
+      if (latched) begin
+        align_apex(5);
+        pulse_fault();
+        align_apex(2);
+      end else begin
+        align_apex(2);
+      end
+      position = m_next;
+      fork
+        wr(REC_CTRL_WORD, 32'h0000_0100);
+        if (!latched) begin
+          next_clock();
+          next_clock();
+          fault_evt = 1'b1;
+          next_clock();
+          fault_evt = 1'b0;
+        end
+      join
+      wait_ticks(2);
+
+      // the trigger record is written and kept, then the recorder stops
+      index = trig_index_at(position, 10, 1'b0);
+      if (rec_stat.state != REC_IDLE || int'(rec_stat.trig_index) != index
+          || int'(rec_stat.next) != position + 1 || rec_stat.wrapped)
+        report($sformatf(
+               "disarm at record %0d: REC_STATUS %h, expected IDLE, TRIG_INDEX %0d, NEXT %0d",
+               position,
+               rec_stat,
+               index,
+               position + 1
+               ));
+      read_glb_status(data);
+      if (!data[STATUS_REC_TRIGGER] || data[STATUS_REC_DONE])
+        report($sformatf("GLB_STATUS %h, expected REC_TRIGGER without REC_DONE", data));
+      wr(REC_INDEX_WORD, 32'(position));
+      rd(REC_DATA_LO_WORD, data);
+      rd(REC_DATA_HI_WORD, data);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -717,6 +892,9 @@ module tb_rec;
     case_reset();
     case_events();
     case_arm();
+    case_trigger_on_write();
+    case_trigger_idle();
+    case_disarm_on_trigger();
     u_host.idle(4);
 
     $display("[rec] %0d records, %0d triggers, %0d rings done, %0d reads checked, %0d collisions",
