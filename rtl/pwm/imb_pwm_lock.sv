@@ -158,7 +158,24 @@ module imb_pwm_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gates_off == (gate_r == '0));
 `endif
 
-`ifdef FORMAL
+`ifdef FORMAL_RESET_RUN
+  // Count reset clocks from the first one seen, whatever the state before it
+  logic [8:0] reset_run_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) reset_run_r <= '0;
+    else if (!reset_run_r[8]) reset_run_r <= reset_run_r + 1'b1;
+  end
+
+  // reset-length count keeps up with the run
+  f_reset_len_follows :
+  assert property (@(posedge i_clk)
+    reset_run_r == '0 || reset_run_r[8] || (hold_r && reset_len_r >= reset_run_r[7:0]));
+
+  // inner gates low after 256 reset clocks from any state
+  f_reset_inner_any_state :
+  assert property (@(posedge i_clk) !reset_run_r[8] || gate_r == '0);
+`elsif FORMAL
   logic [N_GATE-1:0] gate_d_r;
   logic forced_d_r = 1'b0;
   logic stop_d_r = 1'b0;

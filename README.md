@@ -109,7 +109,7 @@ make lint elab test formal mutants
 | `make mutants` | The mutant table against the enabled unit tests |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
 | `make synth` | Synthesis of the whole chip, timing at the slow corner, area per unit and multiplier count (needs `$PDK_ROOT`) |
-| `make pnr` | Full-size layout with the OpenROAD flow scripts (`$FLOW_HOME`), then the router, timing and netlist-from-X checks. Outside CI, it takes more than two hours on four cores, and its configuration does not carry the recorder macro yet |
+| `make pnr` | Layout of every unit with the OpenROAD flow scripts (`$FLOW_HOME`), one after the other, each followed by the router and two-corner timing check (`syn/orfs/check.sh`). `PNR_UNITS` picks units, `NUM_CORES` sets the cores per run (3 by default). Outside CI |
 
 ## Measured results
 
@@ -128,13 +128,13 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
-| imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells), measured before this release | `make synth-eng` |
-| imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells), measured before this release | `make synth-eng` |
-| Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +0.288 ns (imb_mod engine, `pc_r` to `mul_b_r`), no path from an input port to an output port | `make synth` |
-| Whole chip size | least area | 112,523 cells, 1.787 mm2 with the recorder macro (area per unit below) | `make synth` |
+| imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.942 ns (16,864 cells) | `make synth-eng` |
+| imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.559 ns (6,689 cells) | `make synth-eng` |
+| Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +1.297 ns (imb_outer engine, `wr_ctl_r` to `reg_r`, the write-back), no path from an input port to an output port | `make synth` |
+| Whole chip size | least area | 113,944 cells, 1.808 mm2 with the recorder macro (area per unit below) | `make synth` |
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `syn/netlist_x/run.sh` after `make synth` |
-| Full-size layout | every net routed, no DRC, no negative slack | not run in this release | `make pnr` |
+| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_pwm meets every target, the other ten blocks are not finished yet (table below) | `make pnr` |
 | `make test` wall time, 47 tests | under 10 minutes | 24 min 39 s beside a synthesis run (the three sag groups take about 14 minutes each) | `make test` |
 | Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | 36 min 53 s (lint and elab under a minute, test 24 min, formal about a minute, mutants about 11 min); that run ended in the mutant step, before the survivor rows were marked, and `make mutants` was then run again alone | `.ci/run` |
 | Whole-chip simulation speed, one Verilator run | | about 60,000 clocks/s in the sag runs | `make test-top_sag_scr6` |
@@ -166,25 +166,78 @@ Area per unit, slow-corner library (`make synth`):
 | imb_sdm | 7,352 | 122,251 |
 | imb_prot | 4,993 | 64,830 |
 | imb_pwm | 3,980 | 53,455 |
-| imb_eng in imb_sync | 14,681 | 220,227 |
-| imb_eng in imb_cc | 15,410 | 228,578 |
-| imb_eng in imb_outer | 9,622 | 132,080 |
-| imb_eng in imb_mod | 12,350 | 192,866 |
+| imb_eng in imb_sync | 15,754 | 230,048 |
+| imb_eng in imb_cc | 16,183 | 234,391 |
+| imb_eng in imb_outer | 9,085 | 134,871 |
+| imb_eng in imb_mod | 12,496 | 196,554 |
 | imb_cordic | 7,216 | 85,283 |
 | imb_sync | 3,033 | 41,919 |
 | imb_cc | 943 | 9,610 |
-| imb_outer | 3,883 | 47,318 |
+| imb_outer | 3,849 | 47,114 |
 | imb_mod | 1,570 | 17,490 |
 | imb_seq | 1,101 | 17,108 |
 | imb_regs | 24,258 | 377,939 |
 | imb_rec without the macro | 1,893 | 20,414 |
 | RM_IHPSG13_1P_512x64_c2_bm_bist | 1 | 150,102 |
 | imb_top glue | 237 | 5,109 |
-| Total | 112,523 | 1,786,577 |
+| Total | 113,944 | 1,808,487 |
 
 The engine register files are sized to their schedules (44, 43, 14 and 36
-registers). imb_regs is the largest unit because every coefficient bank is
+registers). Each engine registers the schedule step that its unit looks up
+one clock ahead, which costs about 22,000 um2 over the four engines and moved
+the worst path before placement from the table lookup (+0.288 ns) to the
+engine write-back (+1.297 ns). imb_regs is the largest unit because every coefficient bank is
 held twice, as pending and active copy.
+
+## Layout
+
+The chip has about 114,000 cells, and the flow routes about 30,000 cells an
+hour on a shared machine, so it is laid out unit by unit. Every unit is built
+from `syn/orfs/config.mk`, which takes the top module from `IMB_UNIT`, and is
+timed with `syn/orfs/unit.sdc`. That file constrains every port of a unit
+against the 12.5 ns clock with separate maximum and minimum delays: 3.0 ns
+and 0.5 ns on inputs, 3.0 ns and 0 ns on outputs. Two units in series thus
+keep 6.5 ns for their own logic on each side of a port. The glue of imb_top
+and imb_ctrl (synchronizers and CORDIC arbitration, a few hundred cells) is
+not laid out.
+
+| Block (`IMB_UNIT`) | Contains | Reason for the cut |
+| --- | --- | --- |
+| `imb_sync` | imb_sync and its engine | The engine is instantiated inside its unit and is driven from the unit's own schedule table |
+| `imb_cc` | imb_cc and its engine | As imb_sync |
+| `imb_outer` | imb_outer, its engine, supervisor and divide and square-root helper | As imb_sync |
+| `imb_mod` | imb_mod and its engine | As imb_sync |
+| `imb_cordic` | The CORDIC | It is shared by the four control units, so it belongs to none of them |
+| `imb_sdm` | Decimators | Unit of imb_top |
+| `imb_prot` | Protection | Unit of imb_top |
+| `imb_pwm` | PWM and gate stage | Unit of imb_top |
+| `imb_seq` | Tick sequencer | Unit of imb_top |
+| `imb_regs` | APB register block | Unit of imb_top, the largest at about 24,000 cells |
+| `imb_rec` | Recorder logic and the `RM_IHPSG13_1P_512x64_c2_bm_bist` macro | The macro sits in imb_rec, which imb_top instantiates beside imb_regs, so only this run carries the macro views |
+
+The imb_rec run reads the macro's Liberty at both corners, its LEF and its
+GDS. The macro is placed by `syn/orfs/macro.tcl` along the top edge of a
+860 x 360 um core with its pins facing the standard cells, because the macro
+placer finds no solution in a core this narrow. Its power grid
+(`syn/orfs/pdn.tcl`) joins VDD!, VDDARRAY! and VSS! from their Metal4
+columns through Metal5 stripes to the TopMetal1 stripes of the core grid.
+Hold is repaired with a margin of 0.2 ns.
+
+`syn/orfs/check.sh` reads each finished layout. It counts the router's
+violations in the last report, the unrouted signal nets, the cells and the
+area of the final database, and times the routed netlist with the extracted
+parasitics at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. It
+fails when a report is missing, a value cannot be read, a net is unrouted, a
+violation is left or a slack is negative. The results are below (`make pnr`).
+The flow commit is the same for every run: OpenROAD-flow-scripts as
+installed in `$FLOW_HOME` with OpenROAD 26Q2 and Yosys 0.69.
+
+| Block | RTL | Cells | Die (um) | Utilization | Router DRC | Unrouted nets | Setup slack slow / fast (ns) | Hold slack slow / fast (ns) | Flow time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `imb_pwm` | 7922016 (imb_pwm unchanged since) | 7,080 | 429.8 x 429.8 | 56 % | 0 | 0 | +3.091 / +6.828 | +0.220 / +0.133 | 129 min on 3 cores |
+
+Cells exclude fill and decap cells and include 729 hold buffers. The other
+units were not finished in this release (see the known issues).
 
 ## Known issues
 
@@ -237,16 +290,27 @@ that are missed, what is not measured and the weaknesses found so far.
   covered by the unit and formal tests only. `i_gate_en` of imb_prot has no
   reader.
 - `make coverage` does not exist yet.
-- `make pnr` was not run in this release, and `syn/orfs/config.mk` does not
-  yet carry the recorder macro (Liberty, LEF, GDS and its power grid). The
-  APB read path that missed timing after global route in the last layout is
-  now registered.
-- Started from X, the inner gates stay unknown through the whole reset and
-  for 255 clocks after it in a gate-level simulation, because the counter
-  that times a long reset is itself unknown. The release counter ends the
-  hold, so every gate is known when the internal reset ends, but the rule
-  that inner gates clear once the reset has lasted the maximum dead time is
-  not met from X.
+- Only imb_pwm has a finished layout. On a machine shared with other runs
+  (load average 20 to 33 on 8 cores) the 4,000-cell imb_pwm took 129
+  minutes, most of it in pin access and detailed routing. imb_cordic,
+  imb_sdm and imb_prot (RTL of 7922016), imb_seq and imb_regs (RTL of
+  7922016), imb_rec with the macro, and the four control units with their
+  engines (RTL of 17d3ffe) were queued but not finished. The recorder
+  macro's placement and power grid have therefore not been through the flow
+  yet. The control units will change with the control-law work, so their
+  layouts must be repeated on the final RTL.
+- Started from X, the inner gates stay unknown through a long reset in a
+  gate-level simulation and become known 255 clocks after the reset ends,
+  because an unknown reset-length count plus one stays unknown. The rule
+  that the inner gates fall exactly 255 clocks after the outer gates cannot
+  be met from an unknown state by any design, since that state can look like
+  any reset history. From a random power-up state the inner gates can
+  therefore fall earlier, down to the clock in which the outer gates fall.
+  The other half of the rule holds from any state: `formal/pwm/pwm_reset.sby`
+  proves by induction that every gate is low once the reset has lasted 256
+  clocks, whatever the state of the gate stage before it (`make formal`). A
+  netlist simulation from X could show this only with a 255-stage shift
+  register in place of the 8-bit counter, which is not worth its area.
 - Six mutants survive (M01, M12, M27 and M30 in imb_sync, M31 and M34 in
   imb_outer). Their earlier kills came from a crash of the document check in
   a mutant copy that did not contain `doc/`. The mutant run now copies the documents and counts a crashed
