@@ -127,7 +127,7 @@ requirements' figures. The figures were measured on the tree as landed, on an
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
-| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
+| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, every gate low after 256 reset clocks from any state | proved | proved (pdr, unbounded; bank commit and the reset from any state by k-induction at depth 4) | `make formal` |
 | imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.942 ns (16,864 cells) | `make synth-eng` |
 | imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.559 ns (6,689 cells) | `make synth-eng` |
 | Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +1.297 ns (imb_outer engine, `wr_ctl_r` to `reg_r`, the write-back), no path from an input port to an output port | `make synth` |
