@@ -367,7 +367,7 @@ apply), imb_seq, and the shared tick logger. The banks and the outer
 configuration are driven directly, and a small stand-in takes the place of
 imb_prot. An apex comes every 440 clocks (plus or minus 4) and the frame
 strobe 12 clocks after it, so a run of 1,500 ticks takes 660,000 clocks
-instead of 7.5 million. imb_mod is done at F+404, so the tick cannot be much
+instead of 7.5 million. imb_mod is done at F+417, so the tick cannot be much
 shorter. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
 and imb_seq supplies the tick count and the outer phase, as in the chip, so
 every fourth tick is an outer tick. ``test.py`` replays ``tick.log`` of each
@@ -930,10 +930,12 @@ Other outer-loop and control results
      - -0.73 % above the reference, 0.67 % above the final value
    * - ``top_outer_precharge``
      - pass
-     - cc integrators 3e-5 pu on the first enabled tick, first DC-link
-       reference 0.040 pu (bound 0.063 pu). The start imports up to 0.42 pu
-       of active current and lifts the link from 1,200 V to 1,315 V in 40
-       ticks.
+     - Measured before the integrator preset: cc integrators 3e-5 pu on
+       the first enabled tick, first DC-link reference 0.040 pu (bound
+       0.063 pu). The start imported up to 0.42 pu of active current and
+       lifted the link from 1,200 V to 1,315 V in 40 ticks. The test now
+       checks the preset, (1 - ``k_ff``) v+dq, in every tick with the gates
+       off and within 0.01 pu on the first enabled tick.
    * - ``top_outer_overmod``
      - pass
      - limit in 180 of 300 ticks, no compare saturation, integrators within

@@ -673,9 +673,23 @@
   // Long precharge with the gates off under the outer loop, then a start.
   // The link sits 70 V above its reference the whole time, which would wind
   // up a DC-link integrator that is not held.
+  // While the gates are off each positive-frame integrator of imb_cc holds
+  // (1 - k_ff) times the v-dq that imb_sync exported in the same tick.
+  localparam real PRESET_TOLERANCE = 2.0e-5;
+
+  function automatic void check_preset(q_t xd, q_t xq);
+    real keep, want_d, want_q;
+    keep = 1.0 - real'(signed'(CC_BANK_RESET[CC_K_K_FF][17:0])) / 16384.0;
+    want_d = keep * q_real(u_dut.u_ctrl.o_sync_exp.vp_d);
+    want_q = keep * q_real(u_dut.u_ctrl.o_sync_exp.vp_q);
+    if (abs_real(q_real(xd) - want_d) > PRESET_TOLERANCE || abs_real(q_real(xq) - want_q) > PRESET_TOLERANCE)
+      error($sformatf("cc integrators %f %f pu with the gates off, preset gives %f %f pu", q_real(xd),
+                      q_real(xq), want_d, want_q));
+  endfunction
+
   task automatic case_precharge();
     int precharge_ticks = 1600;
-    real error_pu, id_bound;
+    real error_pu, id_bound, keep;
     logic [31:0] kp_dc, ki_dc, data;
     q_t xd, xq;
     glb_stat_t st;
@@ -704,7 +718,7 @@
       @(posedge clk);
       xd = u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P];
       xq = u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P];
-      if (xd != 0 || xq != 0) error($sformatf("cc integrators %08x %08x with the gates off", xd, xq));
+      check_preset(xd, xq);
     end
     if (!st.locked) fail("no PLL lock during the precharge");
 
@@ -720,8 +734,10 @@
     xq = u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P];
     $display("  first enabled tick: cc integrators %f %f pu, link error %f pu", q_real(xd), q_real(xq),
              error_pu);
-    if (abs_real(q_real(xd)) > 0.01 || abs_real(q_real(xq)) > 0.01)
-      error("cc integrators not at their reset value on the first enabled tick");
+    keep = 1.0 - real'(signed'(CC_BANK_RESET[CC_K_K_FF][17:0])) / 16384.0;
+    if (abs_real(q_real(xd) - keep * q_real(u_dut.u_ctrl.o_sync_exp.vp_d)) > 0.01 ||
+        abs_real(q_real(xq) - keep * q_real(u_dut.u_ctrl.o_sync_exp.vp_q)) > 0.01)
+      error("cc integrators not one step from their preset on the first enabled tick");
 
     // The first outer tick may add one integral step to the proportional part.
     @(posedge clk iff u_dut.u_ctrl.o_outer_done);
