@@ -1565,9 +1565,12 @@ the last ``make test`` of the build folder (``build/run_times.txt``), or else
 in the order of ``dv/tests/run_times.txt``, the longest first, so that the
 wall time is not set by a long run that starts late. A run that neither list knows starts
 first. A test is judged once all its runs have ended, and a run that did not
-take place fails its test. Every run is limited to 1,200 CPU-seconds
+take place fails its test. Every run is limited to 2,400 CPU-seconds
 (``RUN_CPU_LIMIT``), which does not depend on the load of the machine, and to
-one hour of wall time (``RUN_TIMEOUT``) in case it stops using the CPU.
+one hour of wall time (``RUN_TIMEOUT``) in case it stops using the CPU. The
+limit is a guard against a hung simulator, set at about twice the longest
+run built for coverage (``top_droop``), and the cycle watchdog of each case
+ends a run that goes wrong long before it.
 
 The summary of ``make test`` adds up the CPU time of every run, build and
 check. The wall time on a machine with N cores is then at least the CPU time
