@@ -125,14 +125,14 @@ of latency L therefore reaches imb_pwm before the next apex when
 
 To keep every load that meets the latency limit, you must set
 T_HALF >= 6R + 17 + ``LAT_LIMIT``, which is 6R + 497 at the reset limit of
-480. The present schedules load at L = 261 (``make test-ctrl_random``), so
-they need T_HALF >= 6R + 278. At the default T_HALF of 5,000 every OSR from
-32 to 256 meets both bounds. At T_HALF 512 the reset limit allows no OSR, and
-the present schedules allow OSR 39 or less. The decimator rule
-T_HALF >= 6 (R_k + R_k+1) + 56 of doc/sdm.rst applies as well, and at a
-steady OSR of 38 or more it is the stricter of the two. A window
+480. The present schedules load at L = 411 (``make test-ctrl_random``), so
+they need T_HALF >= 6R + 428. At the default T_HALF of 5,000 every OSR from
+32 to 256 meets both bounds. At T_HALF 512 neither the reset limit nor the
+present schedules allow any OSR, so every tick there is a late overrun, and
+at T_HALF 640 the present schedules allow OSR 35 or less. The decimator rule
+T_HALF >= 6 (R_k + R_k+1) + 56 of doc/sdm.rst applies as well. A window
 whose OSR breaks the bound is reported as a late overrun. The ``osr_short``
-case of ``make test-top_osr`` runs T_HALF 512 at OSR 32 and sets OSR 42 for
+case of ``make test-top_osr`` runs T_HALF 640 at OSR 32 and sets OSR 42 for
 one window, which the decimator rule allows (6 (32 + 42) + 56 = 500). That
 tick is a late overrun, and the stage trips with its gates low.
 

@@ -606,7 +606,7 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
      - OSR 128 to 32, 256, 32 and 128 while running. In the four frames after
        each change the normalised Vp of the frame and ``|V+|`` of imb_sync stay
        within 1 % of the value before. Compared with the model. A second run
-       (``osr_short``) sets T_HALF 512 at OSR 32 and one window at OSR 42, whose
+       (``osr_short``) sets T_HALF 640 at OSR 32 and one window at OSR 42, whose
        shadow load would fall after the next apex. That tick must be a late
        overrun, and the stage must trip with ``FLT_OVERRUN`` and every gate
        low.

@@ -630,6 +630,10 @@ module imb_tb_top;
   // shadow load of F+261 falls after the next apex and must overrun and trip.
   // OSR 42 is kept for one window between windows of OSR 32, because the
   // decimator needs T_HALF >= 6 (R_k + R_k+1) + 56.
+  // The half period keeps the load of an OSR 32 window before the next apex
+  // (6 R + 17 + latency = 620 clocks) but not that of an OSR 42 window (680).
+  localparam int OSR_SHORT_T_HALF = 640;
+
   task automatic case_osr_short();
     glb_stat_t st;
     logic [31:0] word;
@@ -640,14 +644,15 @@ module imb_tb_top;
     set_osr(32);
     wait_frames(4);
     u_apb.read(PWM_BASE, word);
-    u_apb.write(PWM_BASE, {word[31:16], 16'd512});
+    u_apb.write(PWM_BASE, {word[31:16], 16'(OSR_SHORT_T_HALF)});
     wait_frames(2);
-    t_half = 512;
+    t_half = OSR_SHORT_T_HALF;
     wait_frames(20);
     check_running();
     overruns = int'(seq_stat.overrun_count);
-    if (seq_stat.overrun) fail($sformatf("overrun at T_HALF 512 and OSR 32: %0s", seq_causes()));
-    $display("  T_HALF 512, OSR 32: running, latency %0d", seq_stat.lat_last);
+    if (seq_stat.overrun)
+      fail($sformatf("overrun at T_HALF %0d and OSR 32: %0s", OSR_SHORT_T_HALF, seq_causes()));
+    $display("  T_HALF %0d, OSR 32: running, latency %0d", OSR_SHORT_T_HALF, seq_stat.lat_last);
 
     // One window at OSR 42, in a tick that is not an outer tick, because an
     // outer tick that late would also miss its apex.
