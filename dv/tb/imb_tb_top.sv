@@ -1047,11 +1047,12 @@ module imb_tb_top;
           $display("  tripped before the apex with the commit still pending");
         end
       end else if (mode == TRIP_OVERRUN) begin
-        // Lower the latency limit after the load of this tick, so the tick
-        // that the commit apex opens is the first to overrun.
+        // Lower the latency limit after the load of this tick, which comes at
+        // most 480 clocks after its frame, so the tick that the commit apex
+        // opens is the first to overrun.
         limit = 100;
         wait_frames(1);
-        wait_clocks(400);
+        wait_clocks(500);
         missed_before = int'(u_log.missed);
         seq_before = seq_stat;
         u_apb.write(SEQ_BASE, limit);

@@ -53,8 +53,10 @@ iterative CORDIC, each on a fixed schedule.
   decoupling, grid-voltage feedforward, capacitor-current active damping of
   the resonance (the fundamental capacitor current is predicted from the
   grid-voltage sequences and left out) and back-calculation anti-windup
-  against the vector that the modulator applied. Every integrator is preset
-  to the grid voltage while the gates are off.
+  against the vector that the modulator applied. While the gates are off
+  every integrator is preset to the part of the grid voltage that the
+  feedforward does not carry, and a change of the feedforward gain moves
+  the integrators so that the applied voltage does not step.
 - Outer loop every fourth tick: DC-link voltage PI, reactive current by
   set-point or voltage droop, a ride-through supervisor (NORMAL, SAG,
   RECOVERY, TRIP) with a reactive-current curve, negative-sequence injection
@@ -62,9 +64,10 @@ iterative CORDIC, each on a fixed schedule.
   reactive priority, using a shift-subtract divide and square-root helper.
 - Modulation: inverse Park of both sequences and a vector limit against the
   whole DC link that serves the negative sequence and the damping term
-  first and gives the positive sequence the rest, with priority for d and a
-  programmable reserve of importing q (two shift-subtract square roots), a
-  radial backstop of the total vector, min-max zero sequence, neutral-point
+  first and gives the positive sequence the rest, with priority for d up to
+  the grid voltage, then q, then the rest of d, a programmable reserve of
+  importing q (three shift-subtract square roots), a radial backstop of the
+  total vector, min-max zero sequence, neutral-point
   balancing and a zero-sequence clamp that keeps every phase inside its
   half-link.
 - Centre-aligned PWM at 8 kHz with double update, per-leg NPC sequencer,
@@ -109,8 +112,6 @@ make lint elab test coverage formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/imb_top.f` |
 | `make elab` | Yosys elaboration of `imb_top`, fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Every test under `dv/tests/` in parallel, with the known-issues list applied. Tests with the same file list share one simulator build |
-| `make test-NAME` | One test |
 | `make coverage` | Merges the Verilator line, branch and cover point counts of every run of the last `make test` built with `COV=1`, which is the default when `coverage` is in the same command, and checks them against the targets (doc/testbench.rst, Coverage) |
 | `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build. The summary gives the CPU time of all runs, builds and checks |
 | `make test-NAME` | One test, its runs in parallel |
