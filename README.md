@@ -124,107 +124,96 @@ make lint elab test coverage formal mutants
 ## Measured results
 
 Each figure names the make target that measured it. Targets are the
-requirements' figures. The figures were measured on the tree as landed, on an
-8-core machine, unless a row says otherwise.
+requirements' figures. Unless a row says otherwise, the figures come from
+one run of `.ci/run` (`make lint elab test coverage formal mutants`) on a
+clean clone of this tree, on an 8-core machine on which two layout flows
+used six cores at the same time, with every known-issue line relaxed so
+that the whole suite ran. That run stopped in `make coverage`, because two
+runs had been cut short by the CPU guard (now raised, and their tests split
+into one job per case), so `make formal` and `make mutants` were then run
+alone in the same clone.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness with imb_outer, random sags, unbalanced and limited frames, and every supervisor transition | 0 | 0 | `make test-ctrl_random` |
+| Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness, with random sags, unbalanced, limited and sagging-link frames, `k_ff` commits, gate enables and every supervisor transition | 0 | 0 | `make test-ctrl_random` |
 | Mismatches against the integer model, 400-tick profile run of the whole chip (1,453 ticks logged, including PLL lock and an unbalanced sag with a 20 degree phase jump) | 0 | 0 | `make test-top_profile` |
-| Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 398 clocks | `make test-ctrl_random`, `make test-top_profile` |
-| Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.67 % above the final value | `make test-top_overshoot` |
-| Current-step overshoot at SCR 6, floating-point loop model with the reset gains (grid current) | at most 5 % | 3.72 % | `make test-model_loop` |
-| DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | from 570 ticks, lowest link 1,126.9 V against a bound of 1,104 V, with the new DC-link reset gains (measured alone, on 2 cores) | `make test-top_outer_windup` |
-| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values and the proposed law of doc/tuning.rst | every required case | 16 of 17 required cases pass (25 of 26 in all); the windup case fails | `make test-model_ride` |
-| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag_scr3`, `make test-top_sag_scr6`, `make test-top_sag_scr12` |
-| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | 9 of 9 cases ride through without trip or loss of synchronism, the SCR 3 case at 0.2 pu included | `make test-top_sag` |
+| Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 411 clocks | `make test-ctrl_random`, `make test-top_profile` |
+| Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.92 % above the final value | `make test-top_overshoot` |
+| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | every required case rides through; of the reported cases, SCR 3 at 0.2 pu ends the run in RECOVERY | `make test-top_sag` |
+| Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
+| The same sags with K_NEG 2.5 | as above | both trip about 160 ms after the onset, in RECOVERY, on voltage-channel saturation as the link charges (peak in the sag 0.94 and 0.90 pu); missed | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
+| Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
+| Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
+| DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes (570 ticks in an earlier run alone) | `make test-top_outer_windup` |
+| Sag on the bare capacitor with recovery | no trip, link within 2 % from 990 ticks | passes, within 2 % from 570 ticks | `make test-top_sag_bare` |
+| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 15 of 17 required cases (22 of 26 in all); the windup case and phase a 0.1 pu with K_NEG 2.5 fail | `make test-model_ride` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
-| Mutants killed or proved equivalent | 30, at most two waived | 32 killed and 2 proved equivalent by eqy (M01, M29) of 37 rows, M34 proved equivalent from reset by SymbiYosys (`dv/mutants/eqy/prove_M34`) and reported by `make mutants` as a known survivor, 2 waived (M03, M40), 3 rows gone (M09, M16, M31). `make mutants` was not run in full after the review fixes: M01, M02, M12, M27, M30, M32, M33 and M35 to M39 were run again, the other rows keep the result of the earlier run | `dv/mutants/run` with the row ids |
-| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 29 killed and 1 proved equivalent by eqy of 38 rows run, 2 waived (M03, M40), 6 known survivors (M01, M12, M27, M30 in imb_sync, M31 and M34 in imb_outer), 2 rows gone (M09, M16); target missed | `make mutants` |
-| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit | proved | proved (pdr, unbounded; bank commit by k-induction at depth 4) | `make formal` |
-| RTL line coverage, every run of the simulation tests merged (doc/testbench.rst, Coverage) | at least 90 % | 99.7 % (1,392 of 1,396 lines) over the 14 simulated unit tests and 9 of the 26 top-level tests; the other top-level tests were not yet run with coverage | `make coverage` |
-| RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 98.2 % (840 of 855 arms) over the same runs | `make coverage` |
-| Cover points of the test plan and of the RTL | every point hit or excluded with a reason | 63 of 68 hit over the same runs, 5 at zero, none excluded; target missed so far | `make coverage` |
-| Simulation CPU time of a whole-chip run built for coverage, against a plain build | | +8 % (198 s against 183 s for `top_overshoot`, measured on a loaded machine) | `make COV=1 test-top_overshoot` |
-| imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.917 ns (16,171 cells), measured before this release | `make synth-eng` |
-| imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.301 ns (6,637 cells), measured before this release | `make synth-eng` |
-| Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +0.288 ns (imb_mod engine, `pc_r` to `mul_b_r`), no path from an input port to an output port | `make synth` |
-| Whole chip size | least area | 112,523 cells, 1.787 mm2 with the recorder macro (area per unit below) | `make synth` |
+| RTL line coverage over every run of the suite | at least 90 % | 99.3 % (1,522 of 1,532), without `top_droop` and `top_jump_scr3`, whose runs were cut short | `make coverage` |
+| RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 97.4 % (896 of 920), same runs | `make coverage` |
+| Cover points of the test plan, including every outcome of the vector limit (`c_lim_*`) | every point hit or excluded with a reason | every point hit in the same runs; the five points that no test reached earlier are now reached by the pwm and rec unit tests | `make coverage` |
+| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq, every gate low after 256 reset clocks from any state | proved | 7 of 7 proved (abc pdr unbounded; bank commit and the reset from any state by k-induction at depth 4) | `make formal` |
+| Mutants killed or proved equivalent | 30, at most two waived | MUTANT_RESULT | `make mutants` |
+| Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +1.302 ns (imb_cc engine register file to the damping bound of imb_mod), no path from an input port to an output port | `make synth` |
+| Whole chip size | least area | 119,205 cells, 1.887 mm2 with the recorder macro (area per unit below) | `make synth` |
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
-| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `syn/netlist_x/run.sh` after `make synth` |
-| Full-size layout | every net routed, no DRC, no negative slack | not run in this release | `make pnr` |
-| `make test` wall time, 46 tests (the sag matrix is now one test with a run per case) | under 10 minutes | not measured to the end: on the shared 8-core machine (Xeon 2.0 GHz, load average 25 to 31 from other work) the builds alone took 15 minutes, the whole-chip runs got about a tenth of a core each (a sag run took 1,388 s of wall time for 217 CPU-seconds), and six of the nine sag runs were stopped. From the 1,012 CPU-seconds of the 14 builds and the 103,000 clocks per CPU-second below, the whole `make test` is estimated at about 80 CPU-minutes, about 10 minutes on 8 idle cores and 40 on 2 | `make test` |
-| `make test` CPU time | | printed by the summary of every `make test`; builds 16.9 CPU-minutes (14 simulators, measured under load), unit-level runs and model checks under 3 CPU-minutes, top-level runs not measured in full | `make test` |
-| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | not run in this release; the last run, before the test runner was changed, took 36 min 53 s | `.ci/run` |
-| Whole-chip simulation speed, one Verilator run | | 103,000 clocks per CPU-second, before this release 36,300 (top_dclink alone, 1.52 M clocks) | `make test-top_dclink` |
-| Whole-chip simulation with line and user coverage (`COV_FLAGS="--coverage-line --coverage-user"`) | | 1.54 times the CPU time (22.6 against 14.7 CPU-seconds), build 223 CPU-seconds | `make test-top_dclink` |
-| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, every gate low after 256 reset clocks from any state | proved | proved (pdr, unbounded; bank commit and the reset from any state by k-induction at depth 4) | `make formal` |
-| imb_eng worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +2.942 ns (16,864 cells) | `make synth-eng` |
-| imb_cordic worst setup slack, slow corner, 80 MHz, before placement | 0 ns or more | +1.559 ns (6,689 cells) | `make synth-eng` |
-| Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +1.297 ns (imb_outer engine, `wr_ctl_r` to `reg_r`, the write-back), no path from an input port to an output port | `make synth` |
-| Whole chip size | least area | 113,944 cells, 1.808 mm2 with the recorder macro (area per unit below) | `make synth` |
-| 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
-| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `syn/netlist_x/run.sh` after `make synth` |
-| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_pwm meets every target, the other ten blocks are not finished yet (table below) | `make pnr` |
-| `make test` wall time, 47 tests | under 10 minutes | 24 min 39 s beside a synthesis run (the three sag groups take about 14 minutes each) | `make test` |
-| Whole CI run (`.ci/run`: lint, elab, test, formal, mutants) on a clean clone | under 30 minutes | 36 min 53 s (lint and elab under a minute, test 24 min, formal about a minute, mutants about 11 min); that run ended in the mutant step, before the survivor rows were marked, and `make mutants` was then run again alone | `.ci/run` |
-| Whole-chip simulation speed, one Verilator run | | about 60,000 clocks/s in the sag runs | `make test-top_sag_scr6` |
-| Control-datapath harness speed | | 323,000 to 380,000 clocks/s | `make test-ctrl_random` |
+| imb_eng and imb_cordic alone, worst setup slack, slow corner, 80 MHz | 0 ns or more | +2.942 ns (16,864 cells) and +1.559 ns (6,689 cells), on the engine of this tree | `make synth-eng` |
+| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro; run on the netlist before the control-law change, not on this tree | `syn/netlist_x/run.sh` after `make synth` |
+| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_pwm meets every target; the other units are not finished (section below) | `make pnr` |
+| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks); the longest run is `top_droop` at about 1,440 CPU-seconds (estimated) | `make COV=1 test` |
+| `make test` and `make coverage` wall time on 8 cores | under 10 minutes for `make test` | about 54 minutes for lint, elab, test and coverage together, with six of the eight cores shared with two layout flows; missed | `.ci/run` |
+| Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second, 36,300 before this release (`top_dclink`, 1.52 M clocks) | `make test-top_dclink` |
+| Whole-chip simulation built for coverage against a plain build | | about 2.5 times the CPU time (`top_outer_precharge` 202 against 80 CPU-seconds, a sag run about 450 against 217) | `make COV=1 test-top_outer_precharge` |
 
-Balanced-sag matrix, sag of 110 ms from a locked start (`make test-top_sag`).
-The SCR 3 rows come from this release, with a bring-up in every run (216.6 to
-218.4 CPU-seconds per run). The SCR 6 and 12 rows come from the earlier runs of
-three cases after one bring-up, because those six runs were not run to the end
-in this release:
+Balanced-sag matrix, sag of 110 ms from a locked start, one job per case
+(`make test-top_sag`):
 
 | SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states |
 | --- | --- | --- | --- | --- | --- |
-| 3 | 0.8 pu | yes | 0.680 pu | 1,097 V | NORMAL, SAG, RECOVERY |
-| 3 | 0.5 pu | yes | 0.897 pu | 1,097 V | NORMAL, SAG, RECOVERY |
-| 3 | 0.2 pu | yes | 1.157 pu | 1,112 V | NORMAL, SAG, RECOVERY |
-| 6 | 0.8 pu | yes | 0.682 pu | 1,101 V | NORMAL, SAG, RECOVERY |
-| 6 | 0.5 pu | yes | 0.979 pu | 1,015 V | NORMAL, SAG, RECOVERY |
-| 6 | 0.2 pu | yes | 1.156 pu | 988 V | NORMAL, SAG, RECOVERY |
-| 12 | 0.8 pu | yes | 0.704 pu | 1,100 V | NORMAL, SAG, RECOVERY |
-| 12 | 0.5 pu | yes | 1.037 pu | 1,027 V | NORMAL, SAG, RECOVERY |
-| 12 | 0.2 pu | yes | 1.195 pu | 1,001 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.8 pu | yes | 0.676 pu | 1,106 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.5 pu | yes | 1.011 pu | 1,036 V | NORMAL, SAG, RECOVERY |
+| 3 | 0.2 pu | no (reported), the run ends in RECOVERY | 1.268 pu | 1,108 V | NORMAL, SAG, RECOVERY |
+| 6 | 0.8 pu | yes | 0.678 pu | 1,104 V | NORMAL, SAG, RECOVERY |
+| 6 | 0.5 pu | yes | 1.053 pu | 989 V | NORMAL, SAG, RECOVERY |
+| 6 | 0.2 pu | yes | 1.217 pu | 1,108 V | NORMAL, SAG, RECOVERY |
+| 12 | 0.8 pu | yes | 0.714 pu | 1,103 V | NORMAL, SAG, RECOVERY |
+| 12 | 0.5 pu | yes | 1.102 pu | 991 V | NORMAL, SAG, RECOVERY |
+| 12 | 0.2 pu | yes | 1.279 pu | 1,110 V | NORMAL, SAG, RECOVERY |
 
-No case of the matrix misses, so the list of misses is empty. The peak
-current is the instantaneous peak of the grid current, which passes the
-fundamental limit `IMAX` of 1.0 pu by up to 0.2 pu in the deep sags.
+The peak current is the instantaneous peak of the grid current, which
+passes the fundamental limit `IMAX` of 1.0 pu by up to 0.28 pu in the deep
+sags. The list of misses holds the SCR 3 case at 0.2 pu.
 
 Area per unit, slow-corner library (`make synth`):
 
 | Unit | Cells | Area (um2) |
 | --- | --- | --- |
 | imb_sdm | 7,352 | 122,251 |
-| imb_prot | 4,993 | 64,830 |
+| imb_prot | 5,063 | 65,552 |
 | imb_pwm | 3,980 | 53,455 |
-| imb_eng in imb_sync | 15,754 | 230,048 |
-| imb_eng in imb_cc | 16,183 | 234,391 |
-| imb_eng in imb_outer | 9,085 | 134,871 |
-| imb_eng in imb_mod | 12,496 | 196,554 |
-| imb_cordic | 7,216 | 85,283 |
-| imb_sync | 3,033 | 41,919 |
-| imb_cc | 943 | 9,610 |
-| imb_outer | 3,849 | 47,114 |
-| imb_mod | 1,570 | 17,490 |
-| imb_seq | 1,101 | 17,108 |
-| imb_regs | 24,258 | 377,939 |
-| imb_rec without the macro | 1,893 | 20,414 |
+| imb_eng in imb_sync | 14,919 | 224,636 |
+| imb_eng in imb_cc | 15,757 | 233,261 |
+| imb_eng in imb_outer | 9,329 | 136,481 |
+| imb_eng in imb_mod | 13,007 | 199,926 |
+| imb_cordic | 7,185 | 84,823 |
+| imb_sync | 3,036 | 41,969 |
+| imb_cc | 1,325 | 13,975 |
+| imb_outer | 5,042 | 67,789 |
+| imb_mod | 5,438 | 63,743 |
+| imb_seq | 1,121 | 17,314 |
+| imb_regs | 24,520 | 385,748 |
+| imb_rec without the macro | 1,893 | 20,380 |
 | RM_IHPSG13_1P_512x64_c2_bm_bist | 1 | 150,102 |
 | imb_top glue | 237 | 5,109 |
-| Total | 113,944 | 1,808,487 |
+| Total | 119,205 | 1,886,514 |
 
-The engine register files are sized to their schedules (44, 43, 14 and 36
-registers). Each engine registers the schedule step that its unit looks up
-one clock ahead, which costs about 22,000 um2 over the four engines and moved
-the worst path before placement from the table lookup (+0.288 ns) to the
-engine write-back (+1.297 ns). imb_regs is the largest unit because every coefficient bank is
-held twice, as pending and active copy.
+Each engine registers the schedule step that its unit looks up one clock
+ahead, so the table ROM and the operand multiplexers are timed in separate
+clocks. imb_mod grew by the side logic of the vector limit and its square
+root, imb_outer by the copy of its configuration taken at F, and imb_regs is
+the largest unit because every coefficient bank is held twice, as pending
+and active copy.
 
-## Layout
+## Physical layout
 
 The chip has about 114,000 cells, and the flow routes about 30,000 cells an
 hour on a shared machine, so it is laid out unit by unit. Every unit is built
@@ -277,186 +266,93 @@ units were not finished in this release (see the known issues).
 ## Known issues
 
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
-which `make test` reads. The list below holds the failing tests, the targets
-that are missed, what is not measured and the weaknesses found so far.
+which `make test` reads. The list below holds those tests, the targets that
+are missed, what is not measured and the weaknesses found so far.
 
-- `model_tuning` fails. The reset gains of imb_cc (`kp` 1.25, `ki_ts`
-  0.0015, `k_d` 1.5, `kp_n` 1.25, `ki_ts_n` 0.0015, `k_track` 0.00122) come
-  from the model of the whole control law, but the gains that the test
-  compares them with, in `dv/model/imb_model/tuning.py` and doc/tuning.rst,
-  are still the earlier ones. With the new gains the test's own loop model
-  gives 2.48 % overshoot at SCR 6 and pole radii of at most 0.928.
-- `top_windup` and `top_nseq_windup` fail. Anti-windup against the vector
-  limit of imb_mod has now been built twice, first as conditional integration
-  and then as back-calculation against the applied vector in every axis of
-  both frames. The integrators follow the back-calculation rule exactly
-  (worst difference 9.5e-7 pu against the model), but under a limit that
-  keeps the angle of the requested vector the d-axis current drifts to about
-  -0.5 pu through the proportional and decoupling terms. The best figure is a
-  zero reference reached within 20 % after 118 ticks against the test's bound
-  of 40, so the requirement that anti-windup recovers cleanly from the limit
-  is not met. The likely fix is a vector limit with d-axis priority in
-  imb_mod, which changes the architecture.
-- `top_nseq_zero` and `top_nseq_limit` fail. In an unbalanced sag with a
-  phase jump of 25 to 30 degrees at SCR 6 the grid current reaches 3.5 to
-  4.3 pu within about 10 ms and the stage trips on modulator saturation, so
-  the negative-sequence bound of doc/cc.rst and the bound of the peak phase
-  current by IMAX (design review row 7) are not shown at the top level. The
-  limit itself holds in the unit test and the model (`make test-outer`,
-  `make test-model_outer`). The negative-sequence bounds in doc/cc.rst come
-  from a simplified loop calculation and are not confirmed by a test.
-- `top_sup_trip` fails. The supervisor trip, the turn-off, the first-fault
-  code and the clear are as specified, but after the restart the link rises
-  from 1,573 V to 1,665 V in 400 ticks instead of returning to its reference.
-- `model_ride` fails. The floating-point model of the whole control law
-  (doc/tuning.rst) passes 25 of its 26 cases with the reset values and the
-  proposed law, but in the windup case id drifts by 0.63 and 1.05 pu along
-  the vector limit and the current is not within 20 % of the step 120 ticks
-  after either release. The drift appears with every law that was modelled.
-- In the floating-point model the control law of the architecture (d
-  priority inside VLIM+, damping magnitude and `|v-|` taken from VLIM first)
-  passes 2 of 26 cases: an active-current error puts `kp ed` into d, the d
-  priority then cuts q, and the stage latches into importing until the link
-  trips. The angle-keeping limit with the integrator preset, the `k_ff` move
-  and a damping term without its fundamental passes 25. That law is not in
-  the RTL or the integer model, so the top-level tests do not run it.
-- The 5 % step overshoot keeps `ki_ts` near 2^-10 at `k_ff` 0.5, and `k_ff`
-  1.0 overshoots by 10 to 13 % in the model, so a grid-voltage change that
-  the feedforward does not carry still settles on the 65 ms integrator.
-- The testbench plant ties the filter star point to the grid neutral in its
-  equations, so an unbalanced sag drives 0.69 to 1.1 pu of zero-sequence
-  current at SCR 6 that no controller sees. The averaged model does not
-  reproduce the trips of `top_nseq_zero` and `top_nseq_limit`.
-- The start, restart and ride-through tests of the control-law change
-  (`top_start_live`, `top_restart_voc`, `top_start_bare`, `top_sag_bare`,
-  `top_kff_commit`, `top_nseq_recover`, `top_jump_a3b7_k0`,
-  `top_jump_a3b7_kneg`, `top_jump_a1_k0`, `top_jump_a1_kneg`,
-  `top_jump_scr3`, `top_overmod_sag` and `top_droop`) are written against
-  the new rules of imb_mod and imb_cc (limit allocation with d priority and
-  import reserve, integrator preset at gate enable and at a `k_ff` change).
-  The design in this tree does not have them, so the tests that have run
-  fail, and each one is listed in `dv/known_issues.txt` with what it saw.
-  doc/testbench.rst gives their bounds and run lengths.
-- The balanced-sag matrix costs about 41 CPU-minutes (49 M clocks per group at
-  about 60,000 clocks/s), and the other new top-level tests about 25 to 30.
-  On a two-core machine `make test` will take well over half an hour.
-- The wall time of `make test` and of `.ci/run` was not measured to the end
-  in this release, so the targets of 10 and 30 minutes on 8 cores are not
-  shown. The estimate of about 80 CPU-minutes puts an idle 8-core machine at
-  the 10-minute target with no margin. Each of the nine sag runs simulates
-  about 22 M clocks, about 215 CPU-seconds at the measured speed, and the
-  builds cost about 17 CPU-minutes, most of it in the 14 simulators of the
-  unit tests.
-- The overmodulation test with the outer loop never reaches a sagging link,
-  because the same d-axis drift raises the link under the limit. The droop
-  mode is not tested at the top level.
-- After a reset imb_prot blocks the gates and ignores the trip input for
-  65,535 clocks (0.8 ms, design review row 23), so the gates can be enabled
-  0.8 ms after a reset at the earliest. The top-level testbench waits for
-  this before it enables the gates.
-- The Verilator test builds pass `-Wno-fatal`, which turns a `$fatal` in a
-  generate block (USERFATAL) into a warning, so an elaboration check that
-  fails does not stop a unit test build. The outer and sync tests make
-  USERFATAL an error in their file lists; `dv/scripts/run_test` and the other
-  tests do not. `make lint` and `make elab` stop on such a check.
-- imb_outer now holds a copy of its configuration words and of the trip
-  state from F (design review row 20), about 275 flops after synthesis
-  drops the unread bits. `make synth` was not run after the review fixes,
-  so the area and timing figures above predate them.
-  because the same d-axis drift raises the link under the limit.
-  `top_overmod_sag` removes the PV source and lowers the link reference to
-  reach one, and `top_droop` runs the droop mode at the top level.
-- The review of the specification of the new units (doc/design_review.rst,
-  rows 20 to 26) proposed fixes that are not applied yet: imb_outer samples
-  `i_tripped` and its configuration at F+159 while the tick log records them
-  at F, so a host write between the two clocks breaks the model comparison;
-  `OUTER_RAMP` = 0 gives a weight of 1 in its one RECOVERY tick; at T_HALF 512
-  and OSR 42 the shadow load lands after the next apex without an overrun;
-  the recorder's `ARM` stays set in DONE; and the meeting of `ARM` = 0 with a
-  trigger in one apex clock is not defined.
-- The interlock fault source cannot be reached from the pins, so it is
-  covered by the unit and formal tests only.
-- `make coverage` does not exist yet.
-  covered by the unit and formal tests only. `i_gate_en` of imb_prot has no
-  reader.
-- `make coverage` has not yet been run over the whole suite. Its figures
-  come from the 14 simulated unit tests and 9 of the 26 top-level tests
-  (`top_commit_trip`, `top_dual`, `top_dclink`, `top_nseq_limit`,
-  `top_nseq_step`, `top_nseq_windup`, `top_osr`, `top_outer_overmod`,
-  `top_outer_precharge`). Every RTL file is already in those runs, so
-  the other runs can only add to the counts. The arms still missed are
-  counter saturations and clamp arms (imb_outer, imb_outer_sup, imb_sync,
-  imb_seq, imb_pwm), listed in `build/coverage/uncovered.txt`.
-- Five cover points stay at zero in those runs, so `make coverage` fails:
-  `c_clear_forbidden` (no test clears the interlock error in the clock of a
-  new forbidden request), `c_rec_restart` (no test starts the recorder again
-  from DONE), `c_rec_trig_on_write` (no trigger lands in a record write
-  clock), `c_rec_trigger_idle` (a host trigger while the recorder is IDLE,
-  which `top_rec` may reach) and `c_rec_trig_disarm` (`ARM` = 0 with a
-  trigger in one record clock, which the specification does not define yet).
-- `make pnr` was not run in this release, and `syn/orfs/config.mk` does not
-  yet carry the recorder macro (Liberty, LEF, GDS and its power grid). The
-  APB read path that missed timing after global route in the last layout is
-  now registered.
-- Started from X, the inner gates stay unknown through the whole reset and
-  for 255 clocks after it in a gate-level simulation, because the counter
-  that times a long reset is itself unknown. The release counter ends the
-  hold, so every gate is known when the internal reset ends, but the rule
-  that inner gates clear once the reset has lasted the maximum dead time is
-  not met from X.
-- M34 (imb_outer) is equivalent from reset. `dv/mutants/eqy/prove_M34`
-  proves it with SymbiYosys (abc pdr, unbounded) on the next-copy block cut
-  from the gold and the mutant file, assuming that the engine register file
-  is zero until the first start and that no apex comes inside a started
-  outer run. eqy compares reset values as they are and cannot prove this
-  row, and `make mutants` runs only eqy proofs, so it still reports M34 as a
-  known survivor. M12, M27 and M30 are killed by the valid-bit checks of the
-  sync test, M01 is proved equivalent by eqy on `trig_round` alone, and M31
-  does not build (its condition makes the elaboration check of imb_outer
-  fire) and is marked gone.
-- `make coverage` does not exist yet.
-- Only imb_pwm has a finished layout. On a machine shared with other runs
-  (load average 20 to 33 on 8 cores) the 4,000-cell imb_pwm took 129
-  minutes, most of it in pin access and detailed routing. imb_cordic,
-  imb_sdm and imb_prot (RTL of 7922016), imb_seq and imb_regs (RTL of
-  7922016), imb_rec with the macro, and the four control units with their
-  engines (RTL of 17d3ffe) were queued but not finished. The recorder
-  macro's placement and power grid have therefore not been through the flow
-  yet. The control units will change with the control-law work, so their
-  layouts must be repeated on the final RTL.
+- The test budget is missed. Built for coverage, `make test` costs about 332
+  CPU-minutes, so `.ci/run` takes about an hour on 8 cores and would pass
+  CI's 120 minutes on a 2-core machine. Coverage costs about 2.5 times the
+  CPU time of a plain build, against 1.1 to 1.5 times measured on earlier
+  builds, and the cause has not been found. The plain whole-chip
+  simulation runs 2.85 times faster than before this release.
+- Anti-windup at the vector limit does not recover cleanly. `top_windup`
+  and `top_nseq_windup` fail: at the limit id drifts to about -0.54 pu and
+  the current is not within 20 % of its step 40 ticks after the release.
+  Two laws have now been built against this case (back-calculation against
+  the angle-keeping limit, then the limit shared by sequence with d kept up
+  to the grid voltage), and the floating-point model shows the drift with
+  every law modelled, so the cause lies outside the vector limit.
+- The limit of the architecture, d priority over the whole of d, was
+  changed before it was built (design review rows 32 to 34): on the loop
+  model it passed 2 of 26 cases, and the law built keeps d only up to the
+  grid voltage, takes the negative-sequence share without its proportional
+  term and removes the fundamental from the damping term. It passes 22 of
+  26 cases on the model. An angle-keeping limit with the same preset and
+  damping passes 25, but lowers d below the grid voltage at the limit,
+  which the architecture rules out, and is not built.
+- With K_NEG 2.5 the unbalanced sags with a phase jump at SCR 6 ride
+  through the sag but trip about 160 ms after the onset, in RECOVERY, on
+  voltage-channel saturation as the link charges (`top_jump_a3b7_kneg`,
+  `top_jump_a1_kneg`, `top_nseq_limit`, `top_nseq_recover`). The loop model
+  shows the link rising to 2.1 kV in the same cases.
+- `top_restart_voc` fails: a restart with the link above the PV
+  open-circuit voltage draws 0.296 pu in the first 20 ms (bound 0.1 pu), and
+  the link is within 2 % of its reference from tick 1,080 (bound 990).
+- `top_start_bare` fails: the night start on the bare capacitor reaches its
+  reference with no trip, but the link swings by about 4 % at the vector
+  limit and is not within 2 % from tick 990.
+- `top_kff_commit` fails: the current misses its reference by 0.336 pu
+  already before the commit (bound 0.05 pu), which is not explained yet.
+- `top_overmod_sag` fails by a small margin: after the sagging link
+  recovers the limit clears in 584 ticks, but the current tracks within
+  0.0557 pu 40 ticks later (bound 0.05 pu).
+- `model_loop` fails: on its stiff link of 2 x 1.2 pu the 0.2 pu step now
+  touches the vector limit for 2 ticks, because the damping bound is taken
+  from VLIM first, so the test no longer measures the linear loop.
+- `model_ride` fails on the two required cases above (windup, phase a at
+  0.1 pu with K_NEG 2.5).
+- `top_droop` and `top_jump_scr3` have not completed on this tree. Their
+  only runs, built for coverage, were ended by the CPU guard, which is now
+  2,400 s, and `top_jump_scr3` now runs each sag as its own job.
+- The SCR 3 case at 0.2 pu of the balanced matrix (reported, not required)
+  ends its run in RECOVERY.
+- The top-level tests of the start, restart and ride-through cases use run
+  lengths taken from doc/outer.rst and doc/cc.rst before the DC-link gains
+  changed (for example 990 ticks, six time constants of the old 97 rad/s
+  crossover). They have not been derived again from the new gains.
+- Only imb_pwm has a finished layout. The layouts of imb_cordic, imb_sdm,
+  imb_prot, imb_seq, imb_regs, imb_rec with the macro, and the four control
+  units were queued on a shared machine and had not finished. The control
+  units must be laid out on the RTL of this tree. The recorder macro's
+  placement and power grid have not been through the flow.
+- The synthesized netlist from X was not run on this tree.
 - Started from X, the inner gates stay unknown through a long reset in a
   gate-level simulation and become known 255 clocks after the reset ends,
-  because an unknown reset-length count plus one stays unknown. The rule
-  that the inner gates fall exactly 255 clocks after the outer gates cannot
-  be met from an unknown state by any design, since that state can look like
-  any reset history. From a random power-up state the inner gates can
-  therefore fall earlier, down to the clock in which the outer gates fall.
-  The other half of the rule holds from any state: `formal/pwm/pwm_reset.sby`
-  proves by induction that every gate is low once the reset has lasted 256
-  clocks, whatever the state of the gate stage before it (`make formal`). A
-  netlist simulation from X could show this only with a 255-stage shift
-  register in place of the 8-bit counter, which is not worth its area.
-- Six mutants survive (M01, M12, M27 and M30 in imb_sync, M31 and M34 in
-  imb_outer). Their earlier kills came from a crash of the document check in
-  a mutant copy that did not contain `doc/`. The mutant run now copies the documents and counts a crashed
-  check as an error, not a kill, and the four rows are marked as known
-  survivors, which `make mutants` reports without failing. M12, M27 and M30
-  change valid bits that neither the sync test nor the harness checks
-  directly, so they need a new test. M01 looks equivalent (at the boundary
-  both branches return the same value), but its eqy run over 10,660
-  partitions of imb_sync was stopped unfinished. M31 changes only an
-  elaboration-time check of imb_outer that stays false either way, so the
-  netlist does not change, and M34 sets a flag at reset that only copies
-  the zero reset values at the first apex. No eqy proof has been run for
-  either.
-- Mutants M03 and M40 are waived. M03's line feeds only an elaboration-time
-  schedule check, and an eqy run over imb_mod takes about two hours. M40 adds
-  a loop pass that reads one word past the observation array, which
-  simulation returns as zero, the value the specification gives for that
-  code. M09 and M16 are marked gone, because their lines no longer exist.
-- With the reset bank the PLL needs about 800 ticks to report lock at the top
-  level, and with `k_ff` at 0.5 the current integrators take about 64 ms to
-  settle after the gates are enabled. The top-level overshoot test settles
-  them first with a raised `ki_ts`.
-- The control-datapath harness connects `o_obs` of imb_ctrl but checks it
-  only through the recorder tests.
+  because an unknown reset-length count stays unknown. `formal/pwm/pwm_reset.sby`
+  proves that every gate is low once the reset has lasted 256 clocks,
+  whatever the state before it.
+- After a reset imb_prot blocks the gates and ignores the trip input for
+  65,535 clocks (0.8 ms, design review row 23), so the gates can be enabled
+  0.8 ms after a reset at the earliest.
+- The latency is now 411 clocks, so T_HALF must be at least 6R + 428 for
+  every load to come before the next apex (doc/seq.rst). At T_HALF 512 every
+  tick is a late overrun.
+- A change of `k_d` moves no fundamental any more, but a change of `C_F`
+  steps the damping term by its fundamental part.
+- M34 (imb_outer) is equivalent from reset and proved so by
+  `dv/mutants/eqy/prove_M34` (SymbiYosys), but eqy cannot compare reset
+  values, so `make mutants` reports it as a known survivor. M03 and M40 are
+  waived: M03's line feeds only an elaboration-time schedule check, and M40
+  reads one word past the observation array, which returns the value the
+  specification gives for that code. M09, M16 and M31 are gone (M31 does
+  not build). MUTANT_ISSUE
+- The Verilator test builds pass `-Wno-fatal`, which turns a failing
+  elaboration check (`$fatal` in a generate block) into a warning in every
+  test but the outer and sync tests. `make lint` and `make elab` stop on it.
+- The interlock fault source cannot be reached from the pins, so it is
+  covered by the unit and formal tests only.
+- The results tables of doc/testbench.rst come from the runs of earlier
+  releases where they are not marked otherwise. The figures of this release
+  are in this README.
+- The release is not 1.0: features are built, but the anti-windup target,
+  the K_NEG 2.5 ride-through, the test budget and the layouts are missed.
