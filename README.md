@@ -152,7 +152,7 @@ alone in the same clone.
 | RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 97.4 % (896 of 920), same runs | `make coverage` |
 | Cover points of the test plan, including every outcome of the vector limit (`c_lim_*`) | every point hit or excluded with a reason | every point hit in the same runs; the five points that no test reached earlier are now reached by the pwm and rec unit tests | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq, every gate low after 256 reset clocks from any state | proved | 7 of 7 proved (abc pdr unbounded; bank commit and the reset from any state by k-induction at depth 4) | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | MUTANT_RESULT | `make mutants` |
+| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | 36 killed and 2 proved equivalent by eqy (M01, M29) of 46 rows; 2 waived (M03, M40); 3 rows gone (M09, M16, M31); 3 known survivors (M34, proved equivalent from reset by SymbiYosys only, and M42 and M44, drawn this release, which look equivalent but have no proof), so the rule for survivors is missed | `make mutants` |
 | Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +1.302 ns (imb_cc engine register file to the damping bound of imb_mod), no path from an input port to an output port | `make synth` |
 | Whole chip size | least area | 119,205 cells, 1.887 mm2 with the recorder macro (area per unit below) | `make synth` |
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
@@ -345,7 +345,7 @@ are missed, what is not measured and the weaknesses found so far.
   waived: M03's line feeds only an elaboration-time schedule check, and M40
   reads one word past the observation array, which returns the value the
   specification gives for that code. M09, M16 and M31 are gone (M31 does
-  not build). MUTANT_ISSUE
+  not build). Of the six rows drawn over the lines that the control-law change added (M41 to M46), four are killed, M42 changes an elaboration-time check that stays true and M44 changes the reset value of a flag whose only use after a reset meets the reset value of the limit feedback; both are listed as known survivors without a proof.
 - The Verilator test builds pass `-Wno-fatal`, which turns a failing
   elaboration check (`$fatal` in a generate block) into a warning in every
   test but the outer and sync tests. `make lint` and `make elab` stop on it.
