@@ -270,8 +270,9 @@ which `make test` reads. The list below holds those tests, the targets that
 are missed, what is not measured and the weaknesses found so far.
 
 - The test budget is missed. Built for coverage, `make test` costs about 332
-  CPU-minutes, so `.ci/run` takes about an hour on 8 cores and would pass
-  CI's 120 minutes on a 2-core machine. Coverage costs about 2.5 times the
+  CPU-minutes, so `.ci/run` takes about an hour on 8 cores and would run
+  past CI's 120 minutes on a 2-core machine (about 170 minutes of tests
+  alone). Coverage costs about 2.5 times the
   CPU time of a plain build, against 1.1 to 1.5 times measured on earlier
   builds, and the cause has not been found. The plain whole-chip
   simulation runs 2.85 times faster than before this release.
