@@ -1,5 +1,6 @@
 """Ride-through and limit cases on the floating-point control law"""
 import math
+from copy import deepcopy
 from dataclasses import dataclass, field, replace
 
 import numpy as np
@@ -15,6 +16,15 @@ IMAX_MARGIN = 0.10
 
 # damping clamp of the plain d-priority law, which is run only for comparison
 MOD_WORDS = {"damp_max": 0.10}
+
+# windows of the top-level start, restart and commit tests
+RELEASE_TICKS = 990
+FOLLOW_TICKS = RELEASE_TICKS + 110
+INRUSH_TICKS = 320
+INRUSH_PU = 0.1
+TRACK_PU = 0.05
+SETTLE_GAIN = 16
+SETTLE_TICKS = 250
 
 
 @dataclass
@@ -286,8 +296,12 @@ def night_start(bank, q_ref=-0.5):
     stage.set_gates(True)
     stage.run(3200)
     vdc = np.array([r["vdc"] for r in stage.rows[start:]])
+    window = vdc[:FOLLOW_TICKS]
     result.figures.update(v_start=v_start, v_min=vdc.min(), v_max=vdc.max(), v_end=vdc[-1],
-                          fault=fault(stage) or "-")
+                          settle_ticks=settle_ticks(window), v_low_last=window[-200:].min(),
+                          v_high_last=window[-200:].max(), fault=fault(stage) or "-")
+    result.check("link within 2 % from 990 ticks after the enable",
+                 result.figures["settle_ticks"] <= RELEASE_TICKS)
     result.check("link within 2 % of its reference at the end",
                  abs(vdc[-1] - VDC_REF) < 0.02 * VDC_REF)
     result.check("link never below 95 % of its start", vdc.min() >= 0.95 * v_start)
@@ -308,6 +322,82 @@ def kff_commit(bank):
     error = max(abs(r["i_pll"] - 1.0) for r in stage.rows[start:])
     result.figures.update(worst_error=error)
     result.check("current within 5 % of its reference", error <= 0.05)
+    return result
+
+
+def phase_peak(rows):
+    """Largest instantaneous phase current of the grid, once a tick."""
+    return max(abs((r["i_ab"] * np.exp(-2j * math.pi * p / 3)).real)
+               for r in rows for p in range(3))
+
+
+def restart_voc(bank):
+    """Host trip at the PV export, clear with the link at the open-circuit voltage."""
+    result = Result("restart with the link at the PV open-circuit voltage")
+    stage = bring_up(bank, Grid(scr=6.0, pv_isc=PV_ISC))
+    export = stage.rows[-1]["i_pll"].real
+
+    # trip, and let the PV source lift the idle link
+    stage.set_gates(False)
+    stage.run(4 + INRUSH_TICKS)
+    v_clear = stage.plant.vdc
+
+    # measure the same window once more with the gates left off
+    idle = deepcopy(stage)
+    idle.run(INRUSH_TICKS)
+    ring = phase_peak(idle.rows[-INRUSH_TICKS:])
+
+    # clear and restart
+    start = len(stage.rows)
+    stage.set_gates(True)
+    stage.run(FOLLOW_TICKS)
+    peak = phase_peak(stage.rows[start:start + INRUSH_TICKS])
+    ramp = abs(stage.rows[start + INRUSH_TICKS - 1]["i_pll"])
+    vdc = np.array([r["vdc"] for r in stage.rows[start:]])
+    result.figures.update(export=export, v_clear=v_clear, peak_20ms=peak, peak_gates_off=ring,
+                          current_at_20ms=ramp, settle_ticks=settle_ticks(vdc),
+                          fault=fault(stage) or "-")
+    result.check("peak grid current at most 0.1 pu in 20 ms", peak <= INRUSH_PU)
+    result.check("link within 2 % from 990 ticks after the clear",
+                 result.figures["settle_ticks"] <= RELEASE_TICKS)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def worst_error(stage, ticks, reference=1.0):
+    start = len(stage.rows)
+    stage.run(ticks)
+    return max(abs(r["i_pll"] - reference) for r in stage.rows[start:])
+
+
+def kff_commit_step(bank):
+    """The k_ff commit as the top-level test runs it.
+
+    The 1 pu reference is stepped from zero with SETTLE_GAIN times ki_ts for
+    SETTLE_TICKS ticks, the gain is restored, and the error is measured over
+    100 ticks from 40 ticks later, then over 800 ticks after each commit.
+    The same windows are measured once more without the commits, and once
+    more with the commits after 1,000 ticks of settling.
+    """
+    result = Result("k_ff commit after a 1 pu step, as in the top-level test")
+    for commits, settle, suffix in ((True, SETTLE_TICKS, ""), (False, SETTLE_TICKS, "_no_commit"),
+                                    (True, 1000, "_settle_1000")):
+        stage = bring_up(replace(bank, k_ff=0.5), Grid(scr=6.0, dc_stiff=True), vdc=1200.0,
+                         settle=400, host_refs=(0.0, 0.0, 0.0, 0.0))
+        stage.commit(ki_ts=bank.ki_ts * SETTLE_GAIN)
+        stage.control.host_refs = (1.0, 0.0, 0.0, 0.0)
+        stage.run(settle)
+        stage.commit(ki_ts=bank.ki_ts)
+        stage.run(40)
+        errors = [worst_error(stage, 100)]
+        for k_ff in (1.0, 0.5):
+            if commits:
+                stage.commit(k_ff=k_ff)
+            errors.append(worst_error(stage, 800))
+        result.figures.update({f"error_before{suffix}": errors[0], f"error_up{suffix}": errors[1],
+                               f"error_down{suffix}": errors[2]})
+    for label in ("before", "up", "down"):
+        result.check(f"error {label} at most 0.05 pu", result.figures[f"error_{label}"] <= TRACK_PU)
     return result
 
 
@@ -381,7 +471,9 @@ def all_cases():
                           lambda b, s=scr, k=k_neg: sag(b, s, (0.1, 1.0, 1.0), 25.0, 150.0, k)))
     cases += [("outer_windup", outer_windup), ("bare_capacitor", bare_capacitor_sag),
               ("windup", windup), ("gate_enable", gate_enable), ("night_start", night_start),
-              ("kff_commit", kff_commit), ("droop", droop), ("overmodulation", overmodulation)]
+              ("restart_voc", restart_voc), ("kff_commit", kff_commit),
+              ("kff_commit_step", kff_commit_step), ("droop", droop),
+              ("overmodulation", overmodulation)]
     return cases
 
 
