@@ -120,6 +120,26 @@ def ride_search(jobs=2):
                   f"{sum(r.passed for r in results)} of 3 pass", flush=True)
 
 
+def _ride_track(k_track):
+    bank = replace(reset_bank(), **ride_cases.MOD_WORDS, k_track=k_track)
+    return k_track, [case(bank) for case in (ride_cases.night_start, ride_cases.kff_commit_step,
+                                             ride_cases.overmodulation)]
+
+
+def track_search(jobs=2):
+    """The start, commit and overmodulation cases over k_track, with the other reset values."""
+    values = [2.0**-n for n in range(10, 3, -1)]
+    print("k_track: night start, k_ff commit after a 1 pu step, overmodulation")
+    with ProcessPoolExecutor(jobs) as pool:
+        for k_track, (night, commit, over) in pool.map(_ride_track, values):
+            errors = ", ".join(f"{commit.figures[f'error_{label}']:.3f}"
+                               for label in ("before", "up", "down"))
+            print(f"  k_track 2^{round(math.log2(k_track))}: night start within 2 % after "
+                  f"{night.figures['settle_ticks']} ticks, commit errors {errors} pu, "
+                  f"overmodulation tracking error {over.figures['track_error']:.3f} pu",
+                  flush=True)
+
+
 def sensitivity(gains, substeps=8):
     """Overshoot at SCR 6 with each gain moved by 20 % and at other grid strengths."""
     rows = []
@@ -170,11 +190,16 @@ def main(argv=None):
     parser.add_argument("--search", action="store_true", help="run the grid search first")
     parser.add_argument("--ride", action="store_true",
                         help="run the search on the model of the whole control law")
+    parser.add_argument("--track", action="store_true",
+                        help="run the start, commit and overmodulation cases over k_track")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args(argv)
 
     if args.ride:
         ride_search(min(args.jobs, 2))
+        return 0
+    if args.track:
+        track_search(min(args.jobs, 2))
         return 0
     if args.search:
         print("searching gains")
