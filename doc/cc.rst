@@ -449,15 +449,27 @@ radial backstop acted, when the negative vector itself was cut. The
 integrator clamp bounds the state in every case.
 
 ``k_track`` is bank word 27 in Q3.14 (bits 17:0, 2^-14 per LSB). Its reset
-value is 0x14, 0.00122 per tick, which is ``ki_ts / kp`` of the reset bank and
-makes the tracking time constant equal to the integral time. Under a steady
-limit each integrator then settles where ``ki_ts * e`` and the tracking
-term cancel, which leaves the request above the applied voltage by the
-proportional term ``kp * e``. Values between 0 and 1 are useful. At 1 the
+value is 0x10, 0.000977 (2^-10) per tick, which is ``ki_ts / kp`` of the
+reset bank and makes the tracking time constant equal to the integral time.
+Under a steady limit each integrator then settles where ``ki_ts * e`` and the
+tracking term cancel, which leaves the request above the applied voltage by
+the proportional term ``kp * e``. Values between 0 and 1 are useful. At 1 the
 integrator takes up the whole difference in one tick, above 1 it
 overcorrects, and a negative value winds the integrator up. The format
 covers [-8, 8) and resolves 6.1e-5, so the reset value has five significant
 bits.
+
+Keep ``k_track`` at ``ki_ts / kp`` when you raise ``ki_ts``. With
+``ki_ts`` raised 16 times and ``k_track`` at its reset value, a 1 pu step of
+the active-current reference at the vector limit winds xd+ to ``int_max`` in
+about 110 ticks, and id+ then overshoots to 1.57 pu (tick log of ``make
+test-top_kff_commit``). A larger ``k_track`` with the reset ``ki_ts`` does
+not help, because it pulls the integrator far below its steady value while
+``kp * e`` is large, and the current then lags its reference for about one
+integral time after the limit clears. On the loop model, ``k_track`` of
+2^-9 or more raises the tracking error of the overmodulation case from
+0.010 pu to 0.19 pu and more, where 0.1 pu is allowed (doc/tuning.rst,
+Search).
 
 The compare backstop clips a phase voltage, which cuts both sequences in a
 way that imb_mod cannot report per axis, so it acts through the
