@@ -170,6 +170,10 @@ the preset, the ``k_ff`` move and the damping without its fundamental.
      - 25
      - vector limit and recovery
 
+The counts above were taken with the first 26 cases, before the night start
+got the settling bound of its top-level test and before the restart and the
+commit after a step were added.
+
 The failures of the top-level tests compare with the model as follows.
 
 .. list-table::
@@ -182,7 +186,14 @@ The failures of the top-level tests compare with the model as follows.
        held at the limit on 2 x 540 V, id drifts to 0.63 pu, and after a
        reference of zero to 1.05 pu. The current is not within 20 % of the
        step 120 ticks after either release. ``k_track`` from 0.004 to 0.25
-       changes the drift by less than 0.1 pu. This case stays open.
+       changes the drift by less than 0.1 pu. In the model d is cut near the
+       voltage that the capacitive current needs, and only d moves id, so
+       nothing controls id while d is cut. The q voltage that the import
+       reserve keeps at first (-0.3 pu) drives id negative, and the
+       decoupling term ``omega x_dec id`` of the q axis then holds whatever
+       id has been reached, so id keeps drifting along the limit. Once q is
+       no longer cut (after about 45 ticks) its tracking term is zero, which
+       is why ``k_track`` changes little. This case stays open.
    * - ``top_sup_trip``: inrush at a restart
      - Reproduced. With the integrators at zero and half feedforward, an
        enable on a live grid draws 0.50 pu in the first 20 ms. With the
@@ -221,6 +232,70 @@ The failures of the top-level tests compare with the model as follows.
        the current on L2 and the grid with the DSOGI lag. With the law that
        is built the sags ride through and ``|I-|`` meets the bounds of doc/cc.rst
        with the integrator as it is.
+
+Start, restart and commit cases
+-------------------------------
+
+Three top-level tests of the start and gain-change rows fail, and the loop
+model reproduces each of them with the sequence and the bounds of its test
+(``night_start``, ``restart_voc`` and ``kff_commit_step`` in ``make
+test-model_ride``). None of the causes lies in imb_cc or imb_mod, so the law
+and the reset values of both units stay as they are.
+
+``top_kff_commit`` measures a settling transient, not the commit. The test
+steps the active-current reference from 0 to 1 pu together with 16 times
+``ki_ts`` for 250 ticks and measures 40 ticks after the gain is restored.
+The step rides the vector limit for about 200 ticks. In the tick log of
+``make test-top_kff_commit`` the d request sits at ``out_max`` with 0.8 pu
+cut, xd+ winds up to ``int_max`` because ``k_track`` was not raised with
+``ki_ts`` (doc/cc.rst), and id+ overshoots to 1.57 pu. The excess of the
+integrator (0.3 pu when the gain is restored) then decays with the integral
+time of 64 ms. The step also turns the capacitor voltage by about 12 degrees
+at SCR 6, and in the model the swing of the PLL leaves an iq error of up to
+0.09 pu for about 1,000 ticks. The model gives errors of 0.225, 0.181 and
+0.071 pu in the three windows of the test, and 0.225, 0.191 and 0.088 pu in
+the same windows without any commit. In the tick log the commit of
+``k_ff`` 1.0 moves xd+ from 0.782 to 0.281 pu, and id+ does not step. The
+design tracks 1 pu of export at ``k_ff`` 0.5 once settled (``kff_commit``,
+0.005 pu, no limit), and the id+ of imb_cc in the tick log (1.27 to 1.38 pu
+in the first window) gives the same error as the meter of the test, so the
+test reads the right frame. With 1,000 ticks of settling instead of 250 the model meets the
+bound (0.031, 0.031 and 0.009 pu).
+
+``top_restart_voc`` counts two currents that the control of this tick
+cannot change. The trip at 0.55 pu of export leaves the filter capacitor
+ringing with L2 and the grid inductance at about 490 Hz, damped only by the
+series resistance (time constant about 60 ms). At the clear the tick log of
+``make test-top_restart_voc`` shows 0.16 pu of grid current, and the model,
+which has no diode conduction, 0.29 pu. With the gates left off the model
+peak over the 20 ms window is 0.39 pu, and with the restart 0.37 pu, so the
+preset start damps the ring and adds no inrush. The grid current then
+follows the DC-link loop, which must export the 0.55 pu that brings the
+link from the open-circuit voltage to its reference. The integrator of
+imb_outer starts from zero after the trip, and the current reaches 0.30 pu
+at the end of the window (model 0.31 pu), which is the figure of the test.
+The same integrator ramp sets the settling of the link (tick 1,080, model
+1,096), because near the open-circuit voltage only the integrator moves the
+link. A faster DC-link integrator settles sooner but draws more current in
+the first 20 ms.
+
+``top_start_bare`` asks for an operating point at the edge of the linear
+range. At the link reference VLIM is 1.155 pu, while Q_REF -0.5 pu at SCR 6
+needs a converter voltage of 1.147 pu, because the capacitor voltage rises
+to 1.10 pu through the grid impedance. The damping and negative-sequence
+shares take a further 0.02 to 0.04 pu, so the positive d request is cut in
+every tick (in the tick log of ``make test-top_start_bare``, VLIM+ is 1.10
+to 1.19 pu and ``DV_D`` is negative in 502 of 502 ticks from tick 1,400).
+The active current can then rise only by the small d margin above the
+voltage that the reactive current needs. It lags the DC-link reference by up
+to 0.27 pu, the DC-link integrator of imb_outer winds up against the limit,
+and the link swings between 1,084 V and 1,168 V. The model shows the same
+swing (1,067 V to 1,211 V in the last 200 ticks of the window). A larger
+``k_track`` removes the swing in the model from 2^-7 on (`Search`_), but it
+breaks the overmodulation case and is not used. The swing can only be
+removed outside imb_cc and imb_mod, by a DC-link integrator that does not
+integrate towards more export while imb_mod cuts the positive d, or by a
+reactive reference that the link can carry.
 
 Search
 ------
@@ -315,7 +390,51 @@ Every pair with ``KI_TS_DC`` of 0.02 or more and ``KP_DC`` of 0.6 or more
 passes all three. ``KP_DC`` 1.0 keeps the link peak after the bare-capacitor
 sag near 1,300 V, which smaller gains raise to 1,340 to 1,540 V, and
 ``KI_TS_DC`` 0.02 brings the IMAX release within 2 % in 563 ticks against the
-bound of 990.
+bound of 990. These figures were taken before the night start got the
+settling bound of its top-level test. Of the pairs of the table only
+``KP_DC`` 0.30 with ``KI_TS_DC`` 0.00176 meets that bound (within 2 % from
+tick 801), and it misses the IMAX release.
+
+The tracking gain is scanned with::
+
+   python3 -m imb_model.tuning --track
+
+which runs the night start, the ``k_ff`` commit after a 1 pu step and the
+overmodulation case with the other reset values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``k_track``
+     - Night start, within 2 % from tick
+     - Commit after a step, errors (pu)
+     - Overmodulation, tracking error (pu)
+   * - 2^-10 (reset)
+     - never
+     - 0.225, 0.181, 0.071
+     - 0.010
+   * - 2^-9
+     - never
+     - 0.174, 0.156, 0.053
+     - 0.187
+   * - 2^-8
+     - never
+     - 0.099, 0.126, 0.030
+     - 0.423
+   * - 2^-7
+     - 810
+     - 0.027, 0.108, 0.018
+     - 0.609
+   * - 2^-6
+     - 307
+     - 0.025, 0.098, 0.020
+     - 0.711
+   * - 2^-4
+     - 335
+     - 0.023, 0.083, 0.019
+     - 0.791
+
+The overmodulation case allows 0.1 pu, so ``k_track`` keeps its reset value.
 
 Results
 -------
@@ -374,11 +493,22 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - pass
      - peak grid current 0.051 pu in 20 ms
    * - Night start, bare capacitor, Q_REF -0.5 pu
-     - pass
-     - link from 976 V to 1,134 V, never below its start, up to 1,313 V
+     - fail
+     - never within 2 % from tick 990 (bound 990), link 1,067 V to 1,211 V in
+       the last 200 ticks of the window, 1,134 V after 3,200 ticks, never
+       below its start of 976 V
+   * - Restart with the link at the PV open-circuit voltage
+     - fail
+     - peak grid current 0.37 pu in 20 ms (0.39 pu with the gates left off),
+       0.31 pu at 20 ms, link within 2 % from tick 1,096 (bound 990)
    * - ``k_ff`` 0.5 to 1.0 and back at 1 pu export
      - pass
      - worst current error 0.005 pu
+   * - ``k_ff`` commit after a 1 pu step, as in ``top_kff_commit``
+     - fail
+     - errors 0.225, 0.181 and 0.071 pu (bound 0.05 pu), 0.225, 0.191 and
+       0.088 pu without the commits, 0.031, 0.031 and 0.009 pu after 1,000
+       ticks of settling
    * - Droop, grid at 1.05 and 0.95 pu
      - pass
      - iq 0.079 and -0.063 pu, within 0.2 % of the droop
@@ -387,8 +517,8 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - limit in 1,691 ticks, peak 0.24 pu, tracking within 0.010 pu after
        the limit
 
-The test takes about 30 s on two cores. Two required cases fail, so the test
-is on the known-issues list.
+The test takes about 25 s on two cores. Five required cases fail, so the
+test is on the known-issues list.
 
 Note that the model figures are a design aid and were not measured on the
 chip. The top-level tests measure the chip.
