@@ -146,7 +146,7 @@ alone in the same clone.
 | Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
 | DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes (570 ticks in an earlier run alone) | `make test-top_outer_windup` |
 | Sag on the bare capacitor with recovery | no trip, link within 2 % from 990 ticks | passes, within 2 % from 570 ticks | `make test-top_sag_bare` |
-| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 15 of 17 required cases (22 of 26 in all); the windup case and phase a 0.1 pu with K_NEG 2.5 fail | `make test-model_ride` |
+| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 14 of 19 required cases (21 of 28 in all); the windup case, phase a 0.1 pu with K_NEG 2.5 and the three cases that repeat `top_start_bare`, `top_restart_voc` and `top_kff_commit` fail | `make test-model_ride` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | RTL line coverage over every run of the suite | at least 90 % | 99.3 % (1,522 of 1,532), without `top_droop` and `top_jump_scr3`, whose runs were cut short | `make coverage` |
 | RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 97.4 % (896 of 920), same runs | `make coverage` |
@@ -298,12 +298,24 @@ are missed, what is not measured and the weaknesses found so far.
   shows the link rising to 2.1 kV in the same cases.
 - `top_restart_voc` fails: a restart with the link above the PV
   open-circuit voltage draws 0.296 pu in the first 20 ms (bound 0.1 pu), and
-  the link is within 2 % of its reference from tick 1,080 (bound 990).
+  the link is within 2 % of its reference from tick 1,080 (bound 990). The
+  peak is the export that the DC-link loop ramps up from a zero integrator
+  to bring the link down from the open-circuit voltage, after an LC ring
+  that the trip leaves in the filter (0.16 pu at the clear). The same ramp
+  sets the settling. The preset start adds no inrush (doc/tuning.rst).
 - `top_start_bare` fails: the night start on the bare capacitor reaches its
   reference with no trip, but the link swings by about 4 % at the vector
-  limit and is not within 2 % from tick 990.
+  limit and is not within 2 % from tick 990. At the link reference the
+  0.5 pu capacitive set-point at SCR 6 needs 1.147 pu of converter voltage
+  against a VLIM of 1.155 pu, from which the damping and negative-sequence
+  shares are taken first, so the positive d is cut in every tick and the
+  DC-link integrator winds up against the limit.
 - `top_kff_commit` fails: the current misses its reference by 0.336 pu
-  already before the commit (bound 0.05 pu), which is not explained yet.
+  already before the commit (bound 0.05 pu). The error is the settling of
+  the 1 pu step that the test takes with 16 times `ki_ts` for 250 ticks
+  (windup of the d integrator at the vector limit, then the PLL swing). The
+  commit itself moves the integrators as specified, and the loop model
+  gives the same errors without any commit.
 - `top_overmod_sag` fails by a small margin: after the sagging link
   recovers the limit clears in 584 ticks, but the current tracks within
   0.0557 pu 40 ticks later (bound 0.05 pu).
@@ -311,7 +323,8 @@ are missed, what is not measured and the weaknesses found so far.
   touches the vector limit for 2 ticks, because the damping bound is taken
   from VLIM first, so the test no longer measures the linear loop.
 - `model_ride` fails on the two required cases above (windup, phase a at
-  0.1 pu with K_NEG 2.5).
+  0.1 pu with K_NEG 2.5) and on the three cases that repeat `top_start_bare`,
+  `top_restart_voc` and `top_kff_commit` with their sequences and bounds.
 - `top_droop` and `top_jump_scr3` have not completed on this tree. Their
   only runs, built for coverage, were ended by the CPU guard, which is now
   2,400 s, and `top_jump_scr3` now runs each sag as its own job.
