@@ -260,7 +260,9 @@ design tracks 1 pu of export at ``k_ff`` 0.5 once settled (``kff_commit``,
 0.005 pu, no limit), and the id+ of imb_cc in the tick log (1.27 to 1.38 pu
 in the first window) gives the same error as the meter of the test, so the
 test reads the right frame. With 1,000 ticks of settling instead of 250 the model meets the
-bound (0.031, 0.031 and 0.009 pu).
+bound (0.031, 0.031 and 0.009 pu), and so does the simulator of ``make
+test-top_kff_commit`` run with ``+settle_ticks=1000`` (0.042, 0.047 and
+0.013 pu).
 
 ``top_restart_voc`` counts two currents that the control of this tick
 cannot change. The trip at 0.55 pu of export leaves the filter capacitor

@@ -314,8 +314,9 @@ are missed, what is not measured and the weaknesses found so far.
   already before the commit (bound 0.05 pu). The error is the settling of
   the 1 pu step that the test takes with 16 times `ki_ts` for 250 ticks
   (windup of the d integrator at the vector limit, then the PLL swing). The
-  commit itself moves the integrators as specified, and the loop model
-  gives the same errors without any commit.
+  commit itself moves the integrators as specified, the loop model gives
+  the same errors without any commit, and with `+settle_ticks=1000` the same
+  simulator meets every bound (0.042, 0.047 and 0.013 pu).
 - `top_overmod_sag` fails by a small margin: after the sagging link
   recovers the limit clears in 584 ticks, but the current tracks within
   0.0557 pu 40 ticks later (bound 0.05 pu).
