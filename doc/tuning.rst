@@ -182,7 +182,11 @@ The failures of the top-level tests compare with the model as follows.
        held at the limit on 2 x 540 V, id drifts to 0.63 pu, and after a
        reference of zero to 1.05 pu. The current is not within 20 % of the
        step 120 ticks after either release. ``k_track`` from 0.004 to 0.25
-       changes the drift by less than 0.1 pu. This case stays open.
+       changes the drift by less than 0.1 pu. This case stays open. Note
+       that these runs released the limit with a link of 1,200 V, whose
+       limit of 1.23 pu is below the 1.24 pu that -0.8 pu needs at SCR 6,
+       so that release could not clear the limit. The case now releases
+       with 1,360 V (`Results`_).
    * - ``top_sup_trip``: inrush at a restart
      - Reproduced. With the integrators at zero and half feedforward, an
        enable on a live grid draws 0.50 pu in the first 20 ms. With the
@@ -368,8 +372,10 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - link 991 to 1,350 V, within 2 % after 555 ticks
    * - Vector limit and recovery
      - fail
-     - id drifts by 0.69 and 1.31 pu along the limit, not within 20 % after
-       120 ticks
+     - id drifts by 0.69 and 0.87 pu along the limit. Released by a link
+       of 1,360 V, the current is within 20 % of the step after 108 ticks
+       (bound 40) and the limit clears. Released by a zero reference, it is
+       not within 20 % after 120 ticks and the limit stays applied
    * - Gate enable on a live grid
      - pass
      - peak grid current 0.051 pu in 20 ms

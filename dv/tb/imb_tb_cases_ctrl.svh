@@ -907,11 +907,15 @@
     if (error_count > 0) fail($sformatf("%0d checks failed", error_count));
   endtask
 
-  // Negative-sequence windup at the vector limit of imb_mod. A reactive
-  // positive reference and a negative-sequence reference together ask for
-  // more than a link of 2 x 540 V gives. The limit is released once by
-  // raising the link, and once by a negative reference below the current
-  // that the limit left, so the error has reversed before the release.
+  // Negative-sequence windup at the vector limit of imb_mod. The positive
+  // sequence at zero reference needs 1.00 pu of converter voltage and the
+  // iq- reference of 0.5 pu takes another 0.15 pu at SCR 6, more than the
+  // limit of 1.11 pu on a link of 2 x 540 V. The limit is released once by
+  // raising the link to 2 x 600 V (1.23 pu), and once by a negative
+  // reference below the current that the limit left, so the error has
+  // reversed before the release. A reactive positive reference is left out,
+  // because iq+ of -0.5 pu alone needs 1.15 pu, so neither release could
+  // clear the limit.
   task automatic case_nseq_windup();
     real iq_n_ref = 0.5;
     real d_start, q_start;
@@ -928,7 +932,6 @@
     new_log();
     bring_up(1);
     settle_integrators();
-    set_current_ref(0.0, -0.5);
     wait_frames(40);
     measure_sequences();
     print_sequences("before the hold");

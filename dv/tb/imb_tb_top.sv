@@ -1281,11 +1281,14 @@ module imb_tb_top;
     if (u_dut.u_ctrl.o_mod_exp.limit_cur) error($sformatf("%s: limit still applied at the end", label));
   endtask
 
-  // Integrator windup at the vector limit of imb_mod. A reactive reference
-  // of -0.8 pu on a link of 2 x 540 V asks for more converter voltage than
-  // the limit of about 1.11 pu, and on 2 x 600 V it fits under the limit of
-  // about 1.23 pu. The limit is released once by raising the link and once
-  // by a reference of zero.
+  // Integrator windup at the vector limit of imb_mod. At SCR 6 a reactive
+  // reference of -0.8 pu lifts the filter voltage to 1.16 pu, and the
+  // converter needs 1.24 pu. That is above the limit of 1.11 pu on a link of
+  // 2 x 540 V and still above the 1.23 pu of 2 x 600 V, so the link is raised
+  // to 2 x 680 V (1.39 pu) for the release. The second release is a
+  // reference of zero, which needs 1.00 pu.
+  localparam real WINDUP_RELEASE_V = 680.0;
+
   task automatic case_windup();
     real iq_ref = -0.8;
     real id_start, iq_start;
@@ -1308,9 +1311,9 @@ module imb_tb_top;
     id_start = id_pcc;
     iq_start = iq_pcc;
 
-    $display("release by raising the link to 2 x 600 V");
-    u_plant.vp_set = 600.0;
-    u_plant.vn_set = 600.0;
+    $display("release by raising the link to 2 x %0.0f V", WINDUP_RELEASE_V);
+    u_plant.vp_set = WINDUP_RELEASE_V;
+    u_plant.vn_set = WINDUP_RELEASE_V;
     check_recovery(0.0, iq_ref, id_start, iq_start, "link raised");
 
     $display("link lowered to 2 x 540 V again");

@@ -243,7 +243,7 @@ def windup(bank):
         limited = sum(r["limited"] for r in hold)
         drift = max(abs(r["i_pll"].real) for r in hold[20:])
         if release == "link raised":
-            stage.plant.vdc = 1200.0
+            stage.plant.vdc = 1360.0
             reference = -0.8j
         else:
             stage.control.host_refs = (0.0, 0.0, 0.0, 0.0)
