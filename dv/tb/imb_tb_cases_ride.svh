@@ -173,11 +173,14 @@
   endtask
 
   // Host trip under the outer loop, the PV source lifts the idle link to its
-  // open-circuit voltage, then a clear restarts the stage.
+  // open-circuit voltage, then a clear restarts the stage. The DC loop asks
+  // for KP_DC times the link error from the first tick after the clear, so
+  // the inrush is the peak grid current above the largest reference of the
+  // window.
   task automatic case_restart_voc();
     glb_stat_t st;
     int settled, window;
-    real v_clear;
+    real v_clear, ref_size, ref_peak;
     ride_open();
     max_cycles = cycle + 64'(3000) * t_half;
     u_plant.scr = 6.0;
@@ -200,15 +203,23 @@
     clear_trip();
     start_watch();
     window = ticks_of(INRUSH_S);
-    for (int k = 0; k < window; k += 40) begin
-      wait_frames(40);
-      measure_dq();
-      $display("  tick %0d after the clear: id %f iq %f pu, link %0.1f V, peak so far %f pu", k + 40, id_pcc,
-               iq_pcc, link_v(), u_plant.i2_peak / I_BASE);
+    ref_peak = 0.0;
+    for (int k = 1; k <= window; k++) begin
+      wait_frames(1);
+      ref_size = $sqrt(q_real(u_dut.u_ctrl.o_outer_exp.id_p_ref) ** 2 +
+                       q_real(u_dut.u_ctrl.o_outer_exp.iq_p_ref) ** 2);
+      if (ref_size > ref_peak) ref_peak = ref_size;
+      if (k % 40 == 0) begin
+        measure_dq();
+        $display("  tick %0d after the clear: id %f iq %f pu, references %f %f pu, link %0.1f V, peak %f pu",
+                 k, id_pcc, iq_pcc, q_real(u_dut.u_ctrl.o_outer_exp.id_p_ref),
+                 q_real(u_dut.u_ctrl.o_outer_exp.iq_p_ref), link_v(), u_plant.i2_peak / I_BASE);
+      end
     end
     bus_stat(st);
     if (st.tripped || !st.run) error($sformatf("stage not running after the clear (stat %08x)", 32'(st)));
-    figure("peak_grid_current_20ms_pu", u_plant.i2_peak / I_BASE, INRUSH_PU);
+    $display("  peak grid current %f pu, largest reference %f pu", u_plant.i2_peak / I_BASE, ref_peak);
+    figure("inrush_20ms_pu", u_plant.i2_peak / I_BASE - ref_peak, INRUSH_PU);
     follow_link(RELEASE_TICKS + 110 - window, VDC_REF_V, "restart", settled);
     figure("link_settled_tick", real'(settled + window), real'(RELEASE_TICKS));
     rt_watch = 0;
@@ -283,35 +294,64 @@
   // Commit k_ff 0.5 to 1.0 and back while exporting 1 pu on host
   // references
   task automatic follow_reference(int n, real id_ref, real iq_ref, string label, output real worst);
-    real error_size;
+    real error_size, own_error, own_worst;
     int worst_tick;
     worst = 0.0;
+    own_worst = 0.0;
     worst_tick = 0;
     for (int k = 0; k < n; k++) begin
       measure_tick_dq();
       error_size = $sqrt((tick_id - id_ref) ** 2 + (tick_iq - iq_ref) ** 2);
+      own_error = $sqrt((q_real(cc_exp.id_p) - id_ref) ** 2 + (q_real(cc_exp.iq_p) - iq_ref) ** 2);
+      if (own_error > own_worst) own_worst = own_error;
       if (error_size > worst) begin
         worst = error_size;
         worst_tick = k;
       end
       if (k % 100 == 0 || k < 5)
-        $display("  %s tick %0d: id %f iq %f pu, limit %b", label, k, tick_id, tick_iq,
+        $display("  %s tick %0d: id %f iq %f pu, imb_cc reads %f %f pu, v+q %f pu, limit %b", label, k,
+                 tick_id, tick_iq, q_real(cc_exp.id_p), q_real(cc_exp.iq_p), q_real(sync_exp.vp_q),
                  u_dut.u_ctrl.o_mod_exp.limit_cur);
     end
-    $display("  %s: worst error %f pu in tick %0d", label, worst, worst_tick);
+    $display("  %s: worst error %f pu in tick %0d (%f pu as imb_cc reads it)", label, worst, worst_tick,
+             own_worst);
   endtask
+
+  // Ramp the export up in steps that stay inside the vector limit. A single
+  // 1 pu step drives d to out_max and holds the limit for about 200 ticks,
+  // and with the raised settling gain the integrators then overshoot to
+  // 1.5 pu and need more than 1,000 ticks of the reset gain to come back.
+  localparam int KFF_RAMP_STEPS = 10;
+  localparam int KFF_RAMP_TICKS = 20;
+
+  // The ramp turns the filter voltage by about 9.5 degrees at SCR 6, and the
+  // PLL with its DSOGI needs about 2,000 ticks to settle (doc/sync.rst). A
+  // frame error of 3 degrees alone would move the current by 0.05 pu.
+  localparam int KFF_PLL_TICKS = 2000;
 
   task automatic case_kff_commit();
     real worst;
     ride_open();
-    max_cycles = cycle + 64'(6000) * t_half;
+    max_cycles = cycle + 64'(8000) * t_half;
     u_plant.scr = 6.0;
     u_plant.dc_stiff = 1;
     new_log();
     bring_up(1);
-    set_current_ref(1.0, 0.0);
+
+    $display("export ramped to 1.0 pu in %0d steps of %0d ticks", KFF_RAMP_STEPS, KFF_RAMP_TICKS);
+    for (int k = 1; k <= KFF_RAMP_STEPS; k++) begin
+      set_current_ref(real'(k) / KFF_RAMP_STEPS, 0.0);
+      wait_frames(KFF_RAMP_TICKS);
+      measure_dq();
+      $display("  reference %0.1f pu: id %f iq %f pu, limit %b", real'(k) / KFF_RAMP_STEPS, id_pcc, iq_pcc,
+               u_dut.u_ctrl.o_mod_exp.limit_cur);
+    end
     settle_integrators();
-    wait_frames(40);
+    for (int k = 0; k < KFF_PLL_TICKS; k += 500) begin
+      wait_frames(500);
+      $display("  tick %0d after the settling: v+q %f pu, imb_cc reads %f %f pu", k + 500,
+               q_real(sync_exp.vp_q), q_real(cc_exp.id_p), q_real(cc_exp.iq_p));
+    end
     follow_reference(100, 1.0, 0.0, "k_ff 0.5", worst);
     figure("error_before_pu", worst, TRACK_PU);
 

@@ -6,4 +6,4 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
 import ride_check  # noqa: E402
 
-sys.exit(ride_check.main(sys.argv[1], ["peak_grid_current_20ms_pu", "link_settled_tick", "trip", "loss_of_sync"]))
+sys.exit(ride_check.main(sys.argv[1], ["inrush_20ms_pu", "link_settled_tick", "trip", "loss_of_sync"]))
