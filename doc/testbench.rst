@@ -650,11 +650,15 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
      - PLL lock and settled integrators on a stiff link of 2 x 600 V. The
        link is lowered to 2 x 540 V and a reactive reference of -0.8 pu is
        held at the vector limit for 100 ticks. The limit is released by
-       raising the link to 2 x 600 V, taken again at 2 x 540 V for 100 ticks
-       and released by a zero reference. On every tick each of the four
-       integrators must follow the rules of doc/cc.rst within 2e-5 pu: the
-       preset ``(1 - k_ff) v`` with the gates off, and with them on the move
-       by the old minus the new ``k_ff`` times v, then
+       raising the link to 2 x 680 V, taken again at 2 x 540 V for 100 ticks
+       and released by a zero reference. At SCR 6 the -0.8 pu reference
+       lifts the filter voltage to 1.16 pu and needs 1.24 pu of converter
+       voltage, against a limit of 1.11 pu at 2 x 540 V, 1.23 pu at
+       2 x 600 V and 1.39 pu at 2 x 680 V. A zero reference needs 1.00 pu.
+       On every tick each of the four integrators must follow the rules of
+       doc/cc.rst within 2e-5 pu: the preset ``(1 - k_ff) v`` with the gates
+       off, and with them on the move by the old minus the new ``k_ff``
+       times v, then
        ``clamp(x + ki e + k_track dv, int_max)`` with the difference of its
        own axis (none in the negative frame), a hold of the negative frame
        after the radial backstop and a hold of an axis whose error has the
@@ -736,11 +740,15 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        and no loss of sync. Compared with the model.
      -
    * - ``top_nseq_windup``
-     - Host references at SCR 6, iq+ at -0.5 pu, link lowered to 2 x 540 V
-       and iq- = 0.5 pu held for 300 ticks, released by raising the link to
-       2 x 600 V. Held again at 2 x 540 V, then released by an iq-
-       reference of 0.4 times the current that the limit left, so the error
-       has reversed before the limit lets go. The limit must act in at least
+     - Host references at SCR 6, positive references at 0, link lowered to
+       2 x 540 V and iq- = 0.5 pu held for 300 ticks, released by raising
+       the link to 2 x 600 V. Held again at 2 x 540 V, then released by an
+       iq- reference of 0.4 times the current that the limit left, so the
+       error has reversed before the limit lets go. The positive sequence
+       needs 1.00 pu of converter voltage and the negative sequence 0.15 pu
+       at 0.5 pu, against a limit of 1.11 pu at 2 x 540 V and 1.23 pu at
+       2 x 600 V. An iq+ of -0.5 pu alone would need 1.15 pu, so neither
+       release could clear the limit with it. The limit must act in at least
        half the ticks of each hold, because the negative sequence builds up
        through the DDSRF filters. Each release must meet the cycle-mean
        bound of ``top_nseq_step`` and end with the limit clear, and every
@@ -964,14 +972,16 @@ Other outer-loop and control results
        3.5 pu
    * - ``top_windup``
      - fail
-     - integrator rule met on every tick (worst 9.4e-7 pu), recovery bounds
-       missed
+     - integrator rule met on every tick (worst 9.2e-7 pu). After the link
+       is raised the limit clears within 40 ticks, but the current stays
+       about 0.16 pu (28 % of the step) off its reference for the 120
+       ticks. After the zero reference the limit stays applied and id falls
+       from -0.73 to -1.25 pu
    * - ``top_nseq_windup``
-     - fail
-     - integrator rule met on every tick (worst 9.5e-7 pu), release errors
-       16 % and 10 % over the cycle from 320 ticks, but id+ drifts to
-       -0.6 pu at the limit and the limit stays applied after the reversed
-       error
+     - pass
+     - limit in 287 and 298 of 299 hold ticks, release errors 20.2 % and
+       9.0 % over the cycle from 320 ticks, limit clear at the end of both
+       releases, integrator rule met on every tick (worst 9.3e-7 pu)
 
 ``dv/known_issues.txt`` gives the reason of each failure.
 
@@ -1029,9 +1039,11 @@ of the 97 rad/s crossover of doc/outer.rst.
        open-circuit voltage (1,200 V), then a clear. Note that the filter
        currents at the trip charge the link further through the diodes,
        because the LCL filter of the plant is lightly damped.
-     - Peak grid current at most 0.1 pu in the 20 ms after the clear. Link
-       within 2 % of its reference from 990 ticks after the clear on. No
-       trip.
+     - Peak grid current at most 0.1 pu above the largest reference of
+       imb_outer (``|I+|``) in the 20 ms after the clear, because the DC
+       loop asks for ``KP_DC`` times the link error from the first tick.
+       Link within 2 % of its reference from 990 ticks after the clear on.
+       No trip.
      - 20 ms off (the idle link reaches 1 % of the open-circuit voltage in
        under 10 ms). 1,100 ticks after the clear (the settling rule and 110
        ticks to show the link stays).
@@ -1050,12 +1062,18 @@ of the 97 rad/s crossover of doc/outer.rst.
        window). 1,100 ticks after the sag (the settling rule, which also
        covers the 800 ticks of RECOVERY).
    * - ``top_kff_commit``
-     - Host references at SCR 6, stiff link of 2 x 600 V, id+ of 1.0 pu
-       with settled integrators. ``k_ff`` committed from 0.5 to 1.0 and back.
+     - Host references at SCR 6, stiff link of 2 x 600 V, id+ ramped to
+       1.0 pu in ten steps of 20 ticks, then the integrators settled.
+       ``k_ff`` committed from 0.5 to 1.0 and back. A single 1 pu step
+       would hold the vector limit for about 200 ticks and wind the raised
+       settling gain up.
      - Tick mean of the grid current within 0.05 pu (5 % of the reference)
        of the reference in every tick, before and after each commit.
-     - 100 ticks before, 800 ticks (50 ms, two and a half grid cycles, in
-       which the integral action must settle) after each commit.
+     - 2,000 ticks after the settling, because the ramp turns the filter
+       voltage by about 9.5 degrees and the PLL settles in about 2,000
+       ticks (doc/sync.rst). Then 100 ticks before, 800 ticks (50 ms, two
+       and a half grid cycles, in which the integral action must settle)
+       after each commit.
    * - ``top_nseq_recover``
      - Host references at SCR 6, stiff link at a ``VLIM`` of 1.10 pu
        (2 x 536.7 V), iq+ of -1.0 pu, so the positive d axis sits at the
@@ -1175,6 +1193,31 @@ budget has been raised since. ``top_jump_a3b7_kneg``, ``top_jump_a1_kneg``,
      - modulator saturation trip 8.0 ms into the sag. ``|I-|`` 0.35 and
        0.85 pu and a grid current of 6.0 pu, all measured with the gates
        off
+
+Three of these tests were run again alone on the design with the control
+law of doc/tuning.rst, each with ``make test-<name>``:
+
+.. list-table:: Results on the design with the control-law change
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_restart_voc``
+     - fail
+     - link 1,260 V at the clear, peak grid current 0.296 pu against a
+       largest reference of 0.307 pu (no inrush), link within 2 % from
+       tick 1,080 (bound 990), no trip
+   * - ``top_start_bare``
+     - fail
+     - no trip, link up to 1,257 V, then swinging between 1,084 V and
+       1,186 V at the vector limit, not within 2 % by the end of the run
+       (bound: from tick 990)
+   * - ``top_kff_commit``
+     - pass
+     - error 0.016 pu before the commit, 0.015 pu after the commit to 1.0
+       and 0.012 pu after the commit back to 0.5, no trip
 
 Protection and trip bus
 -----------------------

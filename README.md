@@ -143,6 +143,7 @@ alone in the same clone.
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
 | The same sags with K_NEG 2.5 | as above | both trip about 160 ms after the onset, in RECOVERY, on voltage-channel saturation as the link charges (peak in the sag 0.94 and 0.90 pu); missed | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
+| Commit of `k_ff` 0.5 to 1.0 and back while exporting 1 pu on host references | tick mean of the grid current within 0.05 pu of its reference in every tick | 0.016 pu before, 0.015 and 0.012 pu after the two commits, no trip (one run alone on this tree) | `make test-top_kff_commit` |
 | Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
 | DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes (570 ticks in an earlier run alone) | `make test-top_outer_windup` |
 | Sag on the bare capacitor with recovery | no trip, link within 2 % from 990 ticks | passes, within 2 % from 570 ticks | `make test-top_sag_bare` |
@@ -277,12 +278,18 @@ are missed, what is not measured and the weaknesses found so far.
   builds, and the cause has not been found. The plain whole-chip
   simulation runs 2.85 times faster than before this release.
 - Anti-windup at the vector limit does not recover cleanly. `top_windup`
-  and `top_nseq_windup` fail: at the limit id drifts to about -0.54 pu and
-  the current is not within 20 % of its step 40 ticks after the release.
+  fails: at the limit id drifts to about -0.56 pu. Released by a link of
+  2 x 680 V the limit clears, but the current stays about 0.16 pu (28 % of
+  the step) off its reference for 120 ticks (bound: within 20 % after 40
+  ticks). Released by a zero reference the limit stays applied and id
+  falls to -1.25 pu. The floating-point model of the law shows the same.
   Two laws have now been built against this case (back-calculation against
   the angle-keeping limit, then the limit shared by sequence with d kept up
-  to the grid voltage), and the floating-point model shows the drift with
-  every law modelled, so the cause lies outside the vector limit.
+  to the grid voltage). The first release of the windup tests used to
+  raise the link to 2 x 600 V only, whose limit of 1.23 pu is below what the
+  reference needs at SCR 6 (1.24 pu), so that release could not clear the
+  limit on any design. `top_nseq_windup` now passes with its positive
+  references at 0 (`make test-top_nseq_windup`).
 - The limit of the architecture, d priority over the whole of d, was
   changed before it was built (design review rows 32 to 34): on the loop
   model it passed 2 of 26 cases, and the law built keeps d only up to the
@@ -296,14 +303,14 @@ are missed, what is not measured and the weaknesses found so far.
   voltage-channel saturation as the link charges (`top_jump_a3b7_kneg`,
   `top_jump_a1_kneg`, `top_nseq_limit`, `top_nseq_recover`). The loop model
   shows the link rising to 2.1 kV in the same cases.
-- `top_restart_voc` fails: a restart with the link above the PV
-  open-circuit voltage draws 0.296 pu in the first 20 ms (bound 0.1 pu), and
-  the link is within 2 % of its reference from tick 1,080 (bound 990).
-- `top_start_bare` fails: the night start on the bare capacitor reaches its
-  reference with no trip, but the link swings by about 4 % at the vector
-  limit and is not within 2 % from tick 990.
-- `top_kff_commit` fails: the current misses its reference by 0.336 pu
-  already before the commit (bound 0.05 pu), which is not explained yet.
+- `top_restart_voc` fails: a restart from a link of 1,260 V draws no
+  inrush (peak grid current 0.296 pu against a DC-loop reference of
+  0.307 pu), but the link is within 2 % of its reference only from tick
+  1,080 (bound 990).
+- `top_start_bare` fails: the night start on the bare capacitor neither
+  trips nor stalls, but after an overshoot to 1,257 V the link swings
+  between 1,084 V and 1,186 V at the vector limit and is never within 2 %
+  of its reference in the 1,100 ticks of the run (bound: from tick 990).
 - `top_overmod_sag` fails by a small margin: after the sagging link
   recovers the limit clears in 584 ticks, but the current tracks within
   0.0557 pu 40 ticks later (bound 0.05 pu).
@@ -318,9 +325,12 @@ are missed, what is not measured and the weaknesses found so far.
 - The SCR 3 case at 0.2 pu of the balanced matrix (reported, not required)
   ends its run in RECOVERY.
 - The top-level tests of the start, restart and ride-through cases use run
-  lengths taken from doc/outer.rst and doc/cc.rst before the DC-link gains
-  changed (for example 990 ticks, six time constants of the old 97 rad/s
-  crossover). They have not been derived again from the new gains.
+  lengths and the link settling bound of 990 ticks, six time constants of
+  the 97 rad/s crossover of `KP_DC` 0.30. The Tuning section of
+  doc/outer.rst still gives these gains, while the reset bank
+  (doc/regs_outer.rst) and doc/tuning.rst give `KP_DC` 1.0 and `KI_TS_DC`
+  0.020. The specification states no crossover or settling time for the
+  reset gains, so the bound and the run lengths are kept until it does.
 - Only imb_pwm has a finished layout. The layouts of imb_cordic, imb_sdm,
   imb_prot, imb_seq, imb_regs, imb_rec with the macro, and the four control
   units were queued on a shared machine and had not finished. The control
