@@ -319,8 +319,9 @@
 
   // Ramp the export up in steps that stay inside the vector limit. A single
   // 1 pu step drives d to out_max and holds the limit for about 200 ticks,
-  // and with the raised settling gain the integrators then overshoot to
-  // 1.5 pu and need more than 1,000 ticks of the reset gain to come back.
+  // the raised settling gain winds xd+ up to 1.5 pu, and the current then
+  // overshoots to 1.5 pu and needs more than 1,000 ticks of the reset gain
+  // to come back.
   localparam int KFF_RAMP_STEPS = 10;
   localparam int KFF_RAMP_TICKS = 20;
 
