@@ -193,7 +193,11 @@ The failures of the top-level tests compare with the model as follows.
        decoupling term ``omega x_dec id`` of the q axis then holds whatever
        id has been reached, so id keeps drifting along the limit. Once q is
        no longer cut (after about 45 ticks) its tracking term is zero, which
-       is why ``k_track`` changes little. This case stays open.
+       is why ``k_track`` changes little. This case stays open. Note
+       that these runs released the limit with a link of 1,200 V, whose
+       limit of 1.23 pu is below the 1.24 pu that -0.8 pu needs at SCR 6,
+       so that release could not clear the limit. The case now releases
+       with 1,360 V (`Results`_).
    * - ``top_sup_trip``: inrush at a restart
      - Reproduced. With the integrators at zero and half feedforward, an
        enable on a live grid draws 0.50 pu in the first 20 ms. With the
@@ -489,8 +493,10 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - link 991 to 1,350 V, within 2 % after 555 ticks
    * - Vector limit and recovery
      - fail
-     - id drifts by 0.69 and 1.31 pu along the limit, not within 20 % after
-       120 ticks
+     - id drifts by 0.69 and 0.87 pu along the limit. Released by a link
+       of 1,360 V, the current is within 20 % of the step after 108 ticks
+       (bound 40) and the limit clears. Released by a zero reference, it is
+       not within 20 % after 120 ticks and the limit stays applied
    * - Gate enable on a live grid
      - pass
      - peak grid current 0.051 pu in 20 ms

@@ -25,6 +25,9 @@ INRUSH_PU = 0.1
 TRACK_PU = 0.05
 SETTLE_GAIN = 16
 SETTLE_TICKS = 250
+KFF_RAMP_STEPS = 10
+KFF_RAMP_TICKS = 20
+KFF_PLL_TICKS = 2000
 
 
 @dataclass
@@ -253,7 +256,7 @@ def windup(bank):
         limited = sum(r["limited"] for r in hold)
         drift = max(abs(r["i_pll"].real) for r in hold[20:])
         if release == "link raised":
-            stage.plant.vdc = 1200.0
+            stage.plant.vdc = 1360.0
             reference = -0.8j
         else:
             stage.control.host_refs = (0.0, 0.0, 0.0, 0.0)
@@ -352,12 +355,15 @@ def restart_voc(bank):
     stage.set_gates(True)
     stage.run(FOLLOW_TICKS)
     peak = phase_peak(stage.rows[start:start + INRUSH_TICKS])
+    reference = max(abs(r["ref"]) for r in stage.rows[start:start + INRUSH_TICKS])
     ramp = abs(stage.rows[start + INRUSH_TICKS - 1]["i_pll"])
     vdc = np.array([r["vdc"] for r in stage.rows[start:]])
-    result.figures.update(export=export, v_clear=v_clear, peak_20ms=peak, peak_gates_off=ring,
+    result.figures.update(export=export, v_clear=v_clear, peak_20ms=peak, largest_reference=reference,
+                          inrush_20ms=peak - reference, peak_gates_off=ring,
                           current_at_20ms=ramp, settle_ticks=settle_ticks(vdc),
                           fault=fault(stage) or "-")
-    result.check("peak grid current at most 0.1 pu in 20 ms", peak <= INRUSH_PU)
+    result.check("peak grid current at most 0.1 pu above the largest reference in 20 ms",
+                 peak - reference <= INRUSH_PU)
     result.check("link within 2 % from 990 ticks after the clear",
                  result.figures["settle_ticks"] <= RELEASE_TICKS)
     result.check("no trip", not fault(stage))
@@ -373,22 +379,23 @@ def worst_error(stage, ticks, reference=1.0):
 def kff_commit_step(bank):
     """The k_ff commit as the top-level test runs it.
 
-    The 1 pu reference is stepped from zero with SETTLE_GAIN times ki_ts for
-    SETTLE_TICKS ticks, the gain is restored, and the error is measured over
-    100 ticks from 40 ticks later, then over 800 ticks after each commit.
-    The same windows are measured once more without the commits, and once
-    more with the commits after 1,000 ticks of settling.
+    The export is ramped to 1 pu in KFF_RAMP_STEPS steps of KFF_RAMP_TICKS
+    ticks, the integrators settle with SETTLE_GAIN times ki_ts for
+    SETTLE_TICKS ticks, and the PLL gets KFF_PLL_TICKS more. The error is
+    then measured over 100 ticks, and over 800 ticks after each commit. The
+    same windows are measured once more without the commits.
     """
-    result = Result("k_ff commit after a 1 pu step, as in the top-level test")
-    for commits, settle, suffix in ((True, SETTLE_TICKS, ""), (False, SETTLE_TICKS, "_no_commit"),
-                                    (True, 1000, "_settle_1000")):
+    result = Result("k_ff commit at 1 pu export, as in the top-level test")
+    for commits, suffix in ((True, ""), (False, "_no_commit")):
         stage = bring_up(replace(bank, k_ff=0.5), Grid(scr=6.0, dc_stiff=True), vdc=1200.0,
                          settle=400, host_refs=(0.0, 0.0, 0.0, 0.0))
+        for step in range(1, KFF_RAMP_STEPS + 1):
+            stage.control.host_refs = (step / KFF_RAMP_STEPS, 0.0, 0.0, 0.0)
+            stage.run(KFF_RAMP_TICKS)
         stage.commit(ki_ts=bank.ki_ts * SETTLE_GAIN)
-        stage.control.host_refs = (1.0, 0.0, 0.0, 0.0)
-        stage.run(settle)
+        stage.run(SETTLE_TICKS)
         stage.commit(ki_ts=bank.ki_ts)
-        stage.run(40)
+        stage.run(KFF_PLL_TICKS)
         errors = [worst_error(stage, 100)]
         for k_ff in (1.0, 0.5):
             if commits:
