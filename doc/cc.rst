@@ -462,7 +462,7 @@ bits.
 Keep ``k_track`` at ``ki_ts / kp`` when you raise ``ki_ts``. With
 ``ki_ts`` raised 16 times and ``k_track`` at its reset value, a 1 pu step of
 the active-current reference at the vector limit winds xd+ to ``int_max`` in
-about 110 ticks, and id+ then overshoots to 1.57 pu (tick log of ``make
+about 110 ticks, and id+ then overshoots to 1.57 pu (tick log of the first form of ``make
 test-top_kff_commit``). A larger ``k_track`` with the reset ``ki_ts`` does
 not help, because it pulls the integrator far below its steady value while
 ``kp * e`` is large, and the current then lags its reference for about one

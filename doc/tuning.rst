@@ -246,27 +246,23 @@ model reproduces each of them with the sequence and the bounds of its test
 test-model_ride``). None of the causes lies in imb_cc or imb_mod, so the law
 and the reset values of both units stay as they are.
 
-``top_kff_commit`` measures a settling transient, not the commit. The test
-steps the active-current reference from 0 to 1 pu together with 16 times
-``ki_ts`` for 250 ticks and measures 40 ticks after the gain is restored.
-The step rides the vector limit for about 200 ticks. In the tick log of
-``make test-top_kff_commit`` the d request sits at ``out_max`` with 0.8 pu
-cut, xd+ winds up to ``int_max`` because ``k_track`` was not raised with
-``ki_ts`` (doc/cc.rst), and id+ overshoots to 1.57 pu. The excess of the
-integrator (0.3 pu when the gain is restored) then decays with the integral
-time of 64 ms. The step also turns the capacitor voltage by about 12 degrees
-at SCR 6, and in the model the swing of the PLL leaves an iq error of up to
-0.09 pu for about 1,000 ticks. The model gives errors of 0.225, 0.181 and
-0.071 pu in the three windows of the test, and 0.225, 0.191 and 0.088 pu in
-the same windows without any commit. In the tick log the commit of
-``k_ff`` 1.0 moves xd+ from 0.782 to 0.281 pu, and id+ does not step. The
-design tracks 1 pu of export at ``k_ff`` 0.5 once settled (``kff_commit``,
-0.005 pu, no limit), and the id+ of imb_cc in the tick log (1.27 to 1.38 pu
-in the first window) gives the same error as the meter of the test, so the
-test reads the right frame. With 1,000 ticks of settling instead of 250 the model meets the
-bound (0.031, 0.031 and 0.009 pu), and so does the simulator of ``make
-test-top_kff_commit`` run with ``+settle_ticks=1000`` (0.042, 0.047 and
-0.013 pu).
+``top_kff_commit`` measured a settling transient, not the commit, in its
+first form. That test stepped the active-current reference from 0 to 1 pu
+together with 16 times ``ki_ts`` for 250 ticks and measured 40 ticks after
+the gain was restored. The step rode the vector limit for about 200 ticks.
+In the tick log the d request sat at ``out_max`` with 0.8 pu cut, xd+ wound
+up to ``int_max`` because ``k_track`` was not raised with ``ki_ts``
+(doc/cc.rst), and id+ overshot to 1.57 pu. The excess of the integrator
+then decayed with the integral time of 64 ms, and the swing of the PLL
+after the 12 degree turn of the capacitor voltage left an iq error of up to
+0.09 pu for about 1,000 ticks. The errors were 0.336, 0.329 and 0.126 pu in
+the three windows, and the loop model gave nearly the same errors without
+any commit. The test now ramps the reference to 1 pu in ten steps of 20
+ticks, settles the integrators and then waits 2,000 ticks for the PLL
+(doc/testbench.rst). The model case ``kff_commit_step`` follows the same
+sequence and gives 0.011, 0.010 and 0.005 pu, with and without the commits.
+In the tick log the commit of ``k_ff`` 1.0 moves xd+ as specified and id+
+does not step.
 
 ``top_restart_voc`` counts two currents that the control of this tick
 cannot change. The trip at 0.55 pu of export leaves the filter capacitor
@@ -405,39 +401,37 @@ The tracking gain is scanned with::
 
    python3 -m imb_model.tuning --track
 
-which runs the night start, the ``k_ff`` commit after a 1 pu step and the
-overmodulation case with the other reset values:
+which runs the night start, the ``k_ff`` commit case of ``top_kff_commit``
+and the overmodulation case with the other reset values. The commit errors
+are 0.011, 0.010 and 0.005 pu for every value, so they are left out of the
+table:
 
 .. list-table::
    :header-rows: 1
 
    * - ``k_track``
      - Night start, within 2 % from tick
-     - Commit after a step, errors (pu)
      - Overmodulation, tracking error (pu)
    * - 2^-10 (reset)
      - never
-     - 0.225, 0.181, 0.071
      - 0.010
    * - 2^-9
      - never
-     - 0.174, 0.156, 0.053
      - 0.187
    * - 2^-8
      - never
-     - 0.099, 0.126, 0.030
      - 0.423
    * - 2^-7
      - 810
-     - 0.027, 0.108, 0.018
      - 0.609
    * - 2^-6
      - 307
-     - 0.025, 0.098, 0.020
      - 0.711
+   * - 2^-5
+     - 327
+     - 0.765
    * - 2^-4
      - 335
-     - 0.023, 0.083, 0.019
      - 0.791
 
 The overmodulation case allows 0.1 pu, so ``k_track`` keeps its reset value.
@@ -507,16 +501,16 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
        below its start of 976 V
    * - Restart with the link at the PV open-circuit voltage
      - fail
-     - peak grid current 0.37 pu in 20 ms (0.39 pu with the gates left off),
-       0.31 pu at 20 ms, link within 2 % from tick 1,096 (bound 990)
+     - peak grid current 0.37 pu in 20 ms (0.39 pu with the gates left off)
+       against a largest reference of 0.29 pu, so 0.08 pu above it (bound
+       0.1 pu), 0.31 pu at 20 ms, link within 2 % from tick 1,096 (bound 990)
    * - ``k_ff`` 0.5 to 1.0 and back at 1 pu export
      - pass
      - worst current error 0.005 pu
-   * - ``k_ff`` commit after a 1 pu step, as in ``top_kff_commit``
-     - fail
-     - errors 0.225, 0.181 and 0.071 pu (bound 0.05 pu), 0.225, 0.191 and
-       0.088 pu without the commits, 0.031, 0.031 and 0.009 pu after 1,000
-       ticks of settling
+   * - ``k_ff`` commit at 1 pu export, as in ``top_kff_commit``
+     - pass
+     - errors 0.011, 0.010 and 0.005 pu (bound 0.05 pu), the same without
+       the commits
    * - Droop, grid at 1.05 and 0.95 pu
      - pass
      - iq 0.079 and -0.063 pu, within 0.2 % of the droop
@@ -525,7 +519,7 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - limit in 1,691 ticks, peak 0.24 pu, tracking within 0.010 pu after
        the limit
 
-The test takes about 25 s on two cores. Five required cases fail, so the
+The test takes about 30 s on two cores. Four required cases fail, so the
 test is on the known-issues list.
 
 Note that the model figures are a design aid and were not measured on the

@@ -129,7 +129,7 @@ def _ride_track(k_track):
 def track_search(jobs=2):
     """The start, commit and overmodulation cases over k_track, with the other reset values."""
     values = [2.0**-n for n in range(10, 3, -1)]
-    print("k_track: night start, k_ff commit after a 1 pu step, overmodulation")
+    print("k_track: night start, k_ff commit at 1 pu export, overmodulation")
     with ProcessPoolExecutor(jobs) as pool:
         for k_track, (night, commit, over) in pool.map(_ride_track, values):
             errors = ", ".join(f"{commit.figures[f'error_{label}']:.3f}"
