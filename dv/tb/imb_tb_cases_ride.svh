@@ -13,6 +13,9 @@
 
   localparam int unsigned OUTER_K_VDC_REF = 0;
   localparam int unsigned OUTER_K_DROOP = 4;
+  localparam int unsigned OUTER_K_V_REF = 5;
+  localparam logic [31:0] K_DROOP_DOC = 32'h0000_8000;
+  localparam logic [31:0] V_REF_DOC = 32'h0010_0000;
 
   // DC_UV at 1.5 pu of the whole link (3,072 filter units), DC_OV left at its reset value
   localparam logic [31:0] PROT_DC_UV_1P5 = 32'h0C00_7FFF;
@@ -583,13 +586,23 @@
   task automatic case_droop();
     real k_droop, v_ref, vm_before, iq_before, expected, moved;
     real levels[2];
+    logic [31:0] k_droop_word, v_ref_word;
     ride_open();
     max_cycles = cycle + 64'(4000 + 3 * (ticks_of(DROOP_SETTLE_S) + 700)) * t_half;
-    k_droop = real'(signed'(OUTER_BANK_RESET[OUTER_K_DROOP][17:0])) / 16384.0;
-    v_ref = q_real(OUTER_BANK_RESET[5]);
     u_plant.scr = 6.0;
     new_log();
     bring_up_outer();
+
+    // Take the slope from the active copy and hold it to the documented reset
+    // values, so that a wrong reset constant cannot set its own expectation.
+    bus_read(outer_bank_addr(OUTER_K_DROOP) + ACTIVE_MIRROR_OFS, k_droop_word);
+    bus_read(outer_bank_addr(OUTER_K_V_REF) + ACTIVE_MIRROR_OFS, v_ref_word);
+    if (k_droop_word != K_DROOP_DOC || v_ref_word != V_REF_DOC)
+      error($sformatf("active K_DROOP %08x and V_REF %08x, documented %08x and %08x", k_droop_word, v_ref_word,
+                      K_DROOP_DOC, V_REF_DOC));
+    k_droop = real'(signed'(k_droop_word[17:0])) / 16384.0;
+    v_ref = q_real(v_ref_word);
+    $display("droop slope %0.4f pu/pu from V_REF %0.4f pu (active copy)", k_droop, v_ref);
     write_outer_mode(0, 1, 1);
     start_watch();
     wait_frames(ticks_of(DROOP_SETTLE_S));
