@@ -1082,8 +1082,7 @@ of the 97 rad/s crossover of doc/outer.rst.
        then 40 ticks (the rule of the balanced-sag matrix). No envelope
        breakpoint runs, because ``|V+|`` stays above 0.45 pu.
    * - ``top_jump_scr3``
-     - The four sags above at SCR 3 in one run, with a new bring-up after a
-       miss.
+     - The four sags above at SCR 3, one run per sag.
      - As above, reported and not required.
      - As above.
    * - ``top_overmod_sag``
@@ -1095,17 +1094,19 @@ of the 97 rad/s crossover of doc/outer.rst.
        100 ticks and the vector limit in at least 100 ticks, fundamental of
        the peak phase current within 1.05 ``IMAX``, peak grid current within
        1.1 ``IMAX``. After the return the limit must clear within 990 ticks,
-       the grid current must be within 0.05 pu of the references of
-       imb_outer from 40 ticks after the limit clears, and the link must end
-       within 2 % of its reference. No trip.
+       the grid current (tick mean in the frame of the capacitor voltage)
+       must be within 0.05 pu of the references of imb_outer from 40 ticks
+       after the limit clears, and the link must end within 2 % of its
+       reference. No trip.
      - 640 ticks of hold (two grid cycles for the meter). 1,100 ticks after
        the return (the settling rule).
    * - ``top_droop``
      - Outer loop at SCR 6 with ``OUTER_MODE.DROOP`` set. The grid source
        steps from 1.0 to 1.05 pu and back.
-     - 200 ms after each step, the change of iq+ equals ``K_DROOP`` times
-       the change of ``|V+|`` at the filter within 10 %. SAG never entered,
-       no trip.
+     - ``K_DROOP`` and ``V_REF`` read from the active copy equal their reset
+       values. 200 ms after each step, the change of iq+ equals ``K_DROOP``
+       times the change of ``|V+|`` at the filter within 10 %, both measured
+       by the sequence meter in the frame of V+. SAG never entered, no trip.
      - 200 ms after the mode change and after each step (the time of the
        bound), then two grid cycles of measurement.
 
@@ -1601,8 +1602,7 @@ Not covered yet
   recorder trigger by the supervisor is not tested.
 * The three random runs of 1,500 ticks run in the control-datapath harness
   (``ctrl_random``), not in this testbench.
-* The sag matrix is not compared with the model, and the voltage droop
-  (``OUTER_MODE.DROOP``) is not run at the top level.
+* The sag matrix is not compared with the model.
 
 Coverage
 --------

@@ -142,6 +142,8 @@ alone in the same clone.
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | every required case rides through; of the reported cases, SCR 3 at 0.2 pu ends the run in RECOVERY | `make test-top_sag` |
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
 | The same sags with K_NEG 2.5 | as above | both trip about 160 ms after the onset, in RECOVERY, on voltage-channel saturation as the link charges (peak in the sag 0.94 and 0.90 pu); missed | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
+| The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | both K_NEG 0 cases ride through and meet every bound, both K_NEG 2.5 cases trip; plain runs on this tree | `make test-top_jump_scr3` |
+| Voltage droop at SCR 6, grid source stepped from 1.0 to 1.05 pu and back | change of iq+ equal to K_DROOP times the change of `|V+|` within 10 % 200 ms after each step | 0.88 % up (0.0715 pu against 0.0709 pu) and 0.38 % down (-0.0709 pu against -0.0711 pu), no trip, no SAG; one plain run on this tree | `make test-top_droop` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
 | Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
 | DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes (570 ticks in an earlier run alone) | `make test-top_outer_windup` |
@@ -182,6 +184,18 @@ Balanced-sag matrix, sag of 110 ms from a locked start, one job per case
 The peak current is the instantaneous peak of the grid current, which
 passes the fundamental limit `IMAX` of 1.0 pu by up to 0.28 pu in the deep
 sags. The list of misses holds the SCR 3 case at 0.2 pu.
+
+Unbalanced sags with a phase jump at SCR 3, held 150 ms, reported and not
+required, one job per sag (`make test-top_jump_scr3`). The peak grid current
+is taken from 40 ms after the onset to the end of the sag and from 40 ms
+after the return to the end of the run, against 1.1 IMAX.
+
+| Sag | K_NEG | Rides through | Peak in the sag | Peak after the sag | `|I-|` at 40 and 100 ms |
+| --- | --- | --- | --- | --- | --- |
+| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 0 | yes | 0.811 pu | 0.599 pu | 0.030 and 0.014 pu |
+| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 2.5 | no (reported), trip 43 ms after the sag on voltage-channel saturation | 1.313 pu | 1.647 pu | not measured |
+| Phase a 0.1 pu, 25 degrees | 0 | yes | 0.826 pu | 0.624 pu | 0.061 and 0.028 pu |
+| Phase a 0.1 pu, 25 degrees | 2.5 | no (reported), trip 82.9 ms into the sag on voltage-channel saturation | 1.743 pu | 0.169 pu | not measured |
 
 Area per unit, slow-corner library (`make synth`):
 
@@ -305,16 +319,26 @@ are missed, what is not measured and the weaknesses found so far.
 - `top_kff_commit` fails: the current misses its reference by 0.336 pu
   already before the commit (bound 0.05 pu), which is not explained yet.
 - `top_overmod_sag` fails by a small margin: after the sagging link
-  recovers the limit clears in 584 ticks, but the current tracks within
-  0.0557 pu 40 ticks later (bound 0.05 pu).
+  recovers the limit clears in 584 ticks, but the grid current is 0.0557 pu
+  from the references of imb_outer 40 ticks later (bound 0.05 pu) and within
+  0.05 pu only from 52 ticks on. A probe run that took the frame from the
+  one-cycle V+ of the capacitor voltage measured the same errors within
+  0.001 pu, and the current that imb_cc measures shows the same gap, so the
+  error lies in the loop and not in the measurement. It decays slowly, and
+  515 ticks after the release id still misses a reference of -0.155 pu by
+  0.028 pu.
 - `model_loop` fails: on its stiff link of 2 x 1.2 pu the 0.2 pu step now
   touches the vector limit for 2 ticks, because the damping bound is taken
   from VLIM first, so the test no longer measures the linear loop.
 - `model_ride` fails on the two required cases above (windup, phase a at
   0.1 pu with K_NEG 2.5).
-- `top_droop` and `top_jump_scr3` have not completed on this tree. Their
-  only runs, built for coverage, were ended by the CPU guard, which is now
-  2,400 s, and `top_jump_scr3` now runs each sag as its own job.
+- Of the phase-jump sags at SCR 3 (reported, not required), both cases
+  with K_NEG 2.5 trip on voltage-channel saturation (first fault 8), phase a
+  at 0.1 pu 82.9 ms into the sag and phases a and b at 0.3 and 0.7 pu 43 ms
+  after its end. Their peak grid currents of 1.74 and 1.31 pu in the sag
+  pass 1.1 IMAX.
+- `top_droop` and `top_jump_scr3` have not been run built for coverage on
+  this tree, so the coverage figures above leave them out.
 - The SCR 3 case at 0.2 pu of the balanced matrix (reported, not required)
   ends its run in RECOVERY.
 - The top-level tests of the start, restart and ride-through cases use run
