@@ -1569,8 +1569,9 @@ first. A test is judged once all its runs have ended, and a run that did not
 take place fails its test. Every run is limited to 2,400 CPU-seconds
 (``RUN_CPU_LIMIT``), which does not depend on the load of the machine, and to
 one hour of wall time (``RUN_TIMEOUT``) in case it stops using the CPU. The
-limit is a guard against a hung simulator, set at about twice the longest
-run built for coverage (``top_droop``), and the cycle watchdog of each case
+limit is a guard against a hung simulator, set well above the longest run
+built for coverage (``top_droop``, 1,535 CPU-seconds in a run of its own),
+and the cycle watchdog of each case
 ends a run that goes wrong long before it.
 
 The summary of ``make test`` adds up the CPU time of every run, build and

@@ -143,7 +143,7 @@ alone in the same clone.
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
 | The same sags with K_NEG 2.5 | as above | both trip about 160 ms after the onset, in RECOVERY, on voltage-channel saturation as the link charges (peak in the sag 0.94 and 0.90 pu); missed | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
 | The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | both K_NEG 0 cases ride through and meet every bound, both K_NEG 2.5 cases trip; plain runs on this tree | `make test-top_jump_scr3` |
-| Voltage droop at SCR 6, grid source stepped from 1.0 to 1.05 pu and back | change of iq+ equal to K_DROOP times the change of `|V+|` within 10 % 200 ms after each step | 0.88 % up (0.0715 pu against 0.0709 pu) and 0.38 % down (-0.0709 pu against -0.0711 pu), no trip, no SAG; one plain run on this tree | `make test-top_droop` |
+| Voltage droop at SCR 6, grid source stepped from 1.0 to 1.05 pu and back | change of iq+ equal to K_DROOP times the change of `|V+|` within 10 % 200 ms after each step | 0.88 % up (0.0715 pu against 0.0709 pu) and 0.38 % down (-0.0709 pu against -0.0711 pu), no trip, no SAG; the same figures in a plain run on this tree and in one built for coverage | `make test-top_droop` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
 | Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
 | DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes (570 ticks in an earlier run alone) | `make test-top_outer_windup` |
@@ -161,7 +161,7 @@ alone in the same clone.
 | imb_eng and imb_cordic alone, worst setup slack, slow corner, 80 MHz | 0 ns or more | +2.942 ns (16,864 cells) and +1.559 ns (6,689 cells), on the engine of this tree | `make synth-eng` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro; run on the netlist before the control-law change, not on this tree | `syn/netlist_x/run.sh` after `make synth` |
 | Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_pwm meets every target; the other units are not finished (section below) | `make pnr` |
-| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks); the longest run is `top_droop` at about 1,440 CPU-seconds (estimated) | `make COV=1 test` |
+| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks); the longest run is `top_droop`, cut short there by the guard of 1,200 CPU-seconds, which took 1,535 CPU-seconds in a later run of its own (`make COV=1 test-top_droop`) | `make COV=1 test` |
 | `make test` and `make coverage` wall time on 8 cores | under 10 minutes for `make test` | about 54 minutes for lint, elab, test and coverage together, with six of the eight cores shared with two layout flows; missed | `.ci/run` |
 | Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second, 36,300 before this release (`top_dclink`, 1.52 M clocks) | `make test-top_dclink` |
 | Whole-chip simulation built for coverage against a plain build | | about 2.5 times the CPU time (`top_outer_precharge` 202 against 80 CPU-seconds, a sag run about 450 against 217) | `make COV=1 test-top_outer_precharge` |
@@ -337,8 +337,10 @@ are missed, what is not measured and the weaknesses found so far.
   at 0.1 pu 82.9 ms into the sag and phases a and b at 0.3 and 0.7 pu 43 ms
   after its end. Their peak grid currents of 1.74 and 1.31 pu in the sag
   pass 1.1 IMAX.
-- `top_droop` and `top_jump_scr3` have not been run built for coverage on
-  this tree, so the coverage figures above leave them out.
+- The coverage figures above leave out `top_droop` and `top_jump_scr3`.
+  `top_droop` has since passed in a run of its own built for coverage, but
+  its data was not merged, and `top_jump_scr3` has not been run built for
+  coverage on this tree.
 - The SCR 3 case at 0.2 pu of the balanced matrix (reported, not required)
   ends its run in RECOVERY.
 - The top-level tests of the start, restart and ride-through cases use run
