@@ -5,7 +5,8 @@ imb_outer sets the four current references of imb_cc once every fourth
 control tick. A PI controller on the DC-link voltage Vp + Vn gives the active
 reference id+. The reactive reference iq+ comes from a set-point or a voltage
 droop in normal operation, and from a piecewise-linear curve of ``|V+|`` during
-a grid sag, when the negative-sequence references follow ``K_NEG`` times v-dq.
+a grid sag, when the negative-sequence current is ``K_NEG`` times ``|V-|``
+and reactive to V-.
 A current limit bounds ``|I+| + |I-|`` by ``IMAX`` and gives reactive current
 priority. A supervisor with the states NORMAL, SAG, RECOVERY and TRIP selects
 the references and trips the stage when the grid voltage stays below a
@@ -277,9 +278,10 @@ following, in this order.
 #. Sag curve: ``curve = sum over i of CURVE_S_i max(0, CURVE_V_i - vm)``, a
    sum of four hinges. In SAG it is stored as ``iq_hold`` (r2), which keeps
    its value in the other states.
-#. Ramp: ``iq_t = (1 - w) iq_hold + w iq_nrm``, ``in_dq = (1 - w) K_NEG
-   v-dq`` and ``in_mag = (1 - w) |K_NEG| |V-|``. The weight w is 0 in SAG,
-   1 in NORMAL and TRIP, and ``ticks / OUTER_RAMP`` in RECOVERY.
+#. Ramp: ``iq_t = (1 - w) iq_hold + w iq_nrm``, ``in_d = (1 - w) K_NEG
+   vn_q``, ``in_q = -(1 - w) K_NEG vn_d`` and ``in_mag = (1 - w) |K_NEG|
+   |V-|``. The weight w is 0 in SAG, 1 in NORMAL and TRIP, and
+   ``ticks / OUTER_RAMP`` in RECOVERY.
 #. Limit: ``s = |iq_t| + in_mag``, ``k = min(1, IMAX / s)``. ``iq_t``,
    ``in_dq`` and ``in_mag`` are multiplied by k, which gives the references
    iq+, id-, iq- and ``|I-|``.
@@ -296,6 +298,15 @@ The integrator never leaves the available current, so it cannot wind up at
 the limit. When the limit releases, the output follows the error at once.
 When reactive current takes the available current away, the integrator is
 clamped to the new ``id_max`` in the same tick.
+
+The negative-sequence reference is v-dq turned by -90 degrees in the
+negative frame and scaled by ``K_NEG``. With a positive ``K_NEG`` the stage
+absorbs negative-sequence reactive power, which lowers ``|V-|`` across the
+grid impedance, and it exchanges no active power in that sequence. A
+reference in phase with v-dq exchanges active power with the link in the
+negative sequence and, after the sag clears, follows the V- that its own
+current sets up on the grid impedance (doc/tuning.rst, K_NEG and the DC
+link).
 
 Because the sum ``|iq+| + |I-|`` is at most ``IMAX`` and
 ``id+^2 + iq+^2 <= d^2``, the peak phase current ``|I+| + |I-|`` stays within
@@ -435,9 +446,11 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 150      start  ext 0    imm 65536   16     -     -      -          -        -
 151      add    ext 1    imm 65536   16     -     -      -          -        -
 152      add    bank 0   imm -65536  16     r0    -      -          -        link error e
-153      start  ext 4    bank 15     14     r5    -      -          -        K_NEG vn_d
-154      start  ext 5    bank 15     14     r6    -      -          -        K_NEG vn_q
-155-157  nop    -        -           -      -     -      -          -        bubble
+153      start  ext 4    bank 15     14     r6    -      -          -        K_NEG vn_d
+154      start  ext 5    bank 15     14     r5    -      -          -        K_NEG vn_q
+155      nop    -        -           -      -     -      -          -        bubble
+156      start  r6       imm -65536  16     r6    -      -          -        minus K_NEG vn_d
+157      nop    -        -           -      -     -      -          -        bubble
 158      start  bank 7   imm 65536   16     -     -      -          -        -
 159      add    ext 2    imm -65536  16     r10   1      -          -        hinge 0
 160      start  bank 8   imm 65536   16     -     -      -          -        -
@@ -512,7 +525,7 @@ Registers and flags
      - ``iq_hold``, the curve of the last SAG tick (kept between ticks)
    * - r3 to r6
      - Next copy of id+, iq+, id- and iq- (r4 holds ``iq_t`` and r5, r6 the
-       unlimited negative sequence before step 70)
+       unlimited negative sequence before steps 206 and 207)
    * - r7
      - ``in_mag``, then ``|I-|``
    * - r8

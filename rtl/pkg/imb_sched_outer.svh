@@ -155,9 +155,10 @@ localparam step_t OUTER_TABLE[OUTER_N_STEPS] = '{
     150: outer_step(1, A_EXT,  OUTER_A_VP,        B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,      0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
     151: outer_step(0, A_EXT,  OUTER_A_VN,        B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,      0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
     152: outer_step(0, A_COEF, OUTER_K_VDC_REF,   B_IMM,  OUTER_MINUS_ONE,   16, OUTER_R_LINK_ERR, 0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
-    // negative sequence before the ramp
-    153: outer_step(1, A_EXT,  OUTER_A_VN_D,      B_COEF, OUTER_K_K_NEG,     14, OUTER_R_ID_N_REF, 0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
-    154: outer_step(1, A_EXT,  OUTER_A_VN_Q,      B_COEF, OUTER_K_K_NEG,     14, OUTER_R_IQ_N_REF, 0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
+    // negative sequence before the ramp, turned by -90 degrees so that I- lowers V-
+    153: outer_step(1, A_EXT,  OUTER_A_VN_D,      B_COEF, OUTER_K_K_NEG,     14, OUTER_R_IQ_N_REF, 0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
+    154: outer_step(1, A_EXT,  OUTER_A_VN_Q,      B_COEF, OUTER_K_K_NEG,     14, OUTER_R_ID_N_REF, 0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
+    156: outer_step(1, A_REG,  OUTER_R_IQ_N_REF,  B_IMM,  OUTER_MINUS_ONE,   16, OUTER_R_IQ_N_REF, 0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
     // hinges of the sag curve
     158: outer_step(1, A_COEF, OUTER_K_CURVE_V0,  B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,      0,                OUTER_P_ALWAYS,   OUTER_F_NONE),
     159: outer_step(0, A_EXT,  OUTER_A_VP_MAG,    B_IMM,  OUTER_MINUS_ONE,   16, OUTER_R_HINGE0,   OUTER_LIM_NONNEG, OUTER_P_ALWAYS,   OUTER_F_NONE),

@@ -115,11 +115,11 @@ class OuterFloat:
             s.iq_hold = sum(coef_value(bank[11 + i]) * max(0.0, q_value(bank[7 + i]) - vm)
                             for i in range(4))
 
-        # ramp between the sag and the normal references
+        # ramp between the sag and the normal references, I- lagging V- by 90 degrees
         k_neg = coef_value(bank[15])
         iq_total = (1 - weight) * s.iq_hold + weight * iq_normal
-        in_d = (1 - weight) * k_neg * inputs.vn_d
-        in_q = (1 - weight) * k_neg * inputs.vn_q
+        in_d = (1 - weight) * k_neg * inputs.vn_q
+        in_q = -(1 - weight) * k_neg * inputs.vn_d
         in_mag = (1 - weight) * abs(k_neg) * inputs.vn_mag
 
         # reactive priority under IMAX

@@ -240,8 +240,8 @@ module tb_outer;
     if (m_state == SUP_SAG) m_hold = curve;
     iq_t = (1.0 - w) * m_hold + w * iq_nrm;
     k_neg = coef_value(coef.k_neg, 14);
-    m_ind = (1.0 - w) * k_neg * vn_d;
-    m_inq = (1.0 - w) * k_neg * vn_q;
+    m_ind = (1.0 - w) * k_neg * vn_q;
+    m_inq = -(1.0 - w) * k_neg * vn_d;
     m_imag = (1.0 - w) * (k_neg < 0.0 ? -k_neg : k_neg) * vn_mag;
     s = (iq_t < 0.0 ? -iq_t : iq_t) + m_imag;
     k = (s > to_real(coef.imax)) ? to_real(coef.imax) / s : 1.0;
@@ -756,8 +756,8 @@ module tb_outer;
     vn_q = -0.24;
     outer_ticks(10);
     check_close("scaled iq+", to_real(regs[OUTER_R_IQ_P_REF]), -0.6 / 1.2, TOL);
-    check_close("scaled id-", to_real(regs[OUTER_R_ID_N_REF]), 0.36 / 1.2, TOL);
-    check_close("scaled iq-", to_real(regs[OUTER_R_IQ_N_REF]), -0.48 / 1.2, TOL);
+    check_close("scaled id-", to_real(regs[OUTER_R_ID_N_REF]), -0.48 / 1.2, TOL);
+    check_close("scaled iq-", to_real(regs[OUTER_R_IQ_N_REF]), -0.36 / 1.2, TOL);
 
     // Reduced IMAX and a large K_NEG
     coef.imax  = q_word(0.8);
