@@ -8,9 +8,10 @@ of the specification of imb_outer, imb_prot, the negative-sequence controller
 and the recorder. Rows 27 to 31 come from the review of the control-law change
 (vector limit shared by sequence, integrator preset, ``k_ff`` move), and rows
 32 to 35 from running that change on the floating-point loop model and the
-top-level testbench before it was built. Each row gives the failing case, its
-severity, the fix and the test or run that covers it. The fixes of rows 1 to
-35 are part of the specification. A row whose unit or case is not built yet names the test that
+top-level testbench before it was built. Row 36 comes from the unbalanced
+sags with ``K_NEG`` 2.5 on the loop model and at the top level. Each row
+gives the failing case, its severity, the fix and the test or run that
+covers it. The fixes of rows 1 to 36 are part of the specification. A row whose unit or case is not built yet names the test that
 the test plan holds for it, marked as planned.
 
 .. list-table::
@@ -410,3 +411,19 @@ the test plan holds for it, marked as planned.
        has no return path.
      - ``make test-top_jump_a3b7_k0``, ``make test-top_jump_a1_k0``, ``make
        test-top_nseq_zero``
+   * - 36
+     - Phase a sags to 0.1 pu with a 25 degree jump at SCR 6, ``K_NEG`` 2.5.
+       The negative-sequence reference, in phase with v-dq, exports 0.19 pu
+       of active power in that sequence and leaves 0.08 pu of id+. When the
+       grid returns, the reference follows the V- that the stage's own
+       current sets up on the grid impedance, ``|I-|`` reaches 1.8 pu, id+
+       falls to -1.8 pu and the link charges to 2,122 V, where a voltage
+       channel saturates and the stage trips.
+     - high
+     - The reference is v-dq turned by -90 degrees, ``id- = K_NEG vn_q`` and
+       ``iq- = -K_NEG vn_d``. The stage absorbs negative-sequence reactive
+       power, which lowers ``|V-|``, and carries no active power in that
+       sequence. ``|I-|`` and the limit are unchanged.
+     - ``make test-outer``, ``make test-model_ride``, ``make
+       test-top_jump_a1_kneg``, ``make test-top_jump_a3b7_kneg``, ``make
+       test-top_nseq_limit``

@@ -162,10 +162,14 @@ the preset, the ``k_ff`` move and the damping without its fundamental.
      - 2
      - the step, every sag, the bare-capacitor sag, the vector limit, the
        night start, the ``k_ff`` commit, droop and overmodulation
-   * - `Control law`_ (built)
+   * - `Control law`_ (built), negative sequence in phase with v-dq
      - 22
      - vector limit and recovery, phase a at 0.1 pu with K_NEG 2.5 at SCR 6,
        both unbalanced sags with K_NEG 2.5 at SCR 3 (reported)
+   * - `Control law`_ (built), negative sequence turned by -90 degrees
+       (`K_NEG and the DC link`_)
+     - 25
+     - vector limit and recovery
    * - Angle-keeping limit with the preset and the damping of item 3
      - 25
      - vector limit and recovery
@@ -221,6 +225,42 @@ The failures of the top-level tests compare with the model as follows.
        the current on L2 and the grid with the DSOGI lag. With the law that
        is built the sags ride through and ``|I-|`` meets the bounds of doc/cc.rst
        with the integrator as it is.
+
+K_NEG and the DC link
+---------------------
+
+With the negative-sequence reference in phase with v-dq, both unbalanced
+sags with a phase jump at SCR 6 and ``K_NEG`` 2.5 charged the link after
+the sag. In the model the sag of phase a to 0.1 pu tripped on
+voltage-channel saturation at 2,122 V, 159 ms after the onset, and the sag
+of phases a and b to 0.3 and 0.7 pu reached 2,013 V. The active power came
+from two places:
+
+* During the sag the stage exported 0.19 pu of active power in the negative
+  sequence (``|V-|`` 0.28 pu, ``|I-|`` 0.66 pu, averaged from 40 to 140 ms),
+  and ``|I-|`` left only 0.08 pu of id+ under ``IMAX``. The link swung
+  between 1,050 and 1,334 V with the DC-link integrator at its clamp.
+* When the grid returned, the DSOGI still reported the V- of the sag, and
+  the reference then followed the V- that the stage's own current set up on
+  the grid impedance. ``|I-|`` rose to 1.8 pu, the positive vector was cut
+  at the limit while the PLL was still 25 degrees off, and id+ fell to
+  -1.8 pu. The import averaged 2.3 pu over the last 2.5 ms before the trip.
+
+Changes to the allocation of ``IMAX`` and to the recovery ramp did not cure
+it. Leaving the negative sequence out of the ramp changed nothing, because
+the supervisor stays in SAG until the DSOGI reports the return. Reserving
+0.3 or 0.5 pu of id+ ahead of the reactive parts passed at SCR 6 but left
+both SCR 3 cases tripping. Capping ``|I-|`` at 0.3 pu passed every case
+with the link up to 1,784 V, but gives up most of the injection.
+
+The law now turns the reference by -90 degrees (``id- = K_NEG vn_q``,
+``iq- = -K_NEG vn_d``, doc/outer.rst). The stage then absorbs
+negative-sequence reactive power and lowers ``|V-|`` instead of carrying
+active power in that sequence. For the sag of phase a to 0.1 pu at SCR 6,
+``|V-|`` falls from 0.28 to 0.20 pu, ``|I-|`` is 0.50 pu, id+ keeps
+0.45 pu and the link stays between 1,095 and 1,231 V. A turn of
++90 degrees raises ``|V-|`` to 0.46 pu. Every case with ``K_NEG`` 2.5 now
+rides through (`Results`_).
 
 Search
 ------
@@ -320,8 +360,9 @@ bound of 990.
 Results
 -------
 
-Measured by ``make test-model_ride`` with the reset values above and the law
-of `Control law`_. Peak is the largest ``|I+| + |I-|`` over two grid cycles
+Measured by ``make test-model_ride`` with the reset values above, the law
+of `Control law`_ and the negative-sequence reference of `K_NEG and the DC
+link`_. Peak is the largest ``|I+| + |I-|`` over two grid cycles
 from two cycles after the onset. A case at SCR 3, and a balanced case at
 0.2 pu, is reported and not required.
 
@@ -348,18 +389,16 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - peak 0.81 pu, ``|I-|`` 0.055 pu at 40 ms, 0.021 pu at 100 ms
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 0.96 pu, link up to 2,013 V
+     - peak 1.03 pu, link 1,088 to 1,211 V
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 2.5
-     - fail
-     - peak 0.96 pu, the link rises to 2,122 V after the sag and the
-       voltage channel saturates (trip)
+     - pass
+     - peak 1.04 pu, link 1,095 to 1,231 V
    * - Unbalanced sags at SCR 3, K_NEG 0
      - pass (reported)
      - peak 0.80 and 0.79 pu, ``|I-|`` at most 0.053 pu at 40 ms
    * - Unbalanced sags at SCR 3, K_NEG 2.5
-     - miss (reported)
-     - the link rises to 2,120 V after the sag, trip on voltage-channel
-       saturation
+     - pass (reported)
+     - peak 0.99 pu, link up to 1,210 V
    * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
      - pass
      - link 1,186 V at the release, within 2 % after 563 ticks (bound 990)
@@ -387,7 +426,7 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - limit in 1,691 ticks, peak 0.24 pu, tracking within 0.010 pu after
        the limit
 
-The test takes about 30 s on two cores. Two required cases fail, so the test
+The test takes about 20 s on two cores. One required case fails, so the test
 is on the known-issues list.
 
 Note that the model figures are a design aid and were not measured on the
