@@ -60,6 +60,7 @@ iterative CORDIC, each on a fixed schedule.
 - Outer loop every fourth tick: DC-link voltage PI, reactive current by
   set-point or voltage droop, a ride-through supervisor (NORMAL, SAG,
   RECOVERY, TRIP) with a reactive-current curve, negative-sequence injection
+  reactive to V-
   and a voltage-time envelope, and a current limit on |I+| + |I-| with
   reactive priority, using a shift-subtract divide and square-root helper.
 - Modulation: inverse Park of both sequences and a vector limit against the
@@ -141,12 +142,13 @@ alone in the same clone.
 | Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.92 % above the final value | `make test-top_overshoot` |
 | Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | every required case rides through; of the reported cases, SCR 3 at 0.2 pu ends the run in RECOVERY | `make test-top_sag` |
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
-| The same sags with K_NEG 2.5 | as above | both trip about 160 ms after the onset, in RECOVERY, on voltage-channel saturation as the link charges (peak in the sag 0.94 and 0.90 pu); missed | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
+| The same sags with K_NEG 2.5, run alone on this tree | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset | both ride through to NORMAL: peak 1.02 and 0.93 pu in the sag, 0.60 pu after it, `|V-|` 0.13 and 0.20 pu with `|I-|` 0.34 and 0.49 pu at 100 ms | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
+| Phase a 0.1 pu with 25 degrees, K_NEG 2.5, held 120 ms under the outer loop, run alone on this tree | peak phase current within 1.1 IMAX at 40 ms, `|I-|` at least 0.2 pu, no trip or loss of sync 80 ms after the sag | passes: peak phase 0.89 pu, `|I+|` + `|I-|` 1.03 pu, `|I-|` 0.49 pu, no trip | `make test-top_nseq_limit` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
 | Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
 | DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes (570 ticks in an earlier run alone) | `make test-top_outer_windup` |
 | Sag on the bare capacitor with recovery | no trip, link within 2 % from 990 ticks | passes, within 2 % from 570 ticks | `make test-top_sag_bare` |
-| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 15 of 17 required cases (22 of 26 in all); the windup case and phase a 0.1 pu with K_NEG 2.5 fail | `make test-model_ride` |
+| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 16 of 17 required cases (25 of 26 in all); the windup case fails | `make test-model_ride` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | RTL line coverage over every run of the suite | at least 90 % | 99.3 % (1,522 of 1,532), without `top_droop` and `top_jump_scr3`, whose runs were cut short | `make coverage` |
 | RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 97.4 % (896 of 920), same runs | `make coverage` |
@@ -287,15 +289,16 @@ are missed, what is not measured and the weaknesses found so far.
   changed before it was built (design review rows 32 to 34): on the loop
   model it passed 2 of 26 cases, and the law built keeps d only up to the
   grid voltage, takes the negative-sequence share without its proportional
-  term and removes the fundamental from the damping term. It passes 22 of
-  26 cases on the model. An angle-keeping limit with the same preset and
-  damping passes 25, but lowers d below the grid voltage at the limit,
-  which the architecture rules out, and is not built.
-- With K_NEG 2.5 the unbalanced sags with a phase jump at SCR 6 ride
-  through the sag but trip about 160 ms after the onset, in RECOVERY, on
-  voltage-channel saturation as the link charges (`top_jump_a3b7_kneg`,
-  `top_jump_a1_kneg`, `top_nseq_limit`, `top_nseq_recover`). The loop model
-  shows the link rising to 2.1 kV in the same cases.
+  term and removes the fundamental from the damping term. With the
+  negative-sequence reference turned by -90 degrees against v-dq (design
+  review row 36) it passes 25 of 26 cases on the model, all but the windup
+  case.
+- The negative-sequence reference of imb_outer was in phase with v-dq
+  until this release, so the stage carried active power in the negative
+  sequence. With K_NEG 2.5 that charged the link to a voltage-channel trip
+  after the unbalanced sags. The turned reference absorbs
+  negative-sequence reactive power instead (doc/tuning.rst, K_NEG and the
+  DC link), which changes the meaning of a non-zero K_NEG for software.
 - `top_restart_voc` fails: a restart with the link above the PV
   open-circuit voltage draws 0.296 pu in the first 20 ms (bound 0.1 pu), and
   the link is within 2 % of its reference from tick 1,080 (bound 990).
@@ -310,8 +313,7 @@ are missed, what is not measured and the weaknesses found so far.
 - `model_loop` fails: on its stiff link of 2 x 1.2 pu the 0.2 pu step now
   touches the vector limit for 2 ticks, because the damping bound is taken
   from VLIM first, so the test no longer measures the linear loop.
-- `model_ride` fails on the two required cases above (windup, phase a at
-  0.1 pu with K_NEG 2.5).
+- `model_ride` fails on the windup case above.
 - `top_droop` and `top_jump_scr3` have not completed on this tree. Their
   only runs, built for coverage, were ended by the CPU guard, which is now
   2,400 s, and `top_jump_scr3` now runs each sag as its own job.
@@ -356,4 +358,4 @@ are missed, what is not measured and the weaknesses found so far.
   releases where they are not marked otherwise. The figures of this release
   are in this README.
 - The release is not 1.0: features are built, but the anti-windup target,
-  the K_NEG 2.5 ride-through, the test budget and the layouts are missed.
+  the test budget and the layouts are missed.
