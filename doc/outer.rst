@@ -283,7 +283,7 @@ following, in this order.
    |V-|``. The weight w is 0 in SAG, 1 in NORMAL and TRIP, and
    ``ticks / OUTER_RAMP`` in RECOVERY.
 #. Limit: ``s = |iq_t| + in_mag``, ``k = min(1, IMAX / s)``. ``iq_t``,
-   ``in_dq`` and ``in_mag`` are multiplied by k, which gives the references
+   ``in_d``, ``in_q`` and ``in_mag`` are multiplied by k, which gives the references
    iq+, id-, iq- and ``|I-|``.
 #. Available active current: ``d = IMAX - |I-|`` and
    ``id_max = sqrt(max(0, (d - iq+) (d + iq+)))``. The smaller factor,

@@ -299,6 +299,11 @@ are missed, what is not measured and the weaknesses found so far.
   after the unbalanced sags. The turned reference absorbs
   negative-sequence reactive power instead (doc/tuning.rst, K_NEG and the
   DC link), which changes the meaning of a non-zero K_NEG for software.
+- `top_nseq_recover` fails: on host references with K_NEG 0 the stage
+  trips on voltage-channel saturation 154.2 ms after the sag starts. Before
+  the sag id has already drifted to -2.47 pu along the vector limit, the
+  drift of `top_windup`, so the turned negative-sequence reference of
+  imb_outer does not reach this case.
 - `top_restart_voc` fails: a restart with the link above the PV
   open-circuit voltage draws 0.296 pu in the first 20 ms (bound 0.1 pu), and
   the link is within 2 % of its reference from tick 1,080 (bound 990).
