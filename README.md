@@ -146,7 +146,7 @@ alone in the same clone.
 | Phase a 0.1 pu with 25 degrees, K_NEG 2.5, held 120 ms under the outer loop, run alone on this tree | peak phase current within 1.1 IMAX at 40 ms, `|I-|` at least 0.2 pu, no trip or loss of sync 80 ms after the sag | passes: peak phase 0.89 pu, `|I+|` + `|I-|` 1.03 pu, `|I-|` 0.49 pu, no trip | `make test-top_nseq_limit` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
 | Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
-| DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes (570 ticks in an earlier run alone) | `make test-top_outer_windup` |
+| DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes, within 2 % from 566 ticks (run alone on this tree) | `make test-top_outer_windup` |
 | Sag on the bare capacitor with recovery | no trip, link within 2 % from 990 ticks | passes, within 2 % from 570 ticks | `make test-top_sag_bare` |
 | Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 16 of 17 required cases (25 of 26 in all); the windup case fails | `make test-model_ride` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
