@@ -262,6 +262,11 @@ active power in that sequence. For the sag of phase a to 0.1 pu at SCR 6,
 +90 degrees raises ``|V-|`` to 0.46 pu. Every case with ``K_NEG`` 2.5 now
 rides through (`Results`_).
 
+The figures of this section come from the sag cases of
+``dv/model/imb_model/ride_cases.py``, run outside make with the in-phase
+reference, the variants named above and the turned reference. Only the
+figures of `Results`_ are measured by ``make test-model_ride``.
+
 Search
 ------
 
