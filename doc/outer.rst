@@ -558,14 +558,23 @@ reference of 2.0 pu (1,127 V), one pu of id+ at vd = 1 pu discharges the link
 at ``1 MW / (5 mF x 1,127 V x 563.4 V) = 315`` pu per second. The plant from
 id+ to Vp + Vn is therefore -315 / s.
 
-``KP_DC`` = 0.30 puts the crossover at about 97 rad/s (15 Hz).
-``KI_TS_DC`` = 0.30 x 23.5 / s x 250 us = 1.76e-3 places the PI zero at a
-quarter of the crossover, which costs 14 degrees. The delay from the sampled
+``KP_DC`` = 1.0 puts the crossover at about 315 rad/s (50 Hz).
+``KI_TS_DC`` = 0.020 per outer tick is 80 / s, which places the PI zero at a
+quarter of the crossover and costs 14 degrees. The delay from the sampled
 link to the applied current is about 0.7 ms (one tick to the apex, half an
-outer tick of hold and the current loop), 4 degrees at the crossover, so the
-phase margin is about 72 degrees. At 0.5 pu grid voltage the plant gain and
-the crossover halve. The PV source of the testbench changes its current by
-0.13 A per volt at 1,127 V, which adds a little damping.
+outer tick of hold and the current loop), 13 degrees at the crossover, so
+the phase margin is about 63 degrees. At 0.5 pu grid voltage the plant gain
+and the crossover halve. Near its open-circuit voltage the PV source of the
+testbench changes its current by about 12 A per volt, 25 times the
+proportional gain seen from the link, so there the link error moves mainly
+with the integrator. The gains were chosen on the loop model
+(doc/tuning.rst), and they replace 0.30 and 1.76e-3, which held the link too
+loosely near the open-circuit voltage.
+
+The settling bound of the top-level tests (within 2 % of the reference from
+990 ticks after a release, doc/testbench.rst) was set as six time constants
+of the former 97 rad/s crossover. It is kept as the bound of those tests and
+has not been derived again for these gains.
 
 Defaults that matter after reset:
 

@@ -678,8 +678,8 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        The fundamental of the peak phase current stays within 1.05 ``IMAX``
        and the link must rise at least 2 % above its reference. After
        ``IMAX`` returns to 1.0 pu the link must not fall below 98 % of its
-       reference and must stay within 2 % of it from 990 ticks on, six time
-       constants of the 97 rad/s crossover of doc/outer.rst. Compared with
+       reference and must stay within 2 % of it from 990 ticks on
+       (doc/outer.rst, Tuning). Compared with
        the model.
      -
    * - ``top_outer_overmod``
@@ -1016,8 +1016,8 @@ The peak grid current is the largest instantaneous grid-side phase current
 of the plant (``i2_peak``), switching ripple included. The fundamental of the
 peak phase current and ``|I-|`` come from the sequence meter over two grid
 cycles. The DC-link settling rule is that of ``top_outer_windup``. The link
-must stay within 2 % of its reference from 990 ticks on, six time constants
-of the 97 rad/s crossover of doc/outer.rst.
+must stay within 2 % of its reference from 990 ticks on (doc/outer.rst,
+Tuning, gives where this bound comes from).
 
 .. list-table::
    :header-rows: 1
@@ -1505,8 +1505,8 @@ about 560 in the sag runs) and 40 more ticks.
      - outer-loop bring-up
      - ``IMAX`` at 0.3 pu for 400 ticks
      - 1,100 ticks
-     - The link must be within 2 % from 990 ticks, six time constants of the
-       97 rad/s crossover (doc/outer.rst).
+     - The link must be within 2 % from 990 ticks (doc/outer.rst,
+       Tuning).
    * - ``top_outer_overmod``
      - outer-loop bring-up
      - ``Q_REF`` of -1.0 pu for 300 ticks

@@ -367,11 +367,11 @@ are missed, what is not measured and the weaknesses found so far.
   ends its run in RECOVERY.
 - The top-level tests of the start, restart and ride-through cases use run
   lengths and the link settling bound of 990 ticks, six time constants of
-  the 97 rad/s crossover of `KP_DC` 0.30. The Tuning section of
-  doc/outer.rst still gives these gains, while the reset bank
-  (doc/regs_outer.rst) and doc/tuning.rst give `KP_DC` 1.0 and `KI_TS_DC`
-  0.020. The specification states no crossover or settling time for the
-  reset gains, so the bound and the run lengths are kept until it does.
+  the 97 rad/s crossover of the former `KP_DC` of 0.30. The reset gains
+  (`KP_DC` 1.0, `KI_TS_DC` 0.020) cross over at about 315 rad/s
+  (doc/outer.rst, Tuning), but near the PV open-circuit voltage the link
+  moves mainly with the integrator, and the requirements give no settling
+  time, so the bound and the run lengths are kept as they were.
 - Only imb_pwm has a finished layout. The layouts of imb_cordic, imb_sdm,
   imb_prot, imb_seq, imb_regs, imb_rec with the macro, and the four control
   units were queued on a shared machine and had not finished. The control
