@@ -563,8 +563,9 @@ from two cycles after the onset. A case at SCR 3, and a balanced case at
      - limit in 1,691 ticks, peak 0.24 pu, tracking within 0.010 pu after
        the limit
 
-The test takes about 30 s on two cores. Four required cases fail, so the
-test is on the known-issues list.
+The test takes about 20 s on two cores. Three required cases fail (the
+windup, night start and restart cases), so the test is on the known-issues
+list.
 
 Note that the model figures are a design aid and were not measured on the
 chip. The top-level tests measure the chip.

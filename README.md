@@ -151,7 +151,7 @@ alone in the same clone.
 | Supervisor trip, clear and restart | restart towards the link reference | passes | `make test-top_sup_trip` |
 | DC link within 2 % of its reference after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | from 990 ticks after the release | passes, within 2 % from 566 ticks (run alone on this tree) | `make test-top_outer_windup` |
 | Sag on the bare capacitor with recovery | no trip, link within 2 % from 990 ticks | passes, within 2 % from 570 ticks | `make test-top_sag_bare` |
-| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 16 of 17 required cases (25 of 26 in all); the windup case fails | `make test-model_ride` |
+| Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 16 of 19 required cases (25 of 28 in all); the windup case and the cases that repeat `top_start_bare` and `top_restart_voc` fail | `make test-model_ride` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | RTL line coverage over every run of the suite | at least 90 % | 99.3 % (1,522 of 1,532), without `top_droop` and `top_jump_scr3`, whose runs were cut short | `make coverage` |
 | RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 97.4 % (896 of 920), same runs | `make coverage` |
@@ -353,7 +353,9 @@ are missed, what is not measured and the weaknesses found so far.
 - `model_loop` fails: on its stiff link of 2 x 1.2 pu the 0.2 pu step now
   touches the vector limit for 2 ticks, because the damping bound is taken
   from VLIM first, so the test no longer measures the linear loop.
-- `model_ride` fails on the windup case above.
+- `model_ride` fails on the windup case above and on the two cases that
+  repeat `top_start_bare` and `top_restart_voc` with their sequences and
+  bounds.
 - Of the phase-jump sags at SCR 3 (reported, not required), both cases
   with K_NEG 2.5 trip on voltage-channel saturation (first fault 8), phase a
   at 0.1 pu 82.9 ms into the sag and phases a and b at 0.3 and 0.7 pu 43 ms
