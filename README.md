@@ -144,7 +144,7 @@ alone in the same clone.
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
 | The same sags with K_NEG 2.5, run alone on this tree | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset | both ride through to NORMAL: peak 1.02 and 0.93 pu in the sag, 0.60 pu after it, `|V-|` 0.13 and 0.20 pu with `|I-|` 0.34 and 0.49 pu at 100 ms | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
 | Phase a 0.1 pu with 25 degrees, K_NEG 2.5, held 120 ms under the outer loop, run alone on this tree | peak phase current within 1.1 IMAX at 40 ms, `|I-|` at least 0.2 pu, no trip or loss of sync 80 ms after the sag | passes: peak phase 0.89 pu, `|I+|` + `|I-|` 1.03 pu, `|I-|` 0.49 pu, no trip | `make test-top_nseq_limit` |
-| The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | both K_NEG 0 cases ride through and meet every bound, both K_NEG 2.5 cases trip; plain runs on this tree | `make test-top_jump_scr3` |
+| The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | all four ride through and meet every bound; plain runs on this tree | `make test-top_jump_scr3` |
 | Voltage droop at SCR 6, grid source stepped from 1.0 to 1.05 pu and back | change of iq+ equal to K_DROOP times the change of `|V+|` within 10 % 200 ms after each step | 0.88 % up (0.0715 pu against 0.0709 pu) and 0.38 % down (-0.0709 pu against -0.0711 pu), no trip, no SAG; the same figures in a plain run on this tree and in one built for coverage | `make test-top_droop` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
 | Commit of `k_ff` 0.5 to 1.0 and back while exporting 1 pu on host references | tick mean of the grid current within 0.05 pu of its reference in every tick | 0.016 pu before, 0.015 and 0.012 pu after the two commits, no trip (one run alone on this tree) | `make test-top_kff_commit` |
@@ -196,9 +196,9 @@ after the return to the end of the run, against 1.1 IMAX.
 | Sag | K_NEG | Rides through | Peak in the sag | Peak after the sag | `|I-|` at 40 and 100 ms |
 | --- | --- | --- | --- | --- | --- |
 | Phase a 0.3 pu, b 0.7 pu, 30 degrees | 0 | yes | 0.811 pu | 0.599 pu | 0.030 and 0.014 pu |
-| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 2.5 | no (reported), trip 43 ms after the sag on voltage-channel saturation | 1.313 pu | 1.647 pu | not measured |
+| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 2.5 | yes | 0.926 pu | 0.601 pu | not bounded |
 | Phase a 0.1 pu, 25 degrees | 0 | yes | 0.826 pu | 0.624 pu | 0.061 and 0.028 pu |
-| Phase a 0.1 pu, 25 degrees | 2.5 | no (reported), trip 82.9 ms into the sag on voltage-channel saturation | 1.743 pu | 0.169 pu | not measured |
+| Phase a 0.1 pu, 25 degrees | 2.5 | yes | 0.963 pu | 0.666 pu | not bounded |
 
 Area per unit, slow-corner library (`make synth`):
 
@@ -356,11 +356,6 @@ are missed, what is not measured and the weaknesses found so far.
 - `model_ride` fails on the windup case above and on the two cases that
   repeat `top_start_bare` and `top_restart_voc` with their sequences and
   bounds.
-- Of the phase-jump sags at SCR 3 (reported, not required), both cases
-  with K_NEG 2.5 trip on voltage-channel saturation (first fault 8), phase a
-  at 0.1 pu 82.9 ms into the sag and phases a and b at 0.3 and 0.7 pu 43 ms
-  after its end. Their peak grid currents of 1.74 and 1.31 pu in the sag
-  pass 1.1 IMAX.
 - The coverage figures above leave out `top_droop` and `top_jump_scr3`.
   `top_droop` has since passed in a run of its own built for coverage, but
   its data was not merged, and `top_jump_scr3` has not been run built for
