@@ -1712,9 +1712,9 @@ assertion that names the property is executed.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are ``cover property`` statements whose names begin with
-``c_``. The report picks up every one of them in ``rtl/`` and in
-``dv/coverage/``, including those that a module declares in its own
+The cover points are cover statements whose names begin with ``c_``. The
+report picks up every one of them in ``rtl/`` and in ``dv/coverage/``,
+including those that a module declares in its own
 assertion section (``c_lost`` and ``c_backlog`` of imb_sdm, the ``c_lim_``
 points of the vector limit of imb_mod), and a declared cover point that no
 run reached shows with a count of zero. Verilator's ``get_coverage()``
@@ -1722,6 +1722,14 @@ returns 0, so the counts come from the coverage data only. The points of the
 test plan are bound into the units from ``dv/coverage/imb_cov_bind.sv``, so
 no RTL file carries them. A count is the number of clocks in which the event
 held, summed over the runs.
+
+Each module under ``dv/coverage`` counts its points with immediate covers of
+sampled values in one clocked block, and the reset of the unit takes the
+place of ``disable iff``. Verilator evaluates a concurrent cover directive
+in every clock with two calls into its assertion control, placed among the
+clocked code of the design, and with the 65 bound points this was the main
+cost of a whole-chip run built for coverage. The names, the counts and the
+report are the same as with ``cover property``.
 
 .. list-table::
    :header-rows: 1

@@ -6,14 +6,14 @@ module imb_cov_bank (
     input logic i_ofs_copy
 );
 
-  default clocking @(posedge i_clk);
-  endclocking
-
-  default disable iff (!i_rst_n);
-
-  c_bank_ofs_host_word :
-  cover property (i_ofs_host_word);
-  c_bank_ofs_copy :
-  cover property (i_ofs_copy);
+  // Count every point of the unit in one clocked block. A cover directive
+  // per point costs two assertion-control calls every clock, in the middle
+  // of the design's own logic, while the covers of one block share them.
+  always @(posedge i_clk) begin
+    c_bank_ofs_host_word :
+    cover (i_rst_n && $sampled(i_ofs_host_word));
+    c_bank_ofs_copy :
+    cover (i_rst_n && $sampled(i_ofs_copy));
+  end
 
 endmodule

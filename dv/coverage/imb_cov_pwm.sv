@@ -22,18 +22,18 @@ module imb_cov_pwm (
     end
   end
 
-  default clocking @(posedge i_clk);
-  endclocking
-
-  default disable iff (!i_rst_n);
-
-  c_shadow_wr_apex :
-  cover property (i_shadow_wr && i_apex);
-  c_shadow_wr_before_apex :
-  cover property (wr_r && i_apex);
-  c_shadow_two_writes :
-  cover property (i_shadow_wr && written_r && !i_apex);
-  c_clear_forbidden :
-  cover property (i_clear_forbidden);
+  // Count every point of the unit in one clocked block. A cover directive
+  // per point costs two assertion-control calls every clock, in the middle
+  // of the design's own logic, while the covers of one block share them.
+  always @(posedge i_clk) begin
+    c_shadow_wr_apex :
+    cover (i_rst_n && $sampled(i_shadow_wr && i_apex));
+    c_shadow_wr_before_apex :
+    cover (i_rst_n && $sampled(wr_r && i_apex));
+    c_shadow_two_writes :
+    cover (i_rst_n && $sampled(i_shadow_wr && written_r && !i_apex));
+    c_clear_forbidden :
+    cover (i_rst_n && $sampled(i_clear_forbidden));
+  end
 
 endmodule

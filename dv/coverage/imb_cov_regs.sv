@@ -22,31 +22,30 @@ module imb_cov_regs (
     rst_n_r <= i_rst_n;
   end
 
-  default clocking @(posedge i_clk);
-  endclocking
-
-  c_apb_reset_in_access :
-  cover property (disable iff (1'b0) i_access && rst_n_r && !i_rst_n);
-
-  default disable iff (!i_rst_n);
-
-  c_apb_bank_locked :
-  cover property (i_bank_locked);
-  c_apb_bank_locked_apex :
-  cover property (i_bank_locked_apex);
-  c_apb_commit_merged :
-  cover property (i_commit_merged);
-  c_apb_commit_merged_apex :
-  cover property (i_commit_merged_apex);
-  c_apb_norm_write_apex :
-  cover property (i_norm_write_apex);
-  c_apb_status_event_clear :
-  cover property (i_status_event_clear);
-  c_apb_status_read_event :
-  cover property (i_status_read_event);
-  c_apb_rec_read_wait :
-  cover property (i_rec_read_wait);
-  c_apb_lat_limit_clamp :
-  cover property (i_lat_limit_clamp);
+  // Count every point of the unit in one clocked block. A cover directive
+  // per point costs two assertion-control calls every clock, in the middle
+  // of the design's own logic, while the covers of one block share them.
+  always @(posedge i_clk) begin
+    c_apb_reset_in_access :
+    cover ($sampled(i_access && rst_n_r && !i_rst_n));
+    c_apb_bank_locked :
+    cover (i_rst_n && $sampled(i_bank_locked));
+    c_apb_bank_locked_apex :
+    cover (i_rst_n && $sampled(i_bank_locked_apex));
+    c_apb_commit_merged :
+    cover (i_rst_n && $sampled(i_commit_merged));
+    c_apb_commit_merged_apex :
+    cover (i_rst_n && $sampled(i_commit_merged_apex));
+    c_apb_norm_write_apex :
+    cover (i_rst_n && $sampled(i_norm_write_apex));
+    c_apb_status_event_clear :
+    cover (i_rst_n && $sampled(i_status_event_clear));
+    c_apb_status_read_event :
+    cover (i_rst_n && $sampled(i_status_read_event));
+    c_apb_rec_read_wait :
+    cover (i_rst_n && $sampled(i_rec_read_wait));
+    c_apb_lat_limit_clamp :
+    cover (i_rst_n && $sampled(i_lat_limit_clamp));
+  end
 
 endmodule

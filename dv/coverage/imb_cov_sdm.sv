@@ -24,18 +24,18 @@ module imb_cov_sdm #(
     end
   end
 
-  default clocking @(posedge i_clk);
-  endclocking
-
-  default disable iff (!i_rst_n);
-
-  c_osr_min :
-  cover property (i_frame_valid && 32'(i_osr) == OSR_MIN);
-  c_osr_max :
-  cover property (i_frame_valid && 32'(i_osr) == OSR_MAX);
-  c_osr_between :
-  cover property (i_frame_valid && 32'(i_osr) > OSR_MIN && 32'(i_osr) < OSR_MAX);
-  c_osr_change :
-  cover property (i_frame_valid && seen_r && i_osr != osr_r);
+  // Count every point of the unit in one clocked block. A cover directive
+  // per point costs two assertion-control calls every clock, in the middle
+  // of the design's own logic, while the covers of one block share them.
+  always @(posedge i_clk) begin
+    c_osr_min :
+    cover (i_rst_n && $sampled(i_frame_valid && 32'(i_osr) == OSR_MIN));
+    c_osr_max :
+    cover (i_rst_n && $sampled(i_frame_valid && 32'(i_osr) == OSR_MAX));
+    c_osr_between :
+    cover (i_rst_n && $sampled(i_frame_valid && 32'(i_osr) > OSR_MIN && 32'(i_osr) < OSR_MAX));
+    c_osr_change :
+    cover (i_rst_n && $sampled(i_frame_valid && seen_r && i_osr != osr_r));
+  end
 
 endmodule

@@ -29,21 +29,21 @@ module imb_cov_top (
     end
   end
 
-  default clocking @(posedge i_clk);
-  endclocking
+  // Count every point of the unit in one clocked block. A cover directive
+  // per point costs two assertion-control calls every clock, in the middle
+  // of the design's own logic, while the covers of one block share them.
+  always @(posedge i_clk) begin
+    // commit request and trip in one tick, in either order
+    c_commit_trip_tick :
+    cover (i_rst_n && $sampled((i_commit_req && (i_trip_evt || (trip_seen_r && !i_apex)))
+        || (i_trip_evt && commit_seen_r && !i_apex)));
 
-  default disable iff (!i_rst_n);
+    // trip in the tick whose apex loaded the new bank
+    c_gain_update_trip_tick :
+    cover (i_rst_n && $sampled(i_trip_evt && ((i_apex && i_copy) || (!i_apex && copied_r))));
 
-  // commit request and trip in one tick, in either order
-  c_commit_trip_tick :
-  cover property ((i_commit_req && (i_trip_evt || (trip_seen_r && !i_apex)))
-      || (i_trip_evt && commit_seen_r && !i_apex));
-
-  // trip in the tick whose apex loaded the new bank
-  c_gain_update_trip_tick :
-  cover property (i_trip_evt && ((i_apex && i_copy) || (!i_apex && copied_r)));
-
-  c_commit_tripped :
-  cover property (i_copy && i_tripped);
+    c_commit_tripped :
+    cover (i_rst_n && $sampled(i_copy && i_tripped));
+  end
 
 endmodule
