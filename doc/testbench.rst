@@ -1525,6 +1525,9 @@ those processes. The testbench keeps it small:
   parallel.
 * The C++ is compiled with ``-O2`` (Verilator's default is ``-Os``), and
   Verilator runs with ``-O3``.
+* The tick logger passes its records to the formatting functions by
+  reference. A dynamic array passed by value became a local of the clocked
+  block, with eight arrays allocated and freed on every clock.
 
 Nothing of the chip or the plant is left out. The runs keep ``--x-initial
 unique``, ``+verilator+rand+reset+2`` and every assertion. The output and the

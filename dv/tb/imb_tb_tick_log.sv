@@ -119,7 +119,10 @@ module imb_tb_tick_log
     enable = 0;
   endtask
 
-  function automatic void log_regs(string unit, q_t regs[], logic [7:0] flags);
+  // Pass the records by reference. A dynamic array passed by value becomes a
+  // local of the clocked block, which is allocated and freed on every clock.
+  function automatic void log_regs(input string unit, const ref q_t regs[],
+                                   input logic [7:0] flags);
     string line;
     line = $sformatf("R %s", unit);
     foreach (regs[i]) line = {line, $sformatf(" %08x", regs[i])};
@@ -127,7 +130,7 @@ module imb_tb_tick_log
     if (unit != "outer") held_regs++;
   endfunction
 
-  function automatic void log_bank(string unit, logic [31:0] words[]);
+  function automatic void log_bank(input string unit, const ref logic [31:0] words[]);
     string line;
     line = $sformatf("B %s", unit);
     foreach (words[i]) line = {line, $sformatf(" %08x", words[i])};
