@@ -5,6 +5,9 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# one object cache for every simulator build and mutant of this build folder
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 TOP_F := rtl/imb_top.f
 
 SIM_TESTS := $(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f))

@@ -1523,8 +1523,15 @@ those processes. The testbench keeps it small:
   forked from the main process. A task that waits is expanded at every call
   site, and this keeps every simulator function small enough to compile in
   parallel.
-* The C++ is compiled with ``-O2`` (Verilator's default is ``-Os``), and
-  Verilator runs with ``-O3``.
+* The C++ of the whole-chip testbench is compiled with ``-O2`` (Verilator's
+  default is ``-Os``), and Verilator runs with ``-O3``. Every other
+  simulator, and every mutant, is compiled with ``-O1``, because its runs
+  are short and its build costs more than the time that ``-O2`` saves. A
+  test whose runs took less than 10 CPU-seconds in all in
+  ``dv/tests/run_times.txt`` is compiled with ``-O0``. The cc unit
+  testbench, for example, expands into one function of 16 MB of C++, which
+  took 523 CPU-seconds to compile at ``-O1`` and takes 101 at ``-O0``,
+  while its thirteen runs take 33 CPU-seconds.
 * The tick logger passes its records to the formatting functions by
   reference. A dynamic array passed by value became a local of the clocked
   block, with eight arrays allocated and freed on every clock.
@@ -1563,7 +1570,11 @@ under the job limit of make (``JOBS``, the number of cores by default), after
 the one simulator build that the tests with the same file list share. The
 whole-chip simulator is on the critical path, so the build with the largest
 expected run time gets ``BUILD_JOBS`` compile jobs (all cores by default) and
-every other build gets one. The jobs start in the order of their CPU time in
+every other build gets one. Every build goes through ccache when it is
+installed (``.ci/run`` installs it), with one cache per build folder
+(``build/ccache``, or ``CCACHE_DIR``), so the runtime library is compiled
+once per set of flags and a mutant recompiles only the few generated files
+that its change touches. The jobs start in the order of their CPU time in
 the last ``make test`` of the build folder (``build/run_times.txt``), or else
 in the order of ``dv/tests/run_times.txt``, the longest first, so that the
 wall time is not set by a long run that starts late. A run that neither list knows starts
