@@ -113,7 +113,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on `rtl/imb_top.f` |
 | `make elab` | Yosys elaboration of `imb_top`, fails on a latch, loop, undriven or multiply driven net |
 | `make coverage` | Merges the Verilator line, branch and cover point counts of every run of the last `make test` built with `COV=1`, which is the default when `coverage` is in the same command, and checks them against the targets (doc/testbench.rst, Coverage) |
-| `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build. The summary gives the CPU time of all runs, builds and checks |
+| `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build, compiled with `-O2` for the whole-chip testbench and `-O1` or `-O0` for the others (doc/testbench.rst, Speed), through ccache (cache in `build/ccache`) when it is installed. The summary gives the CPU time of all runs, builds and checks |
 | `make test-NAME` | One test, its runs in parallel |
 | `make formal` | SymbiYosys proofs under `formal/` |
 | `make mutants` | The mutant table against the enabled unit tests, `JOBS` mutants at a time, each stopped at its first failing run |
@@ -159,10 +159,10 @@ alone in the same clone.
 | imb_eng and imb_cordic alone, worst setup slack, slow corner, 80 MHz | 0 ns or more | +2.942 ns (16,864 cells) and +1.559 ns (6,689 cells), on the engine of this tree | `make synth-eng` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro; run on the netlist before the control-law change, not on this tree | `syn/netlist_x/run.sh` after `make synth` |
 | Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_pwm meets every target; the other units are not finished (section below) | `make pnr` |
-| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks); the longest run is `top_droop` at about 1,440 CPU-seconds (estimated) | `make COV=1 test` |
+| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks) in the last full run, before the changes of the test budget section; the longest run is `top_droop` at about 1,440 CPU-seconds (estimated). Not run in full since | `make COV=1 test` |
 | `make test` and `make coverage` wall time on 8 cores | under 10 minutes for `make test` | about 54 minutes for lint, elab, test and coverage together, with six of the eight cores shared with two layout flows; missed | `.ci/run` |
 | Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second, 36,300 before this release (`top_dclink`, 1.52 M clocks) | `make test-top_dclink` |
-| Whole-chip simulation built for coverage against a plain build | | about 2.5 times the CPU time (`top_outer_precharge` 202 against 80 CPU-seconds, a sag run about 450 against 217) | `make COV=1 test-top_outer_precharge` |
+| Whole-chip simulation built for coverage against a plain build | | 1.34 times the instructions of a plain build, 1.66 times before the bound cover points were counted in one block per module (test budget section) | `make COV=1 test-top_dclink` under callgrind |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case
 (`make test-top_sag`):
@@ -182,6 +182,78 @@ Balanced-sag matrix, sag of 110 ms from a locked start, one job per case
 The peak current is the instantaneous peak of the grid current, which
 passes the fundamental limit `IMAX` of 1.0 pu by up to 0.28 pu in the deep
 sags. The list of misses holds the SCR 3 case at 0.2 pu.
+
+### Test budget
+
+CI runs `.ci/run`, which builds every simulator of `make test` for
+coverage. The whole-chip runs take nearly all of its CPU time, so the budget
+rests on the speed of the whole-chip testbench built for coverage. The CPU
+time of one run on the shared machine varies by up to 40 % with the load, so
+each testbench change was also measured as instructions: the simulator of
+`make test-top_dclink` (or `make COV=1 test-top_dclink`) under callgrind
+with `+ticks=30`, 240,000 clocks. With the plain build, the tick log and
+output of that run and the output and `sag.txt` of the `top_sag` run at
+SCR 6 and 0.5 pu are the same before and after the changes, and
+`make test-top_profile` passes with no mismatch in 1,453 ticks.
+
+The coverage cost came from the 65 cover points bound from `dv/coverage`.
+Verilator evaluated each concurrent cover directive on every clock with two
+calls into the assertion control of its runtime, placed among the clocked
+code of the design. The calls also split the one enable check that the
+design's own assertions otherwise share, so the call sites rose from 24 to
+268, and that one runtime function took 26 % of the CPU samples of a
+coverage run (`perf`) against 5 % of a plain run. Each coverage module now
+counts its points with immediate covers in one clocked block. Every line,
+branch and cover point count was compared on six whole-chip runs
+(`top_dclink`, `top_prot_sources`, `top_prot_commit`, `top_prot_loop`,
+`top_commit_trip`, `top_watchdog`, 28 of the 76 points hit) and is the same.
+
+| Whole-chip build, 30-tick `top_dclink` run | Instructions | Against the plain build of the same testbench |
+| --- | --- | --- |
+| Plain | 7.89 G | 1.00 |
+| Line and branch coverage only | 9.16 G | 1.16 |
+| Line, branch and the 11 RTL cover points, no bound points | 9.82 G | 1.24 |
+| Line, branch and every cover point, before | 13.14 G | 1.66 |
+| The same, bound points in one block per module | 10.61 G | 1.34 |
+| Plain, tick records passed by reference | 7.19 G | 1.00 |
+| Coverage build with both changes | 9.88 G | 1.38 |
+
+| Change | Measured with | Before | After |
+| --- | --- | --- | --- |
+| Bound cover points in one block per module | 300-tick `top_dclink` built for coverage, both runs at the same time | 34.6 CPU-s | 23.5 CPU-s |
+| Tick records passed by reference in the tick logger | 30-tick `top_dclink`, plain build | 7.89 G instructions | 7.19 G instructions |
+| `-O1` for every simulator but the whole-chip testbench | `sync` unit test built for coverage | build 77.5, eight runs 25.8 CPU-s | build 62.6, eight runs 31.6 CPU-s |
+| `-O0` for a test whose runs took under 10 CPU-seconds | `cc` unit test, plain build | build 523.5 CPU-s at `-O1` (mutant M22) | build 100.6, thirteen runs 33.2 CPU-s |
+| ccache for every build (`.ci/run` installs it) | build and run of mutant M06 (`sync`) after M05 | 56.8 CPU-s (M05, empty cache) | 9.3 CPU-s |
+
+`make mutants` with these build rules took 19.2 CPU-minutes (14.2 minutes of
+wall time with `JOBS=2`, an empty cache at the start) and gave the results
+of the table above. `make formal` took 146 CPU-seconds (4.4 minutes of wall
+time), and `make lint` and `make elab` together took 24 CPU-seconds.
+The Python checks were profiled but not changed: the replay of the tick
+logs clocks the integer model through every engine step of every tick, about
+13 ms a tick, which is most of the 11 CPU-minutes of checks.
+
+The estimate of `.ci/run` below scales the last full run by the
+instruction ratio of the coverage build (9.88 G against 13.14 G, 0.75). It
+is an estimate: `make COV=1 test` was not run in full on this tree, and the
+builds were not measured together.
+
+| Part of `.ci/run` | Last full run (CPU-minutes) | Estimate (CPU-minutes) |
+| --- | --- | --- |
+| Runs of `make test`, built for coverage (with the `top_droop` and `top_jump_scr3` estimates) | 292.7 | 220 |
+| Simulator builds | 49.3 | about 30 |
+| Checks | 11.3 | 11.3 |
+| `make formal` | not measured | 2.4 (measured) |
+| `make mutants` | not measured | 19.2 (measured) |
+| `make lint`, `make elab` and `make coverage` | not measured | 0.4 (measured) and about 2 |
+| Total | | about 285 |
+
+On a 2-core machine this is about 145 minutes of wall time, past the 120
+minutes of CI. On 8 cores `make test` cannot end before its build and its
+longest run, `top_droop` at about 18 minutes, so `make test` takes about 33
+minutes (its CPU time over eight cores) against 10, and `.ci/run` about 42
+against 30.
 
 Area per unit, slow-corner library (`make synth`):
 
@@ -269,13 +341,17 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 which `make test` reads. The list below holds those tests, the targets that
 are missed, what is not measured and the weaknesses found so far.
 
-- The test budget is missed. Built for coverage, `make test` costs about 332
-  CPU-minutes, so `.ci/run` takes about an hour on 8 cores and would run
-  past CI's 120 minutes on a 2-core machine (about 170 minutes of tests
-  alone). Coverage costs about 2.5 times the
-  CPU time of a plain build, against 1.1 to 1.5 times measured on earlier
-  builds, and the cause has not been found. The plain whole-chip
-  simulation runs 2.85 times faster than before this release.
+- The test budget is missed. The last full run of `make COV=1 test`, before
+  the changes of the test budget section, cost about 332 CPU-minutes. The
+  bound cover points were the cause of the high cost of coverage, and a
+  whole-chip run built for coverage now takes about a quarter fewer
+  instructions, but the estimate for all of `.ci/run` is still about 285
+  CPU-minutes, about 145 minutes on a 2-core machine against CI's 120. On 8 cores `top_droop` alone runs about 18 minutes, past the 10
+  minutes of `make test`. `make COV=1 test` has not been run in full since,
+  so `dv/tests/run_times.txt` holds the times of the last full run. The
+  11 cover points in the RTL (imb_mod and imb_sdm) cost about 6 % of the
+  instructions of a coverage run, and the replay of the tick logs in the
+  Python model clocks every engine step, about 13 ms a tick.
 - Anti-windup at the vector limit does not recover cleanly. `top_windup`
   and `top_nseq_windup` fail: at the limit id drifts to about -0.54 pu and
   the current is not within 20 % of its step 40 ticks after the release.
