@@ -204,9 +204,11 @@ design's own assertions otherwise share, so the call sites rose from 24 to
 268, and that one runtime function took 26 % of the CPU samples of a
 coverage run (`perf`) against 5 % of a plain run. Each coverage module now
 counts its points with immediate covers in one clocked block. Every line,
-branch and cover point count was compared on six whole-chip runs
-(`top_dclink`, `top_prot_sources`, `top_prot_commit`, `top_prot_loop`,
-`top_commit_trip`, `top_watchdog`, 28 of the 76 points hit) and is the same.
+branch and cover point count was compared, before and after, on six
+whole-chip runs (`top_dclink`, `top_prot_sources`, `top_prot_commit`,
+`top_prot_loop`, `top_commit_trip`, `top_watchdog`, 28 of the 76 points hit)
+and on the 40 runs of the `rec`, `regs`, `pwm`, `prot` and `sdm` unit tests
+built for coverage, and every count is the same.
 
 | Whole-chip build, 30-tick `top_dclink` run | Instructions | Against the plain build of the same testbench |
 | --- | --- | --- |
