@@ -348,8 +348,9 @@ are missed, what is not measured and the weaknesses found so far.
   bound cover points were the cause of the high cost of coverage, and a
   whole-chip run built for coverage now takes about a quarter fewer
   instructions, but the estimate for all of `.ci/run` is still about 285
-  CPU-minutes, about 145 minutes on a 2-core machine against CI's 120. On 8 cores `top_droop` alone runs about 18 minutes, past the 10
-  minutes of `make test`. `make COV=1 test` has not been run in full since,
+  CPU-minutes, about 145 minutes on a 2-core machine against CI's 120. On
+  8 cores `top_droop` alone runs about 18 minutes, past the 10 minutes of
+  `make test`. `make COV=1 test` has not been run in full since,
   so `dv/tests/run_times.txt` holds the times of the last full run. The
   11 cover points in the RTL (imb_mod and imb_sdm) cost about 6 % of the
   instructions of a coverage run, and the replay of the tick logs in the
