@@ -10,11 +10,15 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 TOP_F := rtl/imb_top.f
 
-SIM_TESTS := $(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f))
-PY_TESTS := $(patsubst dv/tests/%/test.py,%,$(wildcard dv/tests/*/test.py))
+# A folder with a file named reported holds cases that are reported and not
+# required, and runs under make report instead of make test.
+REPORT_TESTS := $(patsubst dv/tests/%/reported,%,$(wildcard dv/tests/*/reported))
+SIM_TESTS := $(filter-out $(REPORT_TESTS),$(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f)))
+PY_TESTS := $(filter-out $(REPORT_TESTS),$(patsubst dv/tests/%/test.py,%,$(wildcard dv/tests/*/test.py)))
 ALL_TESTS := $(sort $(SIM_TESTS) $(PY_TESTS))
 
-.PHONY: all lint elab test coverage formal mutants synth-eng synth pnr clean $(addprefix test-,$(ALL_TESTS))
+.PHONY: all lint elab test report coverage formal mutants synth-eng synth pnr clean \
+	$(addprefix test-,$(ALL_TESTS) $(REPORT_TESTS))
 
 all: lint elab test formal
 
@@ -35,7 +39,15 @@ test:
 	$(MAKE) --no-print-directory -k -j$(JOBS) -f $(BUILD)/jobs.mk jobs; \
 	dv/scripts/summary $(BUILD) $$start $(ALL_TESTS)
 
-$(addprefix test-,$(ALL_TESTS)): test-%:
+# run the reported cases, outside CI
+report:
+	@mkdir -p $(BUILD)
+	@dv/scripts/test_jobs $(BUILD) $(REPORT_TESTS) >$(BUILD)/jobs-report.mk
+	@export TEST_RUN_ID=$$$$-$$(date +%s); start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) -f $(BUILD)/jobs-report.mk jobs; \
+	dv/scripts/summary $(BUILD) $$start $(REPORT_TESTS)
+
+$(addprefix test-,$(ALL_TESTS) $(REPORT_TESTS)): test-%:
 	@mkdir -p $(BUILD)
 	@dv/scripts/test_jobs $(BUILD) $* >$(BUILD)/jobs-$*.mk
 	@export TEST_RUN_ID=$$$$-$$(date +%s); \
@@ -47,7 +59,7 @@ ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 COV ?= 1
 endif
 ifeq ($(COV),1)
-test $(addprefix test-,$(ALL_TESTS)): export COV_FLAGS = --coverage-line --coverage-user -f dv/coverage/imb_cov.f
+test report $(addprefix test-,$(ALL_TESTS) $(REPORT_TESTS)): export COV_FLAGS = --coverage-line --coverage-user -f dv/coverage/imb_cov.f
 endif
 
 # merge the coverage of the last make COV=1 test and check it

@@ -670,7 +670,12 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        within 120 ticks. Compared with the model.
      - 3, 17
    * - ``top_sag``
-     - Balanced-sag matrix under the outer loop, one run per case, below.
+     - Balanced-sag matrix under the outer loop, one run per required case,
+       below.
+     -
+   * - ``top_sag_reported``
+     - The reported cases of the matrix, one run per case, under ``make
+       report``.
      -
    * - ``top_outer_windup``
      - Outer loop at SCR 6. ``IMAX`` is lowered to 0.3 pu for 400 ticks, so
@@ -815,8 +820,13 @@ sample by sample, so that a step response can be followed tick by tick.
 Balanced-sag matrix
 ~~~~~~~~~~~~~~~~~~~
 
-``top_sag`` runs every case of the matrix (an SCR and a retained voltage) as
-a run of its own, so the nine cases run as parallel jobs. Each run brings the
+``top_sag`` runs every required case of the matrix (an SCR and a retained
+voltage) as a run of its own, so the four cases run as parallel jobs.
+``top_sag_reported`` runs the five reported cases (SCR 3, and 0.2 pu
+retained) with the same case and check. It carries a file named
+``reported``, so ``make test`` and CI leave it out and ``make report`` runs
+it, together with ``top_jump_scr3``. This keeps CI within its time on a
+two-core machine. Each run brings the
 stage up at its SCR, sags all three phases of the source to the retained
 voltage for ``+sag_ms`` (110 ms), follows the recovery until the supervisor is
 back in NORMAL (at most 200 outer ticks plus 25 ms) and waits another 40
@@ -830,7 +840,8 @@ ticks. The case rides through when, from the start of the sag to its end:
 A run whose ``+retained`` lists several levels runs them in turn after one
 bring-up, and a case that misses is then followed by a new bring-up. Every
 case at SCR 6 or higher with 0.5 pu or more retained must ride through, or
-the test fails. The other cases are reported. Each case writes one line to
+the test fails. The other cases are reported, and ``top_sag_reported`` fails
+only when a listed case has no result. Each case writes one line to
 ``sag.txt`` in its run folder. ``test.py`` prints the whole matrix with the
 list of misses, and it fails when a case listed in ``runs`` has no line or
 more than one. You can print the table again after a run with
@@ -1100,7 +1111,7 @@ Tuning, gives where this bound comes from).
        then 40 ticks (the rule of the balanced-sag matrix). No envelope
        breakpoint runs, because ``|V+|`` stays above 0.45 pu.
    * - ``top_jump_scr3``
-     - The four sags above at SCR 3, one run per sag.
+     - The four sags above at SCR 3, one run per sag, under ``make report``.
      - As above, reported and not required.
      - As above.
    * - ``top_overmod_sag``

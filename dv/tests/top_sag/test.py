@@ -33,9 +33,7 @@ def required(scr, retained):
     return scr >= 6.0 and retained >= 0.5
 
 
-def main():
-    build = Path(sys.argv[1])
-    test_dir = Path(__file__).resolve().parent
+def main(build, test_dir):
     try:
         cases = read_cases(build)
     except ValueError as error:
@@ -67,6 +65,8 @@ def main():
         status = 1
 
     # judge the required cases
+    if not any(required(scr, retained) for scr, retained in listed_cases(test_dir)):
+        print("no required case listed, the matrix is reported only")
     failed = [case for case in cases
               if required(float(case["scr"]), float(case["retained"])) and case["ride"] != "yes"]
     if failed:
@@ -76,4 +76,5 @@ def main():
     return status
 
 
-sys.exit(main())
+if __name__ == "__main__":
+    sys.exit(main(Path(sys.argv[1]), Path(__file__).resolve().parent))

@@ -116,6 +116,7 @@ make lint elab test coverage formal mutants
 | `make coverage` | Merges the Verilator line, branch and cover point counts of every run of the last `make test` built with `COV=1`, which is the default when `coverage` is in the same command, and checks them against the targets (doc/testbench.rst, Coverage) |
 | `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build, compiled with `-O2` for the whole-chip testbench and `-O1` or `-O0` for the others (doc/testbench.rst, Speed), through ccache (cache in `build/ccache`) when it is installed. The summary gives the CPU time of all runs, builds and checks |
 | `make test-NAME` | One test, its runs in parallel |
+| `make report` | The cases that are reported and not required (balanced sags at SCR 3 and at 0.2 pu retained, phase-jump sags at SCR 3), which CI leaves out to keep within its time on two cores |
 | `make formal` | SymbiYosys proofs under `formal/` |
 | `make mutants` | The mutant table against the enabled unit tests, `JOBS` mutants at a time, each stopped at its first failing run |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
@@ -140,7 +141,7 @@ alone in the same clone.
 | Mismatches against the integer model, 400-tick profile run of the whole chip (1,453 ticks logged, including PLL lock and an unbalanced sag with a 20 degree phase jump) | 0 | 0 | `make test-top_profile` |
 | Frame strobe to shadow load latency, every tick, outer ticks included | at most 480 clocks | 411 clocks | `make test-ctrl_random`, `make test-top_profile` |
 | Current-step overshoot at SCR 6 with the design's own delay | at most 5 % | 0.92 % above the final value | `make test-top_overshoot` |
-| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | every required case rides through; of the reported cases, SCR 3 at 0.2 pu ends the run in RECOVERY | `make test-top_sag` |
+| Balanced-sag ride-through matrix, SCR 3, 6 and 12 against 0.8, 0.5 and 0.2 pu retained (table below) | every case at SCR 6 or higher and 0.5 pu or more rides through | every required case rides through; of the reported cases, SCR 3 at 0.2 pu ends the run in RECOVERY | `make test-top_sag` (required cases), `make report` (reported cases) |
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
 | The same sags with K_NEG 2.5, run alone on this tree | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset | both ride through to NORMAL: peak 1.02 and 0.93 pu in the sag, 0.60 pu after it, `|V-|` 0.13 and 0.20 pu with `|I-|` 0.34 and 0.49 pu at 100 ms | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
 | Phase a 0.1 pu with 25 degrees, K_NEG 2.5, held 120 ms under the outer loop, run alone on this tree | peak phase current within 1.1 IMAX at 40 ms, `|I-|` at least 0.2 pu, no trip or loss of sync 80 ms after the sag | passes: peak phase 0.89 pu, `|I+|` + `|I-|` 1.03 pu, `|I-|` 0.49 pu, no trip | `make test-top_nseq_limit` |
@@ -170,7 +171,8 @@ alone in the same clone.
 | Whole-chip simulation built for coverage against a plain build | | 1.34 times the instructions of a plain build, 1.66 times before the bound cover points were counted in one block per module (test budget section) | `make COV=1 test-top_dclink` under callgrind |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case
-(`make test-top_sag`):
+(`make test-top_sag` for the four required cases, `make report` for the
+others, which CI leaves out):
 
 | SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states |
 | --- | --- | --- | --- | --- | --- |
@@ -189,7 +191,8 @@ passes the fundamental limit `IMAX` of 1.0 pu by up to 0.28 pu in the deep
 sags. The list of misses holds the SCR 3 case at 0.2 pu.
 
 Unbalanced sags with a phase jump at SCR 3, held 150 ms, reported and not
-required, one job per sag (`make test-top_jump_scr3`). The peak grid current
+required, one job per sag (`make test-top_jump_scr3`, part of `make report`
+and not of CI). The peak grid current
 is taken from 40 ms after the onset to the end of the sag and from 40 ms
 after the return to the end of the run, against 1.1 IMAX.
 
