@@ -1,0 +1,1 @@
+M42.eqy
