@@ -10,3 +10,7 @@ rtl/ctrl/imb_outer_sup.sv
 rtl/ctrl/imb_outer.sv
 dv/tests/outer/tb_outer.sv
 --top-module tb_outer
+// Compile the C++ at -O0. Verilator inlines the testbench tasks at every
+// call, which gives one generated function of about 17 MB, and gcc needs
+// more than ten CPU-minutes for it at -O2 against about one at -O0.
+-CFLAGS -O0
