@@ -102,7 +102,8 @@ The documents in `doc/` are the specification. Start with
 
 You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with yices,
 eqy, Python 3 with NumPy and SciPy, and an IHP SG13G2 PDK in `$PDK_ROOT` for
-synthesis. The test command, which CI runs through `.ci/run`, is:
+synthesis. `make mutants` compiles through ccache when it is installed, which
+`.ci/run` does. The test command, which CI runs through `.ci/run`, is:
 
 ```
 make lint elab test coverage formal mutants
@@ -116,7 +117,7 @@ make lint elab test coverage formal mutants
 | `make test` | Every run of every test under `dv/tests/` as its own job (`JOBS`, default all cores), the longest first, with the known-issues list applied. Tests with the same file list share one simulator build. The summary gives the CPU time of all runs, builds and checks |
 | `make test-NAME` | One test, its runs in parallel |
 | `make formal` | SymbiYosys proofs under `formal/` |
-| `make mutants` | The mutant table against the enabled unit tests, `JOBS` mutants at a time, each stopped at its first failing run |
+| `make mutants` | The mutant table against the enabled unit tests, `JOBS` mutants at a time, each stopped at its first failing run. A survivor passes only with its equivalence proof under `dv/mutants/eqy/` |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
 | `make synth` | Synthesis of the whole chip, timing at the slow corner, area per unit and multiplier count (needs `$PDK_ROOT`) |
 | `make pnr` | Layout of every unit with the OpenROAD flow scripts (`$FLOW_HOME`), one after the other, each followed by the router and two-corner timing check (`syn/orfs/check.sh`). `PNR_UNITS` picks units, `NUM_CORES` sets the cores per run (3 by default). Outside CI |
@@ -152,14 +153,16 @@ alone in the same clone.
 | RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 97.4 % (896 of 920), same runs | `make coverage` |
 | Cover points of the test plan, including every outcome of the vector limit (`c_lim_*`) | every point hit or excluded with a reason | every point hit in the same runs; the five points that no test reached earlier are now reached by the pwm and rec unit tests | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq, every gate low after 256 reset clocks from any state | proved | 7 of 7 proved (abc pdr unbounded; bank commit and the reset from any state by k-induction at depth 4) | `make formal` |
-| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | 36 killed and 2 proved equivalent by eqy (M01, M29) of 46 rows; 2 waived (M03, M40); 3 rows gone (M09, M16, M31); 3 known survivors (M34, proved equivalent from reset by SymbiYosys only, and M42 and M44, drawn this release, which look equivalent but have no proof), so the rule for survivors is missed | `make mutants` |
+| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | 36 killed and 6 proved equivalent of 46 rows: M01, M03, M29 and M42 by eqy, M34 and M44 from reset by SymbiYosys on a cut of their module (known issues below); 1 waived (M40); 3 rows gone (M09, M16, M31); no survivor without a proof or a waiver. Run on this tree outside `.ci/run` | `make JOBS=2 BUILD_JOBS=2 mutants` |
 | Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +1.302 ns (imb_cc engine register file to the damping bound of imb_mod), no path from an input port to an output port | `make synth` |
 | Whole chip size | least area | 119,205 cells, 1.887 mm2 with the recorder macro (area per unit below) | `make synth` |
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
 | imb_eng and imb_cordic alone, worst setup slack, slow corner, 80 MHz | 0 ns or more | +2.942 ns (16,864 cells) and +1.559 ns (6,689 cells), on the engine of this tree | `make synth-eng` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro; run on the netlist before the control-law change, not on this tree | `syn/netlist_x/run.sh` after `make synth` |
 | Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_pwm meets every target; the other units are not finished (section below) | `make pnr` |
-| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks); the longest run is `top_droop` at about 1,440 CPU-seconds (estimated) | `make COV=1 test` |
+| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks), measured before the cc and outer testbenches were compiled at -O0; the longest run is `top_droop` at about 1,440 CPU-seconds (estimated) | `make COV=1 test` |
+| `make mutants` CPU time, user and system of all children | | 21.4 CPU-minutes (9.4 minutes of wall time) from an empty compiler cache. Before the cache, the -O1 mutant builds and the -O0 builds of the cc and outer testbenches it was about 124: 58.8 measured over the first 29 rows before that run was stopped, and about 65 estimated for the other 14 from the cost of their simulator builds in the same run (15 CPU-minutes for one outer and 12 for one cc simulator at -O2) | `make JOBS=2 BUILD_JOBS=2 mutants` |
+| `make formal` CPU time, user and system of all children | | 1.7 CPU-minutes (1.0 in the bank-commit proof, 0.4 in the overrun proof) | `make formal` |
 | `make test` and `make coverage` wall time on 8 cores | under 10 minutes for `make test` | about 54 minutes for lint, elab, test and coverage together, with six of the eight cores shared with two layout flows; missed | `.ci/run` |
 | Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second, 36,300 before this release (`top_dclink`, 1.52 M clocks) | `make test-top_dclink` |
 | Whole-chip simulation built for coverage against a plain build | | about 2.5 times the CPU time (`top_outer_precharge` 202 against 80 CPU-seconds, a sag run about 450 against 217) | `make COV=1 test-top_outer_precharge` |
@@ -340,13 +343,22 @@ are missed, what is not measured and the weaknesses found so far.
   tick is a late overrun.
 - A change of `k_d` moves no fundamental any more, but a change of `C_F`
   steps the damping term by its fundamental part.
-- M34 (imb_outer) is equivalent from reset and proved so by
-  `dv/mutants/eqy/prove_M34` (SymbiYosys), but eqy cannot compare reset
-  values, so `make mutants` reports it as a known survivor. M03 and M40 are
-  waived: M03's line feeds only an elaboration-time schedule check, and M40
-  reads one word past the observation array, which returns the value the
-  specification gives for that code. M09, M16 and M31 are gone (M31 does
-  not build). Of the six rows drawn over the lines that the control-law change added (M41 to M46), four are killed, M42 changes an elaboration-time check that stays true and M44 changes the reset value of a flag whose only use after a reset meets the reset value of the limit feedback; both are listed as known survivors without a proof.
+- M40 is waived. Its added loop pass reads one word past the observation
+  array, which Verilator returns as zero, the value the specification gives
+  for a code of 28 or above, so no simulation can tell the two apart, and
+  eqy finds the record slices unequal because synthesis leaves that read
+  undefined. M09, M16 and M31 are gone (M31 does not build).
+- M34 and M44 change reset values, which eqy compares as they are, so they
+  are proved equivalent from reset by SymbiYosys on a cut of their module
+  (`dv/mutants/eqy/prove_M34` and `prove_M44`), not on the whole module. A
+  miter of the whole of imb_cc under abc pdr was still open after about two
+  minutes and was stopped. Each proof rests on facts about the rest of its
+  module that are argued, not proved. For M34 these are a register file at
+  zero until the first start, and the rule of doc/outer.rst that no apex
+  comes between an outer start and the write of the id+ reference, which
+  the assertion `a_next_written` checks in simulation. For M44 it is the
+  rule that the engine reads operands and conditions only after a start,
+  and the script checks that imb_cc uses the feedback for nothing else.
 - The Verilator test builds pass `-Wno-fatal`, which turns a failing
   elaboration check (`$fatal` in a generate block) into a warning in every
   test but the outer and sync tests. `make lint` and `make elab` stop on it.
