@@ -11,7 +11,7 @@ SIM_TESTS := $(patsubst dv/tests/%/files.f,%,$(wildcard dv/tests/*/files.f))
 PY_TESTS := $(patsubst dv/tests/%/test.py,%,$(wildcard dv/tests/*/test.py))
 ALL_TESTS := $(sort $(SIM_TESTS) $(PY_TESTS))
 
-.PHONY: all lint elab test coverage formal mutants synth-eng synth pnr clean $(addprefix test-,$(ALL_TESTS))
+.PHONY: all lint elab test coverage formal mutants synth-eng synth netlist-x netlist-top pnr clean $(addprefix test-,$(ALL_TESTS))
 
 all: lint elab test formal
 
@@ -73,6 +73,13 @@ synth-eng:
 # synthesize the whole chip and time it at the slow corner
 synth:
 	syn/synth.sh $(BUILD)/syn
+
+# run the netlist of make synth from X, and through the host trip test
+netlist-x:
+	syn/netlist_x/run.sh $(BUILD)/syn/netlist.v $(BUILD)/netlist_x
+
+netlist-top:
+	syn/netlist_top/run.sh $(BUILD)/syn/netlist.v $(BUILD)/netlist_top
 
 # lay out the chip unit by unit and check each layout (outside CI)
 pnr:

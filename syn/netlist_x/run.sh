@@ -5,6 +5,10 @@ netlist=${1:?usage: syn/netlist_x/run.sh NETLIST [build dir]}
 out=${2:-build/netlist_x}
 cells=${PDK_ROOT:?PDK_ROOT is not set}/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 mkdir -p "$out"
+if [[ ! -s $netlist ]]; then
+  echo "[netlist_x] missing $netlist, run make synth first" >&2
+  exit 1
+fi
 
 # Compile the netlist with the cell models, timing checks off. SYNTHESIS
 # leaves out the concurrent assertion of the SRAM model, which Icarus cannot read.
