@@ -94,7 +94,7 @@ The documents in `doc/` are the specification. Start with
 | `dv/model/` | Python reference model (`imb_model`): bit-exact integer model and floating-point loop model |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Elaboration check, synthesis scripts, SDC, layout configuration and the netlist-from-X check |
+| `syn/` | Elaboration check, synthesis scripts, SDC, layout configuration, and the netlist-from-X check and netlist test |
 | `sw/` | Register header and its generator |
 | `doc/` | Specification (reStructuredText) |
 
@@ -119,6 +119,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | The mutant table against the enabled unit tests, `JOBS` mutants at a time, each stopped at its first failing run |
 | `make synth-eng` | Synthesis and timing of imb_eng and imb_cordic alone |
 | `make synth` | Synthesis of the whole chip, timing at the slow corner, area per unit and multiplier count (needs `$PDK_ROOT`) |
+| `make netlist-x`, `make netlist-top` | The netlist of `make synth` in Icarus, started from X, and through the host trip test (section Netlist checks). Outside CI |
 | `make pnr` | Layout of every unit with the OpenROAD flow scripts (`$FLOW_HOME`), one after the other, each followed by the router and two-corner timing check (`syn/orfs/check.sh`). `PNR_UNITS` picks units, `NUM_CORES` sets the cores per run (3 by default). Outside CI |
 
 ## Measured results
@@ -157,8 +158,9 @@ alone in the same clone.
 | Whole chip size | least area | 119,205 cells, 1.887 mm2 with the recorder macro (area per unit below) | `make synth` |
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
 | imb_eng and imb_cordic alone, worst setup slack, slow corner, 80 MHz | 0 ns or more | +2.942 ns (16,864 cells) and +1.559 ns (6,689 cells), on the engine of this tree | `make synth-eng` |
-| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro; run on the netlist before the control-law change, not on this tree | `syn/netlist_x/run.sh` after `make synth` |
-| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_pwm meets every target; the other units are not finished (section below) | `make pnr` |
+| Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `make synth netlist-x` |
+| Synthesized netlist, one top-level test (host trip and clear at the pins, section below) | passes | passes, 20,378 clocks in 693 s of Icarus | `make synth netlist-top` |
+| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_seq and imb_pwm meet every target; the other units have no finished layout (section below); missed | `make pnr` |
 | `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks); the longest run is `top_droop` at about 1,440 CPU-seconds (estimated) | `make COV=1 test` |
 | `make test` and `make coverage` wall time on 8 cores | under 10 minutes for `make test` | about 54 minutes for lint, elab, test and coverage together, with six of the eight cores shared with two layout flows; missed | `.ci/run` |
 | Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second, 36,300 before this release (`top_dclink`, 1.52 M clocks) | `make test-top_dclink` |
@@ -215,8 +217,9 @@ and active copy.
 
 ## Physical layout
 
-The chip has about 114,000 cells, and the flow routes about 30,000 cells an
-hour on a shared machine, so it is laid out unit by unit. Every unit is built
+The chip has about 119,000 cells, and on a shared machine the flow lays out
+a few thousand cells an hour (imb_seq took 20 minutes and imb_pwm over two
+hours), so it is laid out unit by unit. Every unit is built
 from `syn/orfs/config.mk`, which takes the top module from `IMB_UNIT`, and is
 timed with `syn/orfs/unit.sdc`. That file constrains every port of a unit
 against the 12.5 ns clock with separate maximum and minimum delays: 3.0 ns
@@ -256,12 +259,32 @@ violation is left or a slack is negative. The results are below (`make pnr`).
 The flow commit is the same for every run: OpenROAD-flow-scripts as
 installed in `$FLOW_HOME` with OpenROAD 26Q2 and Yosys 0.69.
 
-| Block | RTL | Cells | Die (um) | Utilization | Router DRC | Unrouted nets | Setup slack slow / fast (ns) | Hold slack slow / fast (ns) | Flow time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `imb_pwm` | 7922016 (imb_pwm unchanged since) | 7,080 | 429.8 x 429.8 | 56 % | 0 | 0 | +3.091 / +6.828 | +0.220 / +0.133 | 129 min on 3 cores |
+| Block | RTL | Cells | Area (um2) | Die (um) | Utilization | Router DRC | Unrouted nets | Setup slack slow / fast (ns) | Hold slack slow / fast (ns) | Flow time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `imb_seq` | 9f23549 | 2,286 | 30,039 | 249.9 x 249.9 | 70 % | 0 | 0 | +5.132 / +5.986 | +0.254 / +0.141 | 20 min on 3 cores |
+| `imb_pwm` | 7922016 | 7,080 | 83,497 | 429.8 x 429.8 | 56 % | 0 | 0 | +3.091 / +6.828 | +0.220 / +0.133 | 129 min on 3 cores |
 
-Cells exclude fill and decap cells and include 729 hold buffers. The other
-units were not finished in this release (see the known issues).
+Each row comes from `make pnr PNR_UNITS=<block>`. The imb_pwm run is from
+an earlier tree. Since then imb_pwm has changed only in code under the
+formal defines, and the layout configuration only in the imb_rec part, so
+the synthesized unit is the same. Cells exclude fill and decap cells and
+include the hold buffers and the tie cells of the flop resets. The other units
+have no finished layout (see the known issues).
+
+## Netlist checks
+
+The whole-chip netlist of `make synth` (`build/syn/netlist.v`) is simulated
+in Icarus with the standard-cell models of the PDK and timing checks off.
+The simulation model of the SRAM stands in for the macro. Both targets need
+`make synth` first, run outside CI, and fail when the netlist, the compile
+or the final PASS line of a run is missing. The top-level tests under
+`dv/tests/` read signals inside imb_top, so they cannot run on a netlist,
+and the netlist test drives the pins only.
+
+| Target | Run | Pass condition |
+| --- | --- | --- |
+| `make netlist-x` | Every flop starts unknown. Resets of 4 and 300 clocks, then 12,000 clocks with the modulator clock looped back and toggling bits | `o_gate`, `o_trip`, `o_sync`, `o_sd_clk`, `o_irq`, `o_pready` and `o_pslverr` known in every clock from the end of the gate hold, 256 clocks after the internal reset ends |
+| `make netlist-top` | Reset of 16 clocks, APB reads of `GLB_ID`, `GLB_VERSION`, `PWM_CFG0` and `PROT_EN`, an unmapped word, `GLB_IRQ_EN` written and read back, a host trip and a clear, then two carrier periods | `o_pready` low in reset, reset values as in doc/interface.rst, PSLVERR on the unmapped word, `o_trip` and `o_irq` high and `GLB_STAT` showing `FLT_HOST` after the trip and low after the clear, `o_sync` every 10,000 clocks, `o_sd_clk` every 4 clocks, no gate high and no unknown output |
 
 ## Known issues
 
@@ -321,12 +344,17 @@ are missed, what is not measured and the weaknesses found so far.
   lengths taken from doc/outer.rst and doc/cc.rst before the DC-link gains
   changed (for example 990 ticks, six time constants of the old 97 rad/s
   crossover). They have not been derived again from the new gains.
-- Only imb_pwm has a finished layout. The layouts of imb_cordic, imb_sdm,
-  imb_prot, imb_seq, imb_regs, imb_rec with the macro, and the four control
-  units were queued on a shared machine and had not finished. The control
-  units must be laid out on the RTL of this tree. The recorder macro's
-  placement and power grid have not been through the flow.
-- The synthesized netlist from X was not run on this tree.
+- Only imb_seq and imb_pwm have a finished layout. The imb_rec run with the
+  recorder macro was stopped in the detailed router after 40 minutes on two
+  cores, with 5,758 violations after its first pass (Metal2 shorts 2,352,
+  Metal2 spacing 2,243, the rest on Metal1, Metal3 and Metal5) and no sign
+  of converging. Global routing had no overflow. The macro placer could put
+  only 8 of the macro's 346 signal pins on the routing tracks, and the
+  violations are probably at those pins, but their locations were not read.
+  imb_prot has been started on this tree and has no result yet. imb_cordic,
+  imb_sdm, imb_regs and the four control units (imb_sync, imb_cc, imb_outer,
+  imb_mod) have not been laid out on this tree. At a few thousand cells an
+  hour on a shared machine each of them needs one to several hours.
 - Started from X, the inner gates stay unknown through a long reset in a
   gate-level simulation and become known 255 clocks after the reset ends,
   because an unknown reset-length count stays unknown. `formal/pwm/pwm_reset.sby`
