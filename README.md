@@ -160,7 +160,7 @@ alone in the same clone.
 | imb_eng and imb_cordic alone, worst setup slack, slow corner, 80 MHz | 0 ns or more | +2.942 ns (16,864 cells) and +1.559 ns (6,689 cells), on the engine of this tree | `make synth-eng` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `make synth netlist-x` |
 | Synthesized netlist, one top-level test (host trip and clear at the pins, section below) | passes | passes, 20,378 clocks in 693 s of Icarus | `make synth netlist-top` |
-| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_seq and imb_pwm meet every target; the other units have no finished layout (section below); missed | `make pnr` |
+| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_prot, imb_seq and imb_pwm meet every target; the other units have no finished layout (section below); missed | `make pnr` |
 | `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks); the longest run is `top_droop` at about 1,440 CPU-seconds (estimated) | `make COV=1 test` |
 | `make test` and `make coverage` wall time on 8 cores | under 10 minutes for `make test` | about 54 minutes for lint, elab, test and coverage together, with six of the eight cores shared with two layout flows; missed | `.ci/run` |
 | Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second, 36,300 before this release (`top_dclink`, 1.52 M clocks) | `make test-top_dclink` |
@@ -261,6 +261,7 @@ installed in `$FLOW_HOME` with OpenROAD 26Q2 and Yosys 0.69.
 
 | Block | RTL | Cells | Area (um2) | Die (um) | Utilization | Router DRC | Unrouted nets | Setup slack slow / fast (ns) | Hold slack slow / fast (ns) | Flow time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `imb_prot` | 9f23549 | 8,936 | 96,766 | 468.5 x 468.5 | 53 % | 0 | 0 | +0.503 / +3.997 | +0.321 / +0.142 | 56 min on 3 cores |
 | `imb_seq` | 9f23549 | 2,286 | 30,039 | 249.9 x 249.9 | 70 % | 0 | 0 | +5.132 / +5.986 | +0.254 / +0.141 | 20 min on 3 cores |
 | `imb_pwm` | 7922016 | 7,080 | 83,497 | 429.8 x 429.8 | 56 % | 0 | 0 | +3.091 / +6.828 | +0.220 / +0.133 | 129 min on 3 cores |
 
@@ -344,16 +345,16 @@ are missed, what is not measured and the weaknesses found so far.
   lengths taken from doc/outer.rst and doc/cc.rst before the DC-link gains
   changed (for example 990 ticks, six time constants of the old 97 rad/s
   crossover). They have not been derived again from the new gains.
-- Only imb_seq and imb_pwm have a finished layout. The imb_rec run with the
-  recorder macro was stopped in the detailed router after 40 minutes on two
-  cores, with 5,758 violations after its first pass (Metal2 shorts 2,352,
-  Metal2 spacing 2,243, the rest on Metal1, Metal3 and Metal5) and no sign
-  of converging. Global routing had no overflow. The macro placer could put
-  only 8 of the macro's 346 signal pins on the routing tracks, and the
-  violations are probably at those pins, but their locations were not read.
-  imb_prot has been started on this tree and has no result yet. imb_cordic,
-  imb_sdm, imb_regs and the four control units (imb_sync, imb_cc, imb_outer,
-  imb_mod) have not been laid out on this tree. At a few thousand cells an
+- Only imb_prot, imb_seq and imb_pwm have a finished layout. The imb_rec
+  run with the recorder macro was stopped in the detailed router after 40 minutes on two
+  cores to give the cores to another unit. Its first pass left 5,758
+  violations (Metal2 shorts 2,352, Metal2 spacing 2,243, the rest on Metal1,
+  Metal3 and Metal5), and the second pass had brought them to 5,433 when it
+  was stopped, so it is not known whether the run would have converged.
+  Global routing had no overflow. The macro placer warned that only 8 of the
+  macro's 346 pins lie on the routing tracks.
+  imb_cordic, imb_sdm, imb_regs and the four control units (imb_sync,
+  imb_cc, imb_outer, imb_mod) have not been laid out on this tree. At a few thousand cells an
   hour on a shared machine each of them needs one to several hours.
 - Started from X, the inner gates stay unknown through a long reset in a
   gate-level simulation and become known 255 clocks after the reset ends,
