@@ -345,16 +345,16 @@ are missed, what is not measured and the weaknesses found so far.
   lengths taken from doc/outer.rst and doc/cc.rst before the DC-link gains
   changed (for example 990 ticks, six time constants of the old 97 rad/s
   crossover). They have not been derived again from the new gains.
-- Only imb_prot, imb_seq and imb_pwm have a finished layout. The imb_rec
-  run with the recorder macro was stopped in the detailed router after 40 minutes on two
-  cores to give the cores to another unit. Its first pass left 5,758
-  violations (Metal2 shorts 2,352, Metal2 spacing 2,243, the rest on Metal1,
-  Metal3 and Metal5), and the second pass had brought them to 5,433 when it
-  was stopped, so it is not known whether the run would have converged.
-  Global routing had no overflow. The macro placer warned that only 8 of the
-  macro's 346 pins lie on the routing tracks.
-  imb_cordic, imb_sdm, imb_regs and the four control units (imb_sync,
-  imb_cc, imb_outer, imb_mod) have not been laid out on this tree. At a few thousand cells an
+- Only imb_prot, imb_seq and imb_pwm have a finished layout. The imb_rec run
+  with the recorder macro was stopped in the detailed router after 40
+  minutes on two cores to give the cores to another unit. Its first pass
+  left 5,758 violations (Metal2 shorts 2,352, Metal2 spacing 2,243, the rest
+  on Metal1, Metal3 and Metal5), and the second pass had brought them to
+  5,433 when it was stopped, so it is not known whether the run would have
+  converged. Global routing had no overflow. The macro placer warned that
+  only 8 of the macro's 346 pins lie on the routing tracks. imb_cordic,
+  imb_sdm, imb_regs and the four control units (imb_sync, imb_cc, imb_outer,
+  imb_mod) have not been laid out on this tree. At a few thousand cells an
   hour on a shared machine each of them needs one to several hours.
 - Started from X, the inner gates stay unknown through a long reset in a
   gate-level simulation and become known 255 clocks after the reset ends,
