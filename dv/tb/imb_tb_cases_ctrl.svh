@@ -67,7 +67,7 @@
   logic [31:0] bus_data = '0;
 
   always begin
-    while (bus_request == BUS_IDLE) @(bus_request);
+    while (bus_request == BUS_IDLE) @(handshake);
     case (bus_request)
       BUS_WRITE: u_apb.write(bus_addr, bus_data);
       BUS_READ: u_apb.read(bus_addr, bus_data);
@@ -75,25 +75,29 @@
       default: ;
     endcase
     bus_request = BUS_IDLE;
+    handshake++;
   end
 
   task automatic bus_write(logic [11:0] addr, logic [31:0] data);
     bus_addr = addr;
     bus_data = data;
     bus_request = BUS_WRITE;
-    while (bus_request != BUS_IDLE) @(bus_request);
+    handshake++;
+    while (bus_request != BUS_IDLE) @(handshake);
   endtask
 
   task automatic bus_read(logic [11:0] addr, output logic [31:0] data);
     bus_addr = addr;
     bus_request = BUS_READ;
-    while (bus_request != BUS_IDLE) @(bus_request);
+    handshake++;
+    while (bus_request != BUS_IDLE) @(handshake);
     data = bus_data;
   endtask
 
   task automatic bus_commit();
     bus_request = BUS_COMMIT;
-    while (bus_request != BUS_IDLE) @(bus_request);
+    handshake++;
+    while (bus_request != BUS_IDLE) @(handshake);
   endtask
 
   task automatic bus_stat(output glb_stat_t st);
@@ -133,7 +137,7 @@
   bit follow_early = 1;
 
   always begin
-    while (step_request == STEP_NONE) @(step_request);
+    while (step_request == STEP_NONE) @(handshake);
     case (step_request)
       STEP_HOST_REF: write_outer_mode(1, 0, 0);
       STEP_BRING_UP_OUTER: do_bring_up_outer();
@@ -142,11 +146,13 @@
       default: ;
     endcase
     step_request = STEP_NONE;
+    handshake++;
   end
 
   task automatic run_step(step_e step);
     step_request = step;
-    while (step_request != STEP_NONE) @(step_request);
+    handshake++;
+    while (step_request != STEP_NONE) @(handshake);
   endtask
 
   task automatic select_host_ref();
@@ -631,7 +637,7 @@
     for (int k = 0; k < ticks; k++) begin
       u_plant.pv_voc = 1200.0 - 200.0 * k / ticks;
       wait_frames(1);
-      @(posedge clk iff u_dut.u_ctrl.o_cc_done);
+      do @(posedge clk); while (!u_dut.u_ctrl.o_cc_done);
       @(posedge clk);
       xd = abs_real(q_real(u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P]));
       xq = abs_real(q_real(u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P]));
@@ -714,7 +720,7 @@
       bus_stat(st);
       $display("  tick %0d: link %0.1f V, locked %0b, %0s", k + 200, link_v(), st.locked,
                sup_name(sup_state()));
-      @(posedge clk iff u_dut.u_ctrl.o_cc_done);
+      do @(posedge clk); while (!u_dut.u_ctrl.o_cc_done);
       @(posedge clk);
       xd = u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P];
       xq = u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P];
@@ -727,8 +733,8 @@
     bus_write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h4);
     glb_ctrl[0] = 1'b1;
     bus_write(glb_addr(GLB_CTRL_WORD), glb_ctrl);
-    @(posedge clk iff frame_strobe && run);
-    @(posedge clk iff u_dut.u_ctrl.o_cc_done);
+    do @(posedge clk); while (!(frame_strobe && run));
+    do @(posedge clk); while (!u_dut.u_ctrl.o_cc_done);
     @(posedge clk);
     xd = u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P];
     xq = u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P];
@@ -740,8 +746,8 @@
       error("cc integrators not one step from their preset on the first enabled tick");
 
     // The first outer tick may add one integral step to the proportional part.
-    @(posedge clk iff u_dut.u_ctrl.o_outer_done);
-    @(posedge clk iff u_dut.u_ctrl.o_outer_exp.ref_cur_valid && frame_strobe);
+    do @(posedge clk); while (!u_dut.u_ctrl.o_outer_done);
+    do @(posedge clk); while (!(u_dut.u_ctrl.o_outer_exp.ref_cur_valid && frame_strobe));
     id_bound = (q_real(kp_dc << 6) + q_real(ki_dc)) * abs_real(error_pu) * 1.1 + 0.02;
     $display("  first outer reference: id %f iq %f pu (bound %f pu)",
              q_real(u_dut.u_ctrl.o_outer_exp.id_p_ref), q_real(u_dut.u_ctrl.o_outer_exp.iq_p_ref),

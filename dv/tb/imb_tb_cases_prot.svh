@@ -178,12 +178,13 @@
 
   initial
     forever begin
-      while (!host_req) @(host_req);
+      while (!host_req) @(handshake);
       u_apb.transfer(host_write, host_addr, host_wdata, 4'hf, host_rdata, host_err);
       if (host_check && host_err !== host_expect_err)
         fail($sformatf("APB %s 0x%03x: PSLVERR %b, expected %b", host_write ? "write" : "read",
                        host_addr, host_err, host_expect_err));
       host_req = 0;
+      handshake++;
     end
 
   task automatic host_access(bit write, logic [11:0] addr, logic [31:0] wdata,
@@ -195,7 +196,8 @@
     host_expect_err = expect_err;
     host_check = check;
     host_req = 1;
-    while (host_req) @(host_req);
+    handshake++;
+    while (host_req) @(handshake);
     rdata = host_rdata;
   endtask
 
@@ -360,14 +362,16 @@
     trip_from_trip = from_trip;
     trip_from_event = from_event;
     trip_req = 1;
-    while (trip_req) @(trip_req);
+    handshake++;
+    while (trip_req) @(handshake);
   endtask
 
   initial
     forever begin
-      while (!trip_req) @(trip_req);
+      while (!trip_req) @(handshake);
       expect_trip_run();
       trip_req = 0;
+      handshake++;
     end
 
   task automatic expect_trip_run();
@@ -461,14 +465,16 @@
     clear_accept = accept;
     clear_label = label;
     clear_req = 1;
-    while (clear_req) @(clear_req);
+    handshake++;
+    while (clear_req) @(handshake);
   endtask
 
   initial
     forever begin
-      while (!clear_req) @(clear_req);
+      while (!clear_req) @(handshake);
       prot_clear_run();
       clear_req = 0;
+      handshake++;
     end
 
   task automatic prot_clear_run();
@@ -513,14 +519,16 @@
   task automatic clear_and_restart(string label);
     restart_label = label;
     restart_req = 1;
-    while (restart_req) @(restart_req);
+    handshake++;
+    while (restart_req) @(handshake);
   endtask
 
   initial
     forever begin
-      while (!restart_req) @(restart_req);
+      while (!restart_req) @(handshake);
       clear_and_restart_run();
       restart_req = 0;
+      handshake++;
     end
 
   task automatic clear_and_restart_run();
@@ -816,7 +824,7 @@
     // Write the frame timeout in a falling half, so the watchdog fires after
     // a valley, where the legs are in P or N.
     $display("watchdog");
-    @(posedge clk iff sync_out);
+    do @(posedge clk); while (!sync_out);
     wait_clocks(t_half + t_half / 2);
     apb_write(SEQ_BASE + 12'h4, 100);
     expect_trip(FLT_WATCHDOG, "frame watchdog", -1, -1, FLT_NONE, -1, 0, "watchdog");
@@ -841,7 +849,7 @@
     $display("loss of sync while running");
     apb_write(SYNC_BANK_BASE + 12'(4 * SYNC_W_V_MIN), q_of(2.0));
     apb_write(SYNC_BANK_BASE + 12'(4 * SYNC_W_LOS_TICKS), 2);
-    @(posedge clk iff sync_out);
+    do @(posedge clk); while (!sync_out);
     wait_clocks(200);
     commit_banks();
     expect_trip(FLT_LOS, "loss of sync");
@@ -1309,30 +1317,34 @@
 
   initial
     forever begin
-      while (prot_case_id != 1) @(prot_case_id);
+      while (prot_case_id != 1) @(handshake);
       case_prot_sources();
       prot_case_id = 0;
+      handshake++;
     end
 
   initial
     forever begin
-      while (prot_case_id != 2) @(prot_case_id);
+      while (prot_case_id != 2) @(handshake);
       case_prot_commit();
       prot_case_id = 0;
+      handshake++;
     end
 
   initial
     forever begin
-      while (prot_case_id != 3) @(prot_case_id);
+      while (prot_case_id != 3) @(handshake);
       case_prot_loop();
       prot_case_id = 0;
+      handshake++;
     end
 
   initial
     forever begin
-      while (prot_case_id != 4) @(prot_case_id);
+      while (prot_case_id != 4) @(handshake);
       case_rec();
       prot_case_id = 0;
+      handshake++;
     end
 
   // Reset, answer the first access, turn the grid to the angle the PLL
@@ -1366,5 +1378,6 @@
       "rec": prot_case_id = 4;
       default: fail($sformatf("unknown case %s", name));
     endcase
-    while (prot_case_id != 0) @(prot_case_id);
+    handshake++;
+    while (prot_case_id != 0) @(handshake);
   endtask

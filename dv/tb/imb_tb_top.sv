@@ -214,9 +214,13 @@ module imb_tb_top;
     return int'(value * 1048576.0);
   endfunction
 
-  // wait for frames or clocks
+  // Wait for frames or clocks. A clocked loop stands in for an event control
+  // with iff, because the simulator evaluates every distinct event
+  // expression several times per clock.
   task automatic wait_frames(int n);
-    repeat (n) @(posedge clk iff frame_strobe);
+    repeat (n) begin
+      do @(posedge clk); while (!frame_strobe);
+    end
   endtask
 
   task automatic wait_clocks(int n);
@@ -485,7 +489,7 @@ module imb_tb_top;
     measure_dq();
     start_value = id_pcc;
     set_current_ref(step_size, 0.0);
-    @(posedge clk iff u_dut.u_ctrl.i_start);
+    do @(posedge clk); while (!u_dut.u_ctrl.i_start);
 
     peak = start_value;
     rise_time = -1.0;
@@ -614,7 +618,7 @@ module imb_tb_top;
       for (int k = 0; k < 4; k++) begin
         wait_frames(1);
         vp_after = frame_value(CH_VP);
-        @(posedge clk iff u_dut.u_ctrl.o_sync_done);
+        do @(posedge clk); while (!u_dut.u_ctrl.o_sync_done);
         mag_after = real'(sync_exp.vp_mag) / 1048576.0;
         if (abs_real(vp_after - vp_before) > 0.01 * abs_real(vp_before) ||
             abs_real(mag_after - mag_before) > 0.01 * abs_real(mag_before))
@@ -657,11 +661,11 @@ module imb_tb_top;
     // One window at OSR 42, in a tick that is not an outer tick, because an
     // outer tick that late would also miss its apex.
     do begin
-      @(posedge clk iff u_dut.apex);
+      do @(posedge clk); while (!u_dut.apex);
       repeat (2) @(posedge clk);
     end while (u_dut.u_seq.o_outer_phase == 2'(OUTER_PHASE + 2));
     set_osr(42);
-    @(posedge clk iff u_dut.apex);
+    do @(posedge clk); while (!u_dut.apex);
     set_osr(32);
     wait_frames(6);
     glb_read_stat(st);
@@ -714,7 +718,7 @@ module imb_tb_top;
     for (int k = 0; k < ticks; k++) begin
       u_plant.pv_voc = 960.0 - 60.0 * k / ticks;
       wait_frames(1);
-      @(posedge clk iff u_dut.u_ctrl.o_cc_done);
+      do @(posedge clk); while (!u_dut.u_ctrl.o_cc_done);
       @(posedge clk);
       xd = abs_real(real'(signed'(u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XD_P])) / 1048576.0);
       xq = abs_real(real'(signed'(u_dut.u_ctrl.u_cc.u_eng.o_reg[CC_R_XQ_P])) / 1048576.0);
@@ -1337,6 +1341,11 @@ module imb_tb_top;
     if (error_count > 0) fail($sformatf("%0d recovery checks failed", error_count));
   endtask
 
+  // Count every change of a request of the processes below, which all wait
+  // on this one variable. Each distinct event expression costs the simulator
+  // several evaluations per clock, whether or not a process waits on it.
+  int handshake = 0;
+
   `include "dv/tb/imb_tb_cases_ctrl.svh"
   `include "dv/tb/imb_tb_cases_prot.svh"
   `include "dv/tb/imb_tb_cases_ride.svh"
@@ -1390,7 +1399,7 @@ module imb_tb_top;
   // the flops hold random values until the synchronized reset arrives.
   initial begin
     $assertoff;
-    @(posedge clk iff !rst_n);
+    do @(posedge clk); while (rst_n);
     repeat (4) @(posedge clk);
     $asserton;
   end
