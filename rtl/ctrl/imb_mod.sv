@@ -654,35 +654,31 @@ module imb_mod
 
   assign vlim_pos_zero = (regs[MOD_R_VLIM_POS] == '0);
 
-  c_lim_none :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && !vector_limit && !cmp_sat && !vlim_pos_zero);
-
-  c_lim_q_cut :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && flags[MOD_FL_Q_CLAMP] && !floor_reserve_r && !vlim_pos_zero);
-
-  c_lim_reserve :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && floor_reserve_r && !vlim_pos_zero);
-
-  c_lim_d_cut :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && flags[MOD_FL_D_CLAMP] && !flags[MOD_FL_Q_CLAMP] && !floor_reserve_r
-    && !vlim_pos_zero);
-
-  c_lim_zero :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && vlim_pos_zero);
-
-  c_lim_backstop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && flags[MOD_FL_BACKSTOP]);
-
-  c_lim_cmp :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) export_written && cmp_sat);
-
-  c_lim_floor_grid :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    export_written && floor_grid_r && flags[MOD_FL_Q_CLAMP]);
+  // Count in one clocked block, because every cover directive costs the
+  // simulator two assertion-control calls per clock. The block is kept out
+  // of line coverage, where it would add a point that every clock hits.
+  // verilator coverage_off
+  always @(posedge i_clk) begin
+    c_lim_none :
+    cover (i_rst_n && $sampled(export_written && !vector_limit && !cmp_sat && !vlim_pos_zero));
+    c_lim_q_cut :
+    cover (i_rst_n && $sampled(
+        export_written && flags[MOD_FL_Q_CLAMP] && !floor_reserve_r && !vlim_pos_zero
+    ));
+    c_lim_reserve :
+    cover (i_rst_n && $sampled(export_written && floor_reserve_r && !vlim_pos_zero));
+    c_lim_d_cut :
+    cover (i_rst_n && $sampled(
+        export_written && flags[MOD_FL_D_CLAMP] && !flags[MOD_FL_Q_CLAMP] && !floor_reserve_r
+        && !vlim_pos_zero
+    ));
+    c_lim_zero : cover (i_rst_n && $sampled(export_written && vlim_pos_zero));
+    c_lim_backstop : cover (i_rst_n && $sampled(export_written && flags[MOD_FL_BACKSTOP]));
+    c_lim_cmp : cover (i_rst_n && $sampled(export_written && cmp_sat));
+    c_lim_floor_grid :
+    cover (i_rst_n && $sampled(export_written && floor_grid_r && flags[MOD_FL_Q_CLAMP]));
+  end
+  // verilator coverage_on
 `endif
 
 endmodule

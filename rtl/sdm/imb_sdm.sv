@@ -335,8 +335,12 @@ module imb_sdm
   a_frame_range :
   assert property (p_frame_range);
 
-  c_lost :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) dec_lost);
+  // count in one clocked block, as the bound cover points do
+  // verilator coverage_off
+  always @(posedge i_clk) begin
+    c_lost : cover (i_rst_n && $sampled(dec_lost));
+  end
+  // verilator coverage_on
 `endif
 
 endmodule

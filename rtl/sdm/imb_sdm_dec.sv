@@ -291,10 +291,13 @@ module imb_sdm_dec
   a_cube :
   assert property (p_cube);
 
-  c_lost :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_lost);
-  c_backlog :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) count_r == 2'd2);
+  // count in one clocked block, as the bound cover points do
+  // verilator coverage_off
+  always @(posedge i_clk) begin
+    c_lost : cover (i_rst_n && $sampled(o_lost));
+    c_backlog : cover (i_rst_n && $sampled(count_r == 2'd2));
+  end
+  // verilator coverage_on
 `endif
 
 endmodule
