@@ -227,6 +227,25 @@ whole-chip runs (`top_dclink`, `top_prot_sources`, `top_prot_commit`,
 and on the 40 runs of the `rec`, `regs`, `pwm`, `prot` and `sdm` unit tests
 built for coverage, and every count is the same.
 
+A profile of the plain build then showed that Verilator checks each of the
+19 distinct event controls of the testbench in every pass of its active
+region, about four times per clock, whether or not a process waits on it.
+The testbench now tests its conditions in a loop on `@(posedge clk)` in
+place of `iff`, and the request processes of the case files all wait on one
+counter (`handshake`), which leaves four event controls. The 11 cover points
+of `imb_mod`, `imb_sdm` and `imb_sdm_dec` are counted in one clocked block
+per module, as the bound points are, with the block kept out of line
+coverage. With the plain build, the tick logs and output of the 30-tick
+`top_dclink` run, of `top_profile` (1,453 ticks, no mismatch) and of
+`top_sag` run 5 (ipeak 1.053 pu, vdcmin 989.2 V) are the same before and
+after. So is the output of seven short runs (`top_watchdog`,
+`top_prot_commit`, both runs of `top_prot_loop`, `top_commit_trip`,
+`top_prot_sources` and `top_osr` run 2), among them the protection cases
+that use the request processes. Every line, branch and cover point count of
+the 15 runs of `make COV=1 test-mod test-sdm` and of the 30-tick
+`top_dclink` run built for coverage is the same. The estimate of `.ci/run`
+below does not include these two changes.
+
 | Whole-chip build, 30-tick `top_dclink` run | Instructions | Against the plain build of the same testbench |
 | --- | --- | --- |
 | Plain | 7.89 G | 1.00 |
@@ -236,11 +255,17 @@ built for coverage, and every count is the same.
 | The same, bound points in one block per module | 10.61 G | 1.34 |
 | Plain, tick records passed by reference | 7.19 G | 1.00 |
 | Coverage build with both changes | 9.88 G | 1.38 |
+| Plain, before the event controls were reduced | 7.17 G | 1.00 |
+| Coverage build of the same testbench | 10.48 G | 1.46 |
+| Plain, four event controls | 5.91 G | 1.00 |
+| Coverage build, four event controls and the RTL cover points in one block per module | 8.85 G | 1.50 |
 
 | Change | Measured with | Before | After |
 | --- | --- | --- | --- |
 | Bound cover points in one block per module | 300-tick `top_dclink` built for coverage, both runs at the same time | 34.6 CPU-s | 23.5 CPU-s |
 | Tick records passed by reference in the tick logger | 30-tick `top_dclink`, plain build | 7.89 G instructions | 7.19 G instructions |
+| Four event controls in the testbench | 30-tick `top_dclink`, plain build | 7.17 G instructions | 5.91 G instructions |
+| Four event controls and the RTL cover points in one block per module | 30-tick `top_dclink` built for coverage | 10.48 G instructions | 8.85 G instructions |
 | `-O1` for every simulator but the whole-chip testbench | `sync` unit test built for coverage | build 77.5, eight runs 25.8 CPU-s | build 62.6, eight runs 31.6 CPU-s |
 | `-O0` for a test whose runs took under 10 CPU-seconds | `cc` unit test, plain build | build 523.5 CPU-s at `-O1` (mutant M22) | build 100.6, thirteen runs 33.2 CPU-s |
 | ccache for every build (`.ci/run` installs it) | build and run of mutant M06 (`sync`) after M05 | 56.8 CPU-s (M05, empty cache) | 9.3 CPU-s |
@@ -369,9 +394,8 @@ are missed, what is not measured and the weaknesses found so far.
   8 cores `top_droop` alone runs about 18 minutes, past the 10 minutes of
   `make test`. `make COV=1 test` has not been run in full since,
   so `dv/tests/run_times.txt` holds the times of the last full run. The
-  11 cover points in the RTL (imb_mod and imb_sdm) cost about 6 % of the
-  instructions of a coverage run, and the replay of the tick logs in the
-  Python model clocks every engine step, about 13 ms a tick.
+  replay of the tick logs in the Python model clocks every engine step,
+  about 13 ms a tick.
 - Anti-windup at the vector limit does not recover cleanly. `top_windup`
   fails: at the limit id drifts to about -0.56 pu. Released by a link of
   2 x 680 V the limit clears, but the current stays about 0.16 pu (28 % of
