@@ -238,11 +238,12 @@ per module, as the bound points are, with the block kept out of line
 coverage. With the plain build, the tick logs and output of the 30-tick
 `top_dclink` run, of `top_profile` (1,453 ticks, no mismatch) and of
 `top_sag` run 5 (ipeak 1.053 pu, vdcmin 989.2 V) are the same before and
-after. So is the output of seven short runs (`top_watchdog`,
-`top_prot_commit`, both runs of `top_prot_loop`, `top_commit_trip`,
-`top_prot_sources` and `top_osr` run 2), among them the protection cases
-that use the request processes. Every line, branch and cover point count of
-the 15 runs of `make COV=1 test-mod test-sdm` and of the 30-tick
+after. So is the output of eleven more runs (`top_watchdog`,
+`top_prot_commit`, both runs of `top_prot_loop` and of `top_osr`,
+`top_commit_trip`, `top_prot_sources`, `top_rec`, `top_outer_precharge` and
+`top_windup`, which fails in both), among them the protection and outer-loop
+cases that use the request processes. Every line, branch and cover point
+count of the 15 runs of `make COV=1 test-mod test-sdm` and of the 30-tick
 `top_dclink` run built for coverage is the same. The estimate of `.ci/run`
 below does not include these two changes.
 
