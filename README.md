@@ -130,12 +130,11 @@ make lint elab test coverage formal mutants
 Each figure names the make target that measured it. Targets are the
 requirements' figures. Unless a row says otherwise, the figures come from
 one run of `.ci/run` (`make lint elab test coverage formal mutants`) on a
-clean clone of this tree, on an 8-core machine on which two layout flows
-used six cores at the same time, with every known-issue line relaxed so
-that the whole suite ran. That run stopped in `make coverage`, because two
-runs had been cut short by the CPU guard (now raised, and their tests split
-into one job per case), so `make formal` and `make mutants` were then run
-alone in the same clone.
+clean clone of this tree with an empty `HOME`, on an 8-core machine that
+ran nothing else of note at the time. It passed in 25 minutes 8 seconds.
+The tests on the known-issues list ran in it and failed as listed. Rows
+marked "run alone" come from a run of that make target by itself on this
+tree, and the reported cases of `make report` are not part of CI.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -147,7 +146,7 @@ alone in the same clone.
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
 | The same sags with K_NEG 2.5, run alone on this tree | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset | both ride through to NORMAL: peak 1.02 and 0.93 pu in the sag, 0.60 pu after it, `|V-|` 0.13 and 0.20 pu with `|I-|` 0.34 and 0.49 pu at 100 ms | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
 | Phase a 0.1 pu with 25 degrees, K_NEG 2.5, held 120 ms under the outer loop, run alone on this tree | peak phase current within 1.1 IMAX at 40 ms, `|I-|` at least 0.2 pu, no trip or loss of sync 80 ms after the sag | passes: peak phase 0.89 pu, `|I+|` + `|I-|` 1.03 pu, `|I-|` 0.49 pu, no trip | `make test-top_nseq_limit` |
-| The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | all four ride through and meet every bound; plain runs on this tree | `make test-top_jump_scr3` |
+| The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | all four ride through and meet every bound; plain runs alone on this tree | `make test-top_jump_scr3` |
 | Voltage droop at SCR 6, grid source stepped from 1.0 to 1.05 pu and back | change of iq+ equal to K_DROOP times the change of `|V+|` within 10 % 200 ms after each step | 0.88 % up (0.0715 pu against 0.0709 pu) and 0.38 % down (-0.0709 pu against -0.0711 pu), no trip, no SAG; the same figures in a plain run on this tree and in one built for coverage | `make test-top_droop` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
 | Commit of `k_ff` 0.5 to 1.0 and back while exporting 1 pu on host references | tick mean of the grid current within 0.05 pu of its reference in every tick | 0.016 pu before, 0.015 and 0.012 pu after the two commits, no trip (one run alone on this tree) | `make test-top_kff_commit` |
@@ -156,11 +155,11 @@ alone in the same clone.
 | Sag on the bare capacitor with recovery | no trip, link within 2 % from 990 ticks | passes, within 2 % from 570 ticks | `make test-top_sag_bare` |
 | Ride-through, limit and start-up cases on the floating-point model of the whole control law with the reset values (doc/tuning.rst) | every required case | 16 of 19 required cases (25 of 28 in all); the windup case and the cases that repeat `top_start_bare` and `top_restart_voc` fail | `make test-model_ride` |
 | Source to every outer gate low, every fault source at the top level | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
-| RTL line coverage over every run of the suite | at least 90 % | 99.3 % (1,522 of 1,532), without `top_droop` and `top_jump_scr3`, whose runs were cut short | `make coverage` |
+| RTL line coverage over every run of `make test` | at least 90 % | 99.3 % (1,522 of 1,532), every run of `make test` including `top_droop`; the reported cases of `make report` are not included | `make coverage` |
 | RTL branch coverage (each if and case arm and both arms of `?:`) | at least 90 % | 97.4 % (896 of 920), same runs | `make coverage` |
-| Cover points of the test plan, including every outcome of the vector limit (`c_lim_*`) | every point hit or excluded with a reason | every point hit in the same runs; the five points that no test reached earlier are now reached by the pwm and rec unit tests | `make coverage` |
+| Cover points of the test plan, including every outcome of the vector limit (`c_lim_*`) | every point hit or excluded with a reason | every point hit in the same runs | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm together, shadow atomicity, bank commit, no silent overrun of imb_seq, every gate low after 256 reset clocks from any state | proved | 7 of 7 proved (abc pdr unbounded; bank commit and the reset from any state by k-induction at depth 4) | `make formal` |
-| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | 36 killed and 6 proved equivalent of 46 rows: M01, M03, M29 and M42 by eqy, M34 and M44 from reset by SymbiYosys on a cut of their module (known issues below); 1 waived (M40); 3 rows gone (M09, M16, M31); no survivor without a proof or a waiver. Run on this tree outside `.ci/run` | `make JOBS=2 BUILD_JOBS=2 mutants` |
+| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | 36 killed and 6 proved equivalent of 46 rows: M01, M03, M29 and M42 by eqy, M34 and M44 from reset by SymbiYosys on a cut of their module (known issues below); 1 waived (M40); 3 rows gone (M09, M16, M31); no survivor without a proof or a waiver | `make mutants` |
 | Whole chip, worst setup slack, slow corner, 80 MHz, data pins before placement | 0 ns or more | +1.302 ns (imb_cc engine register file to the damping bound of imb_mod), no path from an input port to an output port | `make synth` |
 | Whole chip size | least area | 119,205 cells, 1.887 mm2 with the recorder macro (area per unit below) | `make synth` |
 | 32x18 multipliers in the whole chip | four, one per engine | four, one in each imb_eng, none elsewhere | `make synth` |
@@ -168,12 +167,12 @@ alone in the same clone.
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `make synth netlist-x` |
 | Synthesized netlist, one top-level test (host trip and clear at the pins, section below) | passes | passes, 20,378 clocks in 693 s of Icarus | `make synth netlist-top` |
 | Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_prot, imb_seq and imb_pwm meet every target; the other units have no finished layout (section below); missed | `make pnr` |
-| `make test` CPU time, built for coverage | | 331.9 CPU-minutes (271 in 140 runs, 49 in builds, 11 in checks) in the last full run, before the changes of the test budget section; the longest run is `top_droop` at about 1,440 CPU-seconds (estimated). Not run in full since | `make COV=1 test` |
-| `make mutants` CPU time, user and system of all children | | 21.4 CPU-minutes (9.4 minutes of wall time) from an empty compiler cache. Before the cache, the -O1 mutant builds and the -O0 builds of the cc and outer testbenches it was about 124: 58.8 measured over the first 29 rows before that run was stopped, and about 65 estimated for the other 14 from the cost of their simulator builds in the same run (15 CPU-minutes for one outer and 12 for one cc simulator at -O2) | `make JOBS=2 BUILD_JOBS=2 mutants` |
-| `make formal` CPU time, user and system of all children | | 1.7 CPU-minutes (1.0 in the bank-commit proof, 0.4 in the overrun proof) | `make formal` |
-| `make test` and `make coverage` wall time on 8 cores | under 10 minutes for `make test` | about 54 minutes for lint, elab, test and coverage together, with six of the eight cores shared with two layout flows; missed | `.ci/run` |
-| Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second, 36,300 before this release (`top_dclink`, 1.52 M clocks) | `make test-top_dclink` |
-| Whole-chip simulation built for coverage against a plain build | | 1.34 times the instructions of a plain build, 1.66 times before the bound cover points were counted in one block per module (test budget section) | `make COV=1 test-top_dclink` under callgrind |
+| `make test` CPU time, built for coverage | | 146.7 CPU-minutes (120.5 in 134 runs, 12.7 in builds, 13.5 in checks); the longest run is `top_droop` at 777 CPU-seconds. 331.9 before the changes of the test budget section | `make COV=1 test` |
+| `.ci/run` CPU time, user and system of every child | fits 120 minutes on a 2-core machine | 166.7 CPU-minutes in all, so about 85 to 90 minutes on two cores (test budget section) | `.ci/run` |
+| `make mutants` and `make formal` CPU time, run alone | | 21.4 CPU-minutes (9.4 minutes of wall time with `JOBS=2`, empty compiler cache) and 1.7 CPU-minutes | `make mutants`, `make formal` |
+| `make test` and `.ci/run` wall time on 8 cores | at most 10 and 30 minutes | `make test` 18 minutes 55 seconds, missed; `.ci/run` 25 minutes 8 seconds | `.ci/run` |
+| Whole-chip simulation speed, one plain Verilator run | | 103,000 clocks per CPU-second before the changes of the test budget section, 36,300 before the previous release (`top_dclink`, 1.52 M clocks); the changes since cut the instructions of a plain run by a further 25 % (7.89 G to 5.91 G on a 30-tick run) | `make test-top_dclink` |
+| Whole-chip simulation built for coverage against a plain build | | 1.50 times the instructions of the plain build, 1.66 times before the cover points were counted in one block per module (test budget section) | `make COV=1 test-top_dclink` under callgrind |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case
 (`make test-top_sag` for the four required cases, `make report` for the
@@ -252,8 +251,7 @@ after. So is the output of eleven more runs (`top_watchdog`,
 `top_windup`, which fails in both), among them the protection and outer-loop
 cases that use the request processes. Every line, branch and cover point
 count of the 15 runs of `make COV=1 test-mod test-sdm` and of the 30-tick
-`top_dclink` run built for coverage is the same. The estimate of `.ci/run`
-below does not include these two changes.
+`top_dclink` run built for coverage is the same.
 
 | Whole-chip build, 30-tick `top_dclink` run | Instructions | Against the plain build of the same testbench |
 | --- | --- | --- |
@@ -287,26 +285,25 @@ The Python checks were profiled but not changed: the replay of the tick
 logs clocks the integer model through every engine step of every tick, about
 13 ms a tick, which is most of the 11 CPU-minutes of checks.
 
-The estimate of `.ci/run` below scales the last full run by the
-instruction ratio of the coverage build (9.88 G against 13.14 G, 0.75). It
-is an estimate: `make COV=1 test` was not run in full on this tree, and the
-builds were not measured together.
+The figures below come from the `.ci/run` of this tree (user and system
+time of every child, and the summary line of `make test`). The reported
+cases (five balanced sags and four phase-jump sags, about 30 CPU-minutes
+built for coverage) run under `make report` and not in CI.
 
-| Part of `.ci/run` | Last full run (CPU-minutes) | Estimate (CPU-minutes) |
+| Part of `.ci/run` | Last full run before these changes (CPU-minutes) | This tree (CPU-minutes) |
 | --- | --- | --- |
-| Runs of `make test`, built for coverage (with the `top_droop` and `top_jump_scr3` estimates) | 292.7 | 220 |
-| Simulator builds | 49.3 | about 30 |
-| Checks | 11.3 | 11.3 |
-| `make formal` | not measured | 2.4 (measured) |
-| `make mutants` | not measured | 19.2 (measured) |
-| `make lint`, `make elab` and `make coverage` | not measured | 0.4 (measured) and about 2 |
-| Total | | about 285 |
+| Runs of `make test`, built for coverage | 271.4 | 120.5 |
+| Simulator builds | 49.3 | 12.7 |
+| Checks | 11.3 | 13.5 |
+| `make lint`, `make elab`, `make coverage`, `make formal` and `make mutants` | not measured | 20.0 |
+| All of `.ci/run` | | 166.7 |
 
-On a 2-core machine this is about 145 minutes of wall time, past the 120
-minutes of CI. On 8 cores `make test` cannot end before its build and its
-longest run, `top_droop` at about 18 minutes, so `make test` takes about 33
-minutes (its CPU time over eight cores) against 10, and `.ci/run` about 42
-against 30.
+On 8 cores `.ci/run` took 25 minutes 8 seconds and `make test` 18 minutes
+55 seconds, which is about its CPU time over eight cores, against a target
+of 10. On a 2-core machine with cores of the same speed the same work
+takes about 85 minutes, which leaves about 30 % for slower cores within
+the 120 minutes of CI. `top_droop`, the longest run, takes 13 minutes and does not
+set the end on two cores.
 
 Area per unit, slow-corner library (`make synth`):
 
@@ -416,38 +413,40 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 which `make test` reads. The list below holds those tests, the targets that
 are missed, what is not measured and the weaknesses found so far.
 
-- The test budget is missed. The last full run of `make COV=1 test`, before
-  the changes of the test budget section, cost about 332 CPU-minutes. The
-  bound cover points were the cause of the high cost of coverage, and a
-  whole-chip run built for coverage now takes about a quarter fewer
-  instructions, but the estimate for all of `.ci/run` is still about 285
-  CPU-minutes, about 145 minutes on a 2-core machine against CI's 120. On
-  8 cores `top_droop` alone runs about 18 minutes, past the 10 minutes of
-  `make test`. `make COV=1 test` has not been run in full since,
-  so `dv/tests/run_times.txt` holds the times of the last full run. The
-  replay of the tick logs in the Python model clocks every engine step,
-  about 13 ms a tick.
+- `make test` takes 18 minutes 55 seconds on 8 cores, against 10 minutes,
+  because its 146.7 CPU-minutes spread over eight cores take that long.
+  `.ci/run` meets its 30 minutes (25 minutes 8 seconds) and fits CI's 120
+  minutes on two cores (166.7 CPU-minutes). The reported cases were moved
+  to `make report` for this, and the replay of the tick logs in the Python
+  model (about 13 ms a tick, most of the 13.5 CPU-minutes of checks) was not
+  made faster.
 - Anti-windup at the vector limit does not recover cleanly. `top_windup`
   fails: at the limit id drifts to about -0.56 pu. Released by a link of
   2 x 680 V the limit clears, but the current stays about 0.16 pu (28 % of
   the step) off its reference for 120 ticks (bound: within 20 % after 40
   ticks). Released by a zero reference the limit stays applied and id
   falls to -1.25 pu. The floating-point model of the law shows the same.
-  Two laws have now been built against this case (back-calculation against
+  Two laws have been built against this case (back-calculation against
   the angle-keeping limit, then the limit shared by sequence with d kept up
-  to the grid voltage). The first release of the windup tests used to
-  raise the link to 2 x 600 V only, whose limit of 1.23 pu is below what the
-  reference needs at SCR 6 (1.24 pu), so that release could not clear the
-  limit on any design. `top_nseq_windup` now passes with its positive
-  references at 0 (`make test-top_nseq_windup`).
+  to the grid voltage), and a third was modelled, so the miss is listed
+  here and not worked further in this release. The model points at two
+  causes. While d is cut nothing controls id, and the q voltage that the
+  import reserve keeps (-0.3 pu) drives id negative, which the decoupling
+  term of the q axis then holds. With a zero reference the d floor of the
+  limit (the grid voltage, about 1.1 pu) is at or above VLIM+, so q gets
+  no voltage and the limit cannot clear. The first release of the windup
+  tests raised the link to 2 x 600 V only, whose limit of 1.23 pu is below
+  what the reference needs at SCR 6 (1.24 pu), so that release could not
+  clear the limit on any design. `top_nseq_windup` now passes with its
+  positive references at 0 (`make test-top_nseq_windup`).
 - The limit of the architecture, d priority over the whole of d, was
   changed before it was built (design review rows 32 to 34): on the loop
   model it passed 2 of 26 cases, and the law built keeps d only up to the
   grid voltage, takes the negative-sequence share without its proportional
   term and removes the fundamental from the damping term. With the
   negative-sequence reference turned by -90 degrees against v-dq (design
-  review row 36) it passes 25 of 26 cases on the model, all but the windup
-  case.
+  review row 36) it passes 25 of 28 cases on the model, all but the windup,
+  night start and restart cases.
 - The negative-sequence reference of imb_outer was in phase with v-dq
   until this release, so the stage carried active power in the negative
   sequence. With K_NEG 2.5 that charged the link to a voltage-channel trip
@@ -490,10 +489,17 @@ are missed, what is not measured and the weaknesses found so far.
 - `model_ride` fails on the windup case above and on the two cases that
   repeat `top_start_bare` and `top_restart_voc` with their sequences and
   bounds.
-- The coverage figures above leave out `top_droop` and `top_jump_scr3`.
-  `top_droop` has since passed in a run of its own built for coverage, but
-  its data was not merged, and `top_jump_scr3` has not been run built for
-  coverage on this tree.
+- CI leaves out the reported cases (`make report`: five balanced sags at
+  SCR 3 or 0.2 pu retained, four phase-jump sags at SCR 3) to keep within
+  its time on two cores, so their figures in this README come from runs of
+  `make report` targets alone and are not checked by CI, and the coverage
+  figures leave them out. No cover point depends on them: every point was
+  hit without them in the last full coverage run that held them.
+- `make test-top_restart_voc` takes the inrush as the peak grid current
+  above the largest reference of imb_outer in the window, because the DC
+  loop asks for `KP_DC` times the link error from the first tick. An
+  inrush opposite to the reference that is smaller than the reference
+  would not be seen.
 - The SCR 3 case at 0.2 pu of the balanced matrix (reported, not required)
   ends its run in RECOVERY.
 - The top-level tests of the start, restart and ride-through cases use run
@@ -552,4 +558,5 @@ are missed, what is not measured and the weaknesses found so far.
   releases where they are not marked otherwise. The figures of this release
   are in this README.
 - The release is not 1.0: features are built, but the anti-windup target,
-  the test budget and the layouts are missed.
+  the start and restart settling, the tracking after overmodulation, the
+  8-core time of `make test` and eight of the eleven layouts are missed.
