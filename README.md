@@ -146,7 +146,7 @@ tree, and the reported cases of `make report` are not part of CI.
 | Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `|I-|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu, `|I-|` 0.039 and 0.055 pu at 40 ms, 0.016 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
 | The same sags with K_NEG 2.5, run alone on this tree | no trip, no loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset | both ride through to NORMAL: peak 1.02 and 0.93 pu in the sag, 0.60 pu after it, `|V-|` 0.13 and 0.20 pu with `|I-|` 0.34 and 0.49 pu at 100 ms | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
 | Phase a 0.1 pu with 25 degrees, K_NEG 2.5, held 120 ms under the outer loop, run alone on this tree | peak phase current within 1.1 IMAX at 40 ms, `|I-|` at least 0.2 pu, no trip or loss of sync 80 ms after the sag | passes: peak phase 0.89 pu, `|I+|` + `|I-|` 1.03 pu, `|I-|` 0.49 pu, no trip | `make test-top_nseq_limit` |
-| The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | all four ride through and meet every bound; plain runs alone on this tree | `make test-top_jump_scr3` |
+| The same four sags at SCR 3, reported and not required (table below the balanced-sag matrix) | as above, reported | all four ride through and meet every bound; one plain run of `make report` on this tree | `make test-top_jump_scr3` |
 | Voltage droop at SCR 6, grid source stepped from 1.0 to 1.05 pu and back | change of iq+ equal to K_DROOP times the change of `|V+|` within 10 % 200 ms after each step | 0.88 % up (0.0715 pu against 0.0709 pu) and 0.38 % down (-0.0709 pu against -0.0711 pu), no trip, no SAG; the same figures in a plain run on this tree and in one built for coverage | `make test-top_droop` |
 | Gate enable on a live 1.0 pu grid with the link charged | peak grid current at most 0.1 pu in the first 20 ms | 0.044 pu | `make test-top_start_live` |
 | Commit of `k_ff` 0.5 to 1.0 and back while exporting 1 pu on host references | tick mean of the grid current within 0.05 pu of its reference in every tick | 0.016 pu before, 0.015 and 0.012 pu after the two commits, no trip (one run alone on this tree) | `make test-top_kff_commit` |
@@ -287,8 +287,10 @@ logs clocks the integer model through every engine step of every tick, about
 
 The figures below come from the `.ci/run` of this tree (user and system
 time of every child, and the summary line of `make test`). The reported
-cases (five balanced sags and four phase-jump sags, about 30 CPU-minutes
-built for coverage) run under `make report` and not in CI.
+cases (five balanced sags and four phase-jump sags) run under `make report`
+and not in CI. A plain `make report` of this tree took 30.0 CPU-minutes and
+9 minutes 26 seconds on 8 cores, and gave the figures of the two matrix
+tables above.
 
 | Part of `.ci/run` | Last full run before these changes (CPU-minutes) | This tree (CPU-minutes) |
 | --- | --- | --- |
@@ -491,9 +493,9 @@ are missed, what is not measured and the weaknesses found so far.
   bounds.
 - CI leaves out the reported cases (`make report`: five balanced sags at
   SCR 3 or 0.2 pu retained, four phase-jump sags at SCR 3) to keep within
-  its time on two cores, so their figures in this README come from runs of
-  `make report` targets alone and are not checked by CI, and the coverage
-  figures leave them out. No cover point depends on them: every point was
+  its time on two cores, so their figures in this README come from one
+  plain run of `make report` on this tree and are not checked by CI, and
+  the coverage figures leave them out. No cover point depends on them: every point was
   hit without them in the last full coverage run that held them.
 - `make test-top_restart_voc` takes the inrush as the peak grid current
   above the largest reference of imb_outer in the window, because the DC
