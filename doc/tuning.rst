@@ -285,11 +285,12 @@ figures of `Results`_ are measured by ``make test-model_ride``.
 Start, restart and commit cases
 -------------------------------
 
-Three top-level tests of the start and gain-change rows fail, and the loop
-model reproduces each of them with the sequence and the bounds of its test
+Three top-level tests of the start and gain-change rows failed, and the
+loop model repeats each of them with the sequence and the bounds of its test
 (``night_start``, ``restart_voc`` and ``kff_commit_step`` in ``make
 test-model_ride``). None of the causes lies in imb_cc or imb_mod, so the law
-and the reset values of both units stay as they are.
+and the reset values of both units stay as they are. The commit test now
+passes in its corrected form, and the other two still fail.
 
 ``top_kff_commit`` measured a settling transient, not the commit, in its
 first form. That test stepped the active-current reference from 0 to 1 pu
