@@ -166,7 +166,7 @@ tree, and the reported cases of `make report` are not part of CI.
 | imb_eng and imb_cordic alone, worst setup slack, slow corner, 80 MHz | 0 ns or more | +2.942 ns (16,864 cells) and +1.559 ns (6,689 cells), on the engine of this tree | `make synth-eng` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every control output known | known 255 clocks after the reset ends (4 and 300 clock resets), with the SRAM simulation model in place of the macro | `make synth netlist-x` |
 | Synthesized netlist, one top-level test (host trip and clear at the pins, section below) | passes | passes, 20,378 clocks in 693 s of Icarus | `make synth netlist-top` |
-| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_prot, imb_seq and imb_pwm meet every target; the other units have no finished layout (section below); missed | `make pnr` |
+| Layout of each unit, slow and fast corners, 80 MHz | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq and imb_pwm meet every target; imb_rec with the macro, imb_regs and the four control units have no finished layout (section below); missed | `make pnr` |
 | `make test` CPU time, built for coverage | | 146.7 CPU-minutes (120.5 in 134 runs, 12.7 in builds, 13.5 in checks); the longest run is `top_droop` at 777 CPU-seconds. 331.9 before the changes of the test budget section | `make COV=1 test` |
 | `.ci/run` CPU time, user and system of every child | fits 120 minutes on a 2-core machine | 166.7 CPU-minutes in all, so about 85 to 90 minutes on two cores (test budget section) | `.ci/run` |
 | `make mutants` and `make formal` CPU time, run alone | | 21.4 CPU-minutes (9.4 minutes of wall time with `JOBS=2`, empty compiler cache) and 1.7 CPU-minutes | `make mutants`, `make formal` |
@@ -383,7 +383,9 @@ installed in `$FLOW_HOME` with OpenROAD 26Q2 and Yosys 0.69.
 
 | Block | RTL | Cells | Area (um2) | Die (um) | Utilization | Router DRC | Unrouted nets | Setup slack slow / fast (ns) | Hold slack slow / fast (ns) | Flow time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `imb_cordic` | 083670b | 10,902 | 111,827 | 520.0 x 520.0 | 49 % | 0 | 0 | +2.972 / +7.666 | +0.361 / +0.130 | 47 min on 3 cores |
 | `imb_prot` | 9f23549 | 8,936 | 96,766 | 468.5 x 468.5 | 53 % | 0 | 0 | +0.503 / +3.997 | +0.321 / +0.142 | 56 min on 3 cores |
+| `imb_sdm` | 083670b | 13,393 | 181,208 | 585.3 x 585.3 | 62 % | 0 | 0 | +1.664 / +5.576 | +0.427 / +0.127 | 44 min on 3 cores |
 | `imb_seq` | 9f23549 | 2,286 | 30,039 | 249.9 x 249.9 | 70 % | 0 | 0 | +5.132 / +5.986 | +0.254 / +0.141 | 20 min on 3 cores |
 | `imb_pwm` | 7922016 | 7,080 | 83,497 | 429.8 x 429.8 | 56 % | 0 | 0 | +3.091 / +6.828 | +0.220 / +0.133 | 129 min on 3 cores |
 
@@ -511,16 +513,17 @@ are missed, what is not measured and the weaknesses found so far.
   (doc/outer.rst, Tuning), but near the PV open-circuit voltage the link
   moves mainly with the integrator, and the requirements give no settling
   time, so the bound and the run lengths are kept as they were.
-- Only imb_prot, imb_seq and imb_pwm have a finished layout. The imb_rec run
+- Only imb_cordic, imb_prot, imb_sdm, imb_seq and imb_pwm have a finished
+  layout. The imb_rec run
   with the recorder macro was stopped in the detailed router after 40
   minutes on two cores to give the cores to another unit. Its first pass
   left 5,758 violations (Metal2 shorts 2,352, Metal2 spacing 2,243, the rest
   on Metal1, Metal3 and Metal5), and the second pass had brought them to
   5,433 when it was stopped, so it is not known whether the run would have
   converged. Global routing had no overflow. The macro placer warned that
-  only 8 of the macro's 346 pins lie on the routing tracks. imb_cordic,
-  imb_sdm, imb_regs and the four control units (imb_sync, imb_cc, imb_outer,
-  imb_mod) have not been laid out on this tree. At a few thousand cells an
+  only 8 of the macro's 346 pins lie on the routing tracks. imb_regs and
+  the four control units (imb_sync, imb_cc, imb_outer, imb_mod) have not
+  been laid out on this tree. At a few thousand cells an
   hour on a shared machine each of them needs one to several hours.
 - Started from X, the inner gates stay unknown through a long reset in a
   gate-level simulation and become known 255 clocks after the reset ends,
