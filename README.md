@@ -564,4 +564,4 @@ are missed, what is not measured and the weaknesses found so far.
   are in this README.
 - The release is not 1.0: features are built, but the anti-windup target,
   the start and restart settling, the tracking after overmodulation, the
-  8-core time of `make test` and eight of the eleven layouts are missed.
+  8-core time of `make test` and six of the eleven layouts are missed.
