@@ -571,6 +571,7 @@ module imb_cc
 
   // Drive the exports from the register file
   always_comb begin
+    o_exp = '0;
     o_exp.vref_pd = regs[CC_R_VREF_PD];
     o_exp.vref_pq = regs[CC_R_VREF_PQ];
     o_exp.vref_nd = regs[CC_R_VREF_ND];

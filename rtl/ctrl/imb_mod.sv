@@ -549,6 +549,7 @@ module imb_mod
   end
 
   always_comb begin
+    o_exp = '0;
     o_exp.dv_d_cur = dv_d_cur_r;
     o_exp.dv_q_cur = dv_q_cur_r;
     o_exp.backstop_cur = backstop_cur_r;

@@ -396,6 +396,7 @@ module imb_outer
   end
 
   always_comb begin
+    o_exp = '0;
     o_exp.id_p_ref = ref_cur_r[0];
     o_exp.iq_p_ref = ref_cur_r[1];
     o_exp.id_n_ref = ref_cur_r[2];

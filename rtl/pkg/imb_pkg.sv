@@ -137,6 +137,11 @@ package imb_pkg;
     logic freq_clamp;
   } sync_flags_t;
 
+  // outer-tick count that travels with the outer references and the cut
+  localparam int unsigned OUTER_COUNT_W = 8;
+
+  typedef logic [OUTER_COUNT_W-1:0] outer_count_t;
+
   // voltage references exported by imb_cc (same tick)
   // vbase_nd and vbase_nq are the negative-sequence reference without its
   // proportional term, valid with vref_n_valid. cut_d and cut_q are the
@@ -144,7 +149,10 @@ package imb_pkg;
   // and cut_q_act flag a non-zero cut of each axis, cut_ilim flags a tick in
   // which the current limit won over the voltage limit, all valid with
   // cut_valid. id_n_filt and iq_n_filt are the filtered negative-sequence
-  // currents of the decoupling, valid with idq_valid.
+  // currents of the decoupling, valid with idq_valid. anchor_d and anchor_q
+  // are the steady-state converter voltage of the reference in use, valid
+  // with anchor_valid, and cut_tick is the outer-tick count of the
+  // references that the cut of this tick was made for, valid with cut_valid.
   typedef struct packed {
     q_t vref_pd;
     q_t vref_pq;
@@ -162,6 +170,10 @@ package imb_pkg;
     q_t cut_q;
     q_t id_n_filt;
     q_t iq_n_filt;
+    q_t anchor_d;
+    q_t anchor_q;
+    outer_count_t cut_tick;
+    logic anchor_valid;
     logic cut_d_act;
     logic cut_q_act;
     logic cut_ilim;
@@ -183,10 +195,16 @@ package imb_pkg;
   // dv_d_cur and dv_q_cur are the applied minus the requested positive-frame
   // d and q voltage of tick k-1, backstop_cur flags the radial backstop,
   // limit_cur any vector limit or compare backstop, sat_cur the compare
-  // backstop alone.
+  // backstop alone. vn_share and damp_share are the parts of VLIM that the
+  // negative sequence and the damping term took, and vlim_pos the rest,
+  // VLIM+. imb_mod writes all three in its tick and holds them until it
+  // writes them again in the next tick.
   typedef struct packed {
     q_t dv_d_cur;
     q_t dv_q_cur;
+    q_t vn_share;
+    q_t damp_share;
+    q_t vlim_pos;
     logic backstop_cur;
     logic limit_cur;
     logic sat_cur;
@@ -194,11 +212,13 @@ package imb_pkg;
   } mod_exp_t;
 
   // current references from imb_outer (tick-crossing, moved at the apex)
+  // ref_tick is the outer-tick count of the outer tick that wrote them.
   typedef struct packed {
     q_t id_p_ref;
     q_t iq_p_ref;
     q_t id_n_ref;
     q_t iq_n_ref;
+    outer_count_t ref_tick;
     logic ref_cur_valid;
   } outer_exp_t;
 
