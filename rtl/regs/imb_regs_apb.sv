@@ -80,19 +80,29 @@ module imb_regs_apb
   logic                       complete;
   logic                       wr;
   logic                       err;
-  logic                       own;
   logic                       rec_data;
-  logic    [      WORD_W-1:0] rdata;
-  logic    [      WORD_W-1:0] rdata_reset;
   logic    [REGION_SEL_W-1:0] region;
   logic    [  BANK_SEL_W-1:0] bank;
   logic    [REGION_IDX_W-1:0] region_word;
   logic    [  BANK_IDX_W-1:0] bank_word;
   logic                       active;
 
+  logic    [      ADDR_W-3:0] read_addr_r;
+  logic    [REGION_SEL_W-1:0] read_region;
+  logic    [  BANK_SEL_W-1:0] read_bank;
+  logic    [REGION_IDX_W-1:0] read_region_word;
+  logic    [  BANK_IDX_W-1:0] read_bank_word;
+  logic                       read_active;
+  logic                       read_load;
+  logic                       own;
+  logic    [      WORD_W-1:0] rdata;
+  logic    [      WORD_W-1:0] rdata_reset;
+
   logic    [      WORD_W-1:0] prdata_r;
   logic                       err_r;
   logic                       wait_r;
+  logic                       read_wait_r;
+  logic                       read_open_r;
   logic                       rec_rd_r;
   logic                       rec_hi_r;
 
@@ -111,9 +121,9 @@ module imb_regs_apb
   logic                       unused_pprot;
   assign unused_pprot = ^i_pprot;
 
-  // Read data and the error are sampled in every clock of a transfer that
-  // does not complete, so the access clock drives them from flops.
-  assign o_pready = i_rst_n && !wait_r;
+  // The error is sampled in every clock of a transfer that does not
+  // complete, so the access clock drives it from a flop.
+  assign o_pready = i_rst_n && !wait_r && !read_wait_r;
   assign sample = i_psel && !(i_penable && o_pready);
   assign complete = i_psel && i_penable && o_pready;
   assign wr = complete && i_pwrite && !err_r;
@@ -132,6 +142,50 @@ module imb_regs_apb
   assign o_bank = bank;
   assign o_region_word = region_word;
   assign o_bank_word = bank_word;
+
+  // flag unmapped or refused accesses
+  always_comb begin
+    err = 1'b0;
+    rec_data = 1'b0;
+    if (bank >= SYNC_BANK) begin
+      case (active ? bank - ACTIVE_SEL : bank)
+        SYNC_BANK: err = 32'(bank_word) >= SYNC_BANK_WORDS;
+        CC_BANK: err = 32'(bank_word) >= CC_BANK_WORDS;
+        OUTER_BANK: err = 32'(bank_word) >= OUTER_BANK_WORDS;
+        MOD_BANK: err = 32'(bank_word) >= MOD_BANK_WORDS;
+        default: err = 1'b1;
+      endcase
+      if (!active && i_pwrite && i_pending_nxt) err = 1'b1;
+    end else begin
+      case (region)
+        GLB_REGION: err = 32'(region_word) >= GLB_WORDS;
+        SEQ_REGION: err = 32'(region_word) >= SEQ_CFG_WORDS + SEQ_STAT_WORDS;
+        SDM_REGION: err = 32'(region_word) >= SDM_CFG_WORDS + SDM_STAT_WORDS;
+        PWM_REGION: err = 32'(region_word) >= PWM_CFG_WORDS + PWM_STAT_WORDS;
+        PROT_REGION: err = 32'(region_word) >= PROT_CFG_WORDS + PROT_STAT_WORDS;
+        OUTER_REGION: err = 32'(region_word) >= OUTER_CFG_WORDS + OUTER_STAT_WORDS;
+        REC_REGION: begin
+          err = 32'(region_word) >= REC_WORDS;
+          rec_data = 32'(region_word) == REC_DATA_LO_WORD || 32'(region_word) == REC_DATA_HI_WORD;
+        end
+        default: err = 1'b1;
+      endcase
+    end
+  end
+
+  // The address is registered in every clock, so the read multiplexer sees
+  // only flops. APB holds PADDR from the setup clock to the end of the
+  // transfer, so in every access clock the registered address is that of
+  // the transfer.
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= i_paddr[ADDR_W-1:2];
+  end
+
+  assign read_region = read_addr_r[ADDR_W-3:REGION_LSB-2];
+  assign read_bank = read_addr_r[ADDR_W-3:BANK_LSB-2];
+  assign read_region_word = read_addr_r[REGION_LSB-3:0];
+  assign read_bank_word = read_addr_r[BANK_LSB-3:0];
+  assign read_active = read_bank[BANK_SEL_W-1] != SYNC_BANK[BANK_SEL_W-1];
 
   // lay out the configuration regions, configuration words first
   always_comb begin
@@ -157,59 +211,54 @@ module imb_regs_apb
     outer_reset[OUTER_CFG_WORDS-1:0] = OUTER_CFG_RESET;
   end
 
-  // select read data and flag unmapped or refused accesses
+  // Select read data from the registered address. Unmapped words and the
+  // recorder data words select 0.
   always_comb begin
     rdata = '0;
     rdata_reset = '0;
     own = 1'b0;
-    err = 1'b0;
-    rec_data = 1'b0;
-    if (bank >= SYNC_BANK) begin
+    if (read_bank >= SYNC_BANK) begin
       own = 1'b1;
-      case (active ? bank - ACTIVE_SEL : bank)
+      case (read_active ? read_bank - ACTIVE_SEL : read_bank)
         SYNC_BANK: begin
-          err = 32'(bank_word) >= SYNC_BANK_WORDS || (!active && i_pwrite && i_pending_nxt);
           for (int w = 0; w < SYNC_BANK_WORDS; w++) begin
-            if (32'(bank_word) == w) begin
-              rdata = active ? i_sync_active[w] : i_sync_pending[w];
+            if (32'(read_bank_word) == w) begin
+              rdata = read_active ? i_sync_active[w] : i_sync_pending[w];
               rdata_reset = SYNC_BANK_RESET[w];
             end
           end
         end
         CC_BANK: begin
-          err = 32'(bank_word) >= CC_BANK_WORDS || (!active && i_pwrite && i_pending_nxt);
           for (int w = 0; w < CC_BANK_WORDS; w++) begin
-            if (32'(bank_word) == w) begin
-              rdata = active ? i_cc_active[w] : i_cc_pending[w];
+            if (32'(read_bank_word) == w) begin
+              rdata = read_active ? i_cc_active[w] : i_cc_pending[w];
               rdata_reset = CC_BANK_RESET[w];
             end
           end
         end
         OUTER_BANK: begin
-          err = 32'(bank_word) >= OUTER_BANK_WORDS || (!active && i_pwrite && i_pending_nxt);
           for (int w = 0; w < OUTER_BANK_WORDS; w++) begin
-            if (32'(bank_word) == w) begin
-              rdata = active ? i_outer_active[w] : i_outer_pending[w];
+            if (32'(read_bank_word) == w) begin
+              rdata = read_active ? i_outer_active[w] : i_outer_pending[w];
               rdata_reset = OUTER_BANK_RESET[w];
             end
           end
         end
         MOD_BANK: begin
-          err = 32'(bank_word) >= MOD_BANK_WORDS || (!active && i_pwrite && i_pending_nxt);
           for (int w = 0; w < MOD_BANK_WORDS; w++) begin
-            if (32'(bank_word) == w) begin
-              rdata = active ? i_mod_active[w] : i_mod_pending[w];
+            if (32'(read_bank_word) == w) begin
+              rdata = read_active ? i_mod_active[w] : i_mod_pending[w];
               rdata_reset = MOD_BANK_RESET[w];
             end
           end
         end
-        default: err = 1'b1;
+        default: ;
       endcase
     end else begin
-      case (region)
+      case (read_region)
         GLB_REGION: begin
-          own = 32'(region_word) != GLB_STAT_WORD;
-          case (32'(region_word))
+          own = 32'(read_region_word) != GLB_STAT_WORD;
+          case (32'(read_region_word))
             GLB_ID_WORD: begin
               rdata = GLB_ID_VALUE;
               rdata_reset = GLB_ID_VALUE;
@@ -232,66 +281,67 @@ module imb_regs_apb
               rdata_reset = GLB_IRQ_EN_RESET;
             end
             GLB_STAT_WORD: rdata = i_glb_stat;
-            default: err = 1'b1;
+            default: ;
           endcase
         end
         SEQ_REGION: begin
-          own = 32'(region_word) < SEQ_CFG_WORDS;
-          err = 32'(region_word) >= SEQ_CFG_WORDS + SEQ_STAT_WORDS;
-          rdata = seq_words[region_word];
-          rdata_reset = seq_reset[region_word];
+          own = 32'(read_region_word) < SEQ_CFG_WORDS;
+          rdata = seq_words[read_region_word];
+          rdata_reset = seq_reset[read_region_word];
         end
         SDM_REGION: begin
-          own = 32'(region_word) < SDM_CFG_WORDS;
-          err = 32'(region_word) >= SDM_CFG_WORDS + SDM_STAT_WORDS;
-          rdata = sdm_words[region_word];
-          rdata_reset = sdm_reset[region_word];
+          own = 32'(read_region_word) < SDM_CFG_WORDS;
+          rdata = sdm_words[read_region_word];
+          rdata_reset = sdm_reset[read_region_word];
         end
         PWM_REGION: begin
-          own = 32'(region_word) < PWM_CFG_WORDS;
-          err = 32'(region_word) >= PWM_CFG_WORDS + PWM_STAT_WORDS;
-          rdata = pwm_words[region_word];
-          rdata_reset = pwm_reset[region_word];
+          own = 32'(read_region_word) < PWM_CFG_WORDS;
+          rdata = pwm_words[read_region_word];
+          rdata_reset = pwm_reset[read_region_word];
         end
         PROT_REGION: begin
-          own = 32'(region_word) < PROT_CFG_WORDS;
-          err = 32'(region_word) >= PROT_CFG_WORDS + PROT_STAT_WORDS;
-          rdata = prot_words[region_word];
-          rdata_reset = prot_reset[region_word];
+          own = 32'(read_region_word) < PROT_CFG_WORDS;
+          rdata = prot_words[read_region_word];
+          rdata_reset = prot_reset[read_region_word];
         end
         OUTER_REGION: begin
-          own = 32'(region_word) < OUTER_CFG_WORDS;
-          err = 32'(region_word) >= OUTER_CFG_WORDS + OUTER_STAT_WORDS;
-          rdata = outer_words[region_word];
-          rdata_reset = outer_reset[region_word];
+          own = 32'(read_region_word) < OUTER_CFG_WORDS;
+          rdata = outer_words[read_region_word];
+          rdata_reset = outer_reset[read_region_word];
         end
         REC_REGION: begin
-          own = 32'(region_word) != REC_STATUS_WORD;
+          own = 32'(read_region_word) != REC_STATUS_WORD;
           for (int w = 0; w < REC_CFG_WORDS; w++) begin
-            if (32'(region_word) == w) begin
+            if (32'(read_region_word) == w) begin
               rdata = i_rec_view[w];
               rdata_reset = REC_CFG_RESET[w];
             end
           end
-          if (32'(region_word) >= REC_CFG_WORDS) begin
-            case (32'(region_word))
-              REC_STATUS_WORD: rdata = i_rec_stat;
-              REC_INDEX_WORD: rdata = 32'(i_rec_index);
-              REC_DATA_LO_WORD, REC_DATA_HI_WORD: rec_data = 1'b1;
-              default: err = 1'b1;
-            endcase
-          end
+          case (32'(read_region_word))
+            REC_STATUS_WORD: rdata = i_rec_stat;
+            REC_INDEX_WORD: rdata = 32'(i_rec_index);
+            default: ;
+          endcase
         end
-        default: err = 1'b1;
+        default: ;
       endcase
     end
   end
 
-  // The response flops have no reset and keep sampling while it is
-  // asserted, because a transfer held over the reset completes from them in
-  // the first clock after it.
+  // A register read waits one clock, in which the read data is taken from
+  // the registered address. The two flags and the response flops have no
+  // reset and keep sampling while it is asserted, so a read whose setup
+  // clock falls in the reset still gets its wait clock, and a transfer held
+  // over the reset completes from them in the first clock after it.
   always_ff @(posedge i_clk) begin
-    if (sample && !i_pwrite && !err && !rec_data) begin
+    read_wait_r <= i_psel && !i_penable && !i_pwrite && !rec_data;
+    read_open_r <= i_psel && !i_pwrite && !rec_data && !complete;
+  end
+
+  assign read_load = read_open_r && !o_pready;
+
+  always_ff @(posedge i_clk) begin
+    if (read_load) begin
       prdata_r <= (!i_rst_n && own) ? rdata_reset : rdata;
     end else begin
       prdata_r <= '0;
@@ -341,11 +391,21 @@ module imb_regs_apb
   a_data_only_in_access :
   assert property (disable iff (!i_rst_n) o_prdata != '0 |-> i_psel && i_penable && !i_pwrite);
 
-  a_wait_only_for_recorder :
-  assert property (disable iff (!i_rst_n) !o_pready |-> $past(i_rec_busy));
+  a_no_data_with_error :
+  assert property (disable iff (!i_rst_n) o_pslverr |-> o_prdata == '0);
+
+  a_read_waits_once :
+  assert property (disable iff (!i_rst_n) i_psel && !i_penable && !i_pwrite && !rec_data
+      |=> !o_pready || !i_rst_n);
+
+  a_write_without_wait :
+  assert property (disable iff (!i_rst_n) i_psel && !i_penable && i_pwrite |=> o_pready || !i_rst_n);
+
+  a_wait_only_for_read :
+  assert property (disable iff (!i_rst_n) !o_pready |-> read_wait_r || $past(i_rec_busy));
 
   a_one_wait_at_most :
-  assert property (disable iff (!i_rst_n) wait_r |=> !wait_r);
+  assert property (disable iff (!i_rst_n) i_psel && i_penable && !o_pready |=> o_pready || !i_rst_n);
 
   a_recorder_read_free :
   assert property (disable iff (!i_rst_n) o_rec_rd |-> !i_rec_busy);

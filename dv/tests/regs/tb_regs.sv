@@ -383,6 +383,7 @@ module tb_regs;
   int unsigned clocks = 0;
   int unsigned commits_applied = 0;
   int unsigned rec_waits = 0;
+  int unsigned read_waits = 0;
 
   // response sampled for the transfer in flight
   bit t_valid;
@@ -589,6 +590,13 @@ module tb_regs;
         t_valid = 1'b1;
         t_err   = exp_err;
         t_data  = (pwrite || exp_err) ? '0 : exp_data;
+
+        // a register read waits one clock and takes its data there
+        if (!pwrite && kind != K_REC_DATA && !penable) begin
+          t_valid = 1'b0;
+          m_wait  = 1'b1;
+          read_waits++;
+        end
         if (!pwrite && kind == K_REC_DATA && rec_busy) begin
           m_wait = 1'b1;
           rec_waits++;
@@ -813,17 +821,24 @@ module tb_regs;
       u_host.read(a, data, err);
     end
 
-    $display("[regs] map: read data is taken in the setup clock");
+    $display("[regs] map: read data is taken in the wait clock");
     glb_stat_w = 32'h1111_1111;
     step();
     fork
-      rd_expect(glb_addr(GLB_STAT_WORD), 32'h1111_1111);
+      rd_expect(glb_addr(GLB_STAT_WORD), 32'h2222_2222);
       begin
         step();
         glb_stat_w = 32'h2222_2222;
       end
     join
-    rd_expect(glb_addr(GLB_STAT_WORD), 32'h2222_2222);
+    fork
+      rd_expect(glb_addr(GLB_STAT_WORD), 32'h2222_2222);
+      begin
+        repeat (2) step();
+        glb_stat_w = 32'h3333_3333;
+      end
+    join
+    rd_expect(glb_addr(GLB_STAT_WORD), 32'h3333_3333);
 
     $display("[regs] map: control pulses and gate enable");
     wr(glb_addr(GLB_CTRL_WORD), 32'h0000_0001);
@@ -1436,8 +1451,9 @@ module tb_regs;
     u_host.idle(4);
 
     $display(
-        "[regs] %0d transfers (%0d errors answered), %0d accesses checked, %0d commits, %0d recorder waits, %0d clocks",
-        u_host.transfers, u_host.errors, checked_reads, commits_applied, rec_waits, clocks);
+        "[regs] %0d transfers (%0d errors answered), %0d accesses checked, %0d commits, %0d read waits, %0d recorder waits, %0d clocks",
+        u_host.transfers, u_host.errors, checked_reads, commits_applied, read_waits, rec_waits,
+        clocks);
     if (errors == 0 && checked_reads > 0) begin
       $display("TEST PASSED");
       $finish;
