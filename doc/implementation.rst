@@ -521,9 +521,10 @@ misses setup at the slow corner by 14 ps. The path runs from the input port
 carry the address across the 1,175 um die to the read multiplexer, and into
 the registered read data (``prdata_r[27]``). Hold repair put five delay
 cells of 0.63 to 0.74 ns on the same path, because the minimum input delay
-is 0.5 ns against 0.9 ns of clock insertion delay at the flop. The fix
-belongs in the RTL (the address registered in the setup phase, with the
-read multiplexer in the access phase), and it has not been made.
+is 0.5 ns against 0.9 ns of clock insertion delay at the flop. The read
+path of the RTL is now registered (the address registered in the setup
+phase, with the read multiplexer in the access phase), and the layout of the
+new imb_regs is a separate run.
 
 Commit 03eafee of the imb_rec run is not in the history of this tree. The
 run had the 1,173 unit pins of the imb_rec of this tree, with its thirty

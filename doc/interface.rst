@@ -50,7 +50,8 @@ Ports
    * - ``o_pready``, ``o_prdata``, ``o_pslverr``
      - out
      - 1, 32, 1
-     - APB4 response. ``o_pready`` is low while the block is in reset.
+     - APB4 response. ``o_pready`` is low while the block is in reset and
+       in the wait clock of a read (APB timing below).
    * - ``o_irq``
      - out
      - 1
@@ -165,6 +166,56 @@ stage stays in an internal reset until the maximum dead time after the reset
 ends. The first frame after reset comes one full sinc3 window after the first
 apex.
 
+APB timing
+----------
+
+The APB port follows APB4. A write completes in its first access clock. A
+register read waits one clock, because the block registers the address in
+the setup clock and selects the read data from the registered address in
+the first access clock, so your host must sample ``o_pready``. The response
+ports are driven from flops, or from the recorder macro for a recorder data
+read, so no combinational path runs from an input port to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 18 38
+
+   * - Access
+     - Wait clocks
+     - Completes in
+     - Response
+   * - Write, to any address
+     - 0
+     - First access clock
+     - ``o_pslverr`` for an unmapped address, or for a pending bank while a
+       commit is pending in the access clock. ``o_prdata`` is 0.
+   * - Read of a register or of an unmapped address, other than
+       ``REC_DATA_LO`` and ``REC_DATA_HI``
+     - 1
+     - Second access clock
+     - The register as it stands in the first access clock. ``o_pslverr``
+       and ``o_prdata`` 0 for an unmapped address.
+   * - Read of ``REC_DATA_LO`` or ``REC_DATA_HI``
+     - 0
+     - First access clock
+     - The record that the macro returns for a read in the setup clock.
+   * - Read of ``REC_DATA_LO`` or ``REC_DATA_HI`` whose setup clock writes a
+       record
+     - 1
+     - Second access clock
+     - The record that the macro returns for a read in the first access
+       clock, after the write.
+   * - Any transfer in its access phase while the reset is asserted
+     - Until the reset ends
+     - First clock after the reset
+     - Answered against the reset state.
+
+The wait of a register read was added when the read address was registered
+to meet timing. Before that change a register read completed in its first
+access clock and returned the register as it stood in the setup clock. The
+timing of writes, recorder data reads, ``o_pslverr`` and the reset did not
+change.
+
 Register map
 ------------
 
@@ -277,8 +328,9 @@ outcome is fixed as below. The unit pages give the full rules.
        whose cut set it
      - The bit clears and stays clear until a later tick cuts, because a
        tick raises each cut event once (doc/regs_glb.rst).
-   * - Event or status change in the access clock of a read
-     - The read returns the value of its setup clock (doc/regs.rst).
+   * - Event or status change during a register read
+     - The read returns the register as it stands in its first access clock
+       (doc/regs.rst).
    * - Recorder data read whose setup clock writes a record
      - The write goes first, the read waits one clock with ``o_pready``
        low and returns the record after the write (doc/regs.rst).

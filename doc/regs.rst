@@ -23,8 +23,8 @@ imb_regs is built from the following modules, each in its own file under
      - Configuration words, coefficient banks, auto-offset routing and the
        write strobes of each register
    * - ``imb_regs_apb``
-     - APB handshake, address decode, read multiplexer, the registered read
-       data and error, and the recorder read with its wait state
+     - APB handshake, error decode, the registered read address, read
+       multiplexer, the registered read data and error, and the wait states
    * - ``imb_regs_status``
      - ``GLB_CTRL``, commit state, ``GLB_STATUS``, ``GLB_IRQ_EN`` and
        ``o_irq``
@@ -136,28 +136,34 @@ Ports
 APB transfers
 -------------
 
-Read data and ``o_pslverr`` are decided in the setup phase and held in flops
-for the access phase, so no combinational path runs from an input port to
-``o_prdata``, ``o_pslverr`` or ``o_pready``. Every transfer completes in its
-first access clock, with no wait state, except a recorder data read that
-meets a record write (doc/regs_rec.rst), which waits exactly one clock.
+imb_regs registers the word address of every transfer in its setup clock.
+The read multiplexer works from the registered address in the first access
+clock, and its result is held in a flop that drives ``o_prdata`` in the
+second access clock, so a register read waits exactly one clock.
+``o_pslverr`` is decoded from ``i_paddr``, ``i_pwrite`` and the commit state
+in the setup clock and held in a flop, so a write completes in its first
+access clock. No path runs from an APB input through the read multiplexer,
+and ``o_prdata``, ``o_pslverr`` and ``o_pready`` are driven from flops, or
+from the macro output for a recorder data read. The APB timing section of
+the Interface page gives the wait states of every kind of access.
 
-The response is sampled in every clock of a transfer that does not complete,
-which is the setup clock and any wait clock. Read data is the register
-content in the last such clock, before any update that the clock makes. An
-event or auto-offset result in the access clock therefore shows in the next
-read, not in this one. A write to a pending bank is refused when a commit is
-still pending in its access clock, so the refusal depends on the commit
-state of the access clock. A write updates the register at the end of the
-access clock, so the new value is seen by the units and by a read from the
-next clock on.
+Read data of a register is its content in the first access clock, before
+any update that this clock makes. An event or auto-offset result in the
+setup clock therefore shows in the read, and one in either access clock
+shows in the next read. A recorder data read reads the macro in the last
+clock before the clock that completes it (doc/regs_rec.rst). A write to a
+pending bank is refused when a commit is still pending in its access clock,
+so the refusal depends on the commit state of the access clock. A write
+updates the register at the end of the access clock, so the new value is
+seen by the units and by a read from the next clock on.
 
 While ``i_rst_n`` is low, ``o_pready`` is low, no write takes effect, and a
 transfer that is in its access phase waits. It completes in the first clock
-after the reset ends, against the reset state. In a reset clock the sampled
-read data of a register that imb_regs holds is its reset value. Status words
-of other units are sampled as they are, because those units are in reset
-too.
+after the reset ends, against the reset state. A register read whose setup
+clock is the last reset clock has its wait clock after the reset, as any
+register read. In a reset clock the sampled read data of a register that
+imb_regs holds is its reset value. Status words of other units are sampled
+as they are, because those units are in reset too.
 
 Bits 1:0 of ``i_paddr`` are ignored. ``i_pstrb`` selects the bytes that a
 write changes. ``i_pprot`` is accepted and ignored. The block has no
@@ -169,8 +175,8 @@ secure or privileged registers.
 * a write to a pending bank while a commit is pending.
 
 A transfer answered with an error changes no state. ``o_prdata`` is 0 for a
-write, for a read that is answered with an error and outside the access
-phase. ``o_pslverr`` is high only in access clocks.
+write, for a read that is answered with an error, in the wait clock of a
+register read and outside the access phase. ``o_pslverr`` is high only in access clocks.
 
 Access types
 ^^^^^^^^^^^^
@@ -389,9 +395,12 @@ Collisions
    * - Transfer in its access phase when the reset starts
      - The transfer waits with ``o_pready`` low. It completes against the
        reset state in the first clock after the reset ends.
-   * - Event or status input change in the access clock of a read
-     - The read returns the value of the setup clock. The change shows in
-       the next read.
+   * - Event, auto-offset result or status input change during a register
+       read
+     - The read returns the register as it stands in its first access
+       clock. An event or auto-offset result in either access clock, and a
+       status input change in the second access clock, show in the next
+       read.
    * - Recorder data read whose setup clock is a record write clock
      - The write goes first. The read waits one clock with ``o_pready``
        low and returns the record after the write (doc/regs_rec.rst).
@@ -402,7 +411,7 @@ Reset
 Reset returns every configuration word to ``<U>_CFG_RESET``, both copies of
 every bank to ``<U>_BANK_RESET``, ``GLB_CTRL.GATE_EN``, ``GLB_STATUS``,
 ``GLB_IRQ_EN`` and ``REC_INDEX`` to 0, and clears ``PENDING``, the pulses, the
-wait state and ``o_irq``. A commit that is pending when reset starts is
+recorder wait state and ``o_irq``. A commit that is pending when reset starts is
 dropped. An access can complete
 in the first clock after the reset ends.
 
@@ -411,7 +420,7 @@ Verification
 
 ``make test-regs`` runs a testbench with its own APB host and a
 clock-by-clock model of this page, which checks every response, the wait
-state and every output port in every clock. The recorder macro is replaced
+states and every output port in every clock. The recorder macro is replaced
 by a pattern of the read index, so the model also checks ``o_rec_rd`` and
 ``o_rec_index``. Its cases are:
 
@@ -426,7 +435,8 @@ by a pattern of the read index, so the model also checks ``o_rec_rd`` and
        access type and error response of every register of every region,
        then writes of all ones, all zeros and random data with random byte
        strobes in random order, each followed by a read. Unaligned
-       addresses, control pulses and the latency-limit clamp.
+       addresses, the clock in which read data is taken, control pulses and
+       the latency-limit clamp.
    * - ``status``
      - Every status bit, its interrupt enable and its clear, and an event in
        the clock of its clear.

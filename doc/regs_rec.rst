@@ -250,9 +250,9 @@ output. When the setup clock is also a record write clock, the write goes
 first. The read then reads the macro in the next clock, the transfer is held
 with ``o_pready`` low for exactly one clock, and it completes in its second
 access clock with the record as it stands after the write (so with B and
-``NEXT`` advanced). Every other recorder read and every write completes
-without wait states. Two record writes are a whole tick apart, so a read
-waits at most once.
+``NEXT`` advanced). Every write completes without wait states, and every
+other recorder read waits one clock as any register read. Two record writes
+are a whole tick apart, so a read waits at most once.
 
 ``REC_DATA_HI`` advances ``INDEX`` at the end of its access clock.
 ``REC_DATA_LO`` leaves it alone, so you can read slots 0 and 1 again.
