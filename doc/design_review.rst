@@ -204,8 +204,12 @@ row says so.
      - The APB read multiplexer is combinational from ``i_paddr`` to
        ``o_prdata``. After global routing this path misses 80 MHz by 1.5 ns.
      - high
-     - Read data is selected in the setup phase and registered, so the access
-       phase drives ``o_prdata`` from a flop.
+     - Read data is registered, so the access phase drives ``o_prdata`` from
+       a flop. Selecting it in the setup phase still left a path from
+       ``i_paddr`` through the read multiplexer, which missed slow-corner
+       setup by 14 ps in the layout of imb_regs. The address is now
+       registered in the setup clock and the read data selected from it in
+       the first access clock, so a register read has one wait state.
      - ``make synth`` and ``make pnr`` (port-to-port timing), ``make
        test-regs``
    * - 19
