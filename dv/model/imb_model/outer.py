@@ -7,6 +7,8 @@ COEF_ONE = float(1 << 14)
 KI_ONE = float(1 << 20)
 COUNT_MAX = 0xFFFF
 NORMAL, SAG, RECOVERY, TRIP = range(4)
+REF_STEP_WORD = 17
+REF_STEP_RESET = 0x0000_CCCD
 
 
 def q_value(word):
@@ -48,6 +50,7 @@ class OuterState:
     env_count: list = field(default_factory=lambda: [0, 0, 0, 0])
     integrator: float = 0.0
     iq_hold: float = 0.0
+    last_refs: tuple = (0.0, 0.0, 0.0)
 
 
 class OuterFloat:
@@ -58,6 +61,7 @@ class OuterFloat:
         self.total = 0.0
         self.delivered = 0.0
         self.floor_sets = False
+        self.skipped = False
 
     def supervise(self, inputs, hold_ramp=False):
         s = self.s
@@ -158,12 +162,22 @@ class OuterFloat:
         id_max = max(root, min(floor, available))
         self.total, self.delivered, self.floor_sets = total, delivered, root < floor
 
+        # skip the integrator clamp where iq+, |I-| or IMAX steps
+        # The cut of this tick belongs to the references of the last outer tick, so a
+        # remainder taken from a reference that stepped past it would throw away export.
+        step_limit = q_value(bank[REF_STEP_WORD] if len(bank) > REF_STEP_WORD else REF_STEP_RESET)
+        refs = (iq_p, i_neg, imax)
+        self.skipped = any(abs(new - old) > step_limit for new, old in zip(refs, s.last_refs))
+        s.last_refs = refs
+
         # DC-link PI held at zero while stopped or in TRIP, and against a cut
         if inputs.run and s.state != TRIP:
             step = coef_value(bank[2], KI_ONE) * error
             if step * inputs.cut_d < 0.0:
                 step = 0.0
-            s.integrator = min(id_max, max(-id_max, s.integrator + step))
+            s.integrator += step
+            if not self.skipped:
+                s.integrator = min(id_max, max(-id_max, s.integrator))
         else:
             s.integrator = 0.0
         id_p = min(id_max, max(-id_max, coef_value(bank[1]) * error + s.integrator))
