@@ -17,10 +17,15 @@ voltage-time envelope for too long.
 
 imb_cc makes the positive-sequence references feasible before its PI and
 reports the cut of each axis in the same tick (doc/cc.rst). imb_outer reads
-the cut of its own tick. The DC-link integrator and the recovery ramp do not
-step further in the direction in which their reference was cut, and the
-active current that the limit leaves is taken from the reactive current that
-imb_cc delivers after its cut.
+the cut of its own tick, which imb_cc made for the references of the last
+outer tick. The DC-link integrator and the recovery ramp do not step further
+in the direction in which their reference was cut, and the active current
+that the limit leaves is taken from the reactive current that imb_cc
+delivers after its cut. In an outer tick in which iq+, ``|I-|`` or ``IMAX``
+steps by more than ``REF_STEP``, that cut says nothing about the new
+references, so the integrator is not clamped in that tick. Every set of
+references carries the count of the outer tick that wrote it, and imb_cc
+returns the count with its cut.
 
 All arithmetic runs on the unit's own engine (doc/engine.rst) through a fixed
 table of 303 steps. Beside the engine sit the supervisor, a shift-subtract
@@ -81,7 +86,8 @@ Ports
      - in
      - ``cc_exp_t``
      - Reads ``cut_d``, ``cut_q``, ``cut_d_act``, ``cut_q_act``,
-       ``id_n_filt`` and ``iq_n_filt`` of the same tick.
+       ``id_n_filt`` and ``iq_n_filt`` of the same tick. ``cut_tick`` is read
+       by an assertion only.
    * - ``i_dc_exp``
      - in
      - ``dc_exp_t``
@@ -93,7 +99,7 @@ Ports
    * - ``o_exp``
      - out
      - ``outer_exp_t``
-     - Current copy of the references, read by imb_cc.
+     - Current copy of the references and their ``ref_tick``, read by imb_cc.
    * - ``o_stat``
      - out
      - ``outer_stat_t``
@@ -125,8 +131,10 @@ and in the chip the first frame comes with the second apex after reset
 (doc/sdm.rst). The first tick after reset therefore has phase 2, and the
 fourth tick is the first outer tick. Step k reads its operands in clock
 F+1+k and writes back in clock F+3+k, so step numbers compare directly with
-those of imb_sync, imb_cc and imb_mod. Steps 0 to 149 are bubbles, because
-everything the unit needs comes from the other units later in the tick.
+those of imb_sync, imb_cc and imb_mod. Steps 140 to 142 work on registers
+that the last outer tick left (the step test of ``IMAX`` and the copy of the
+last ``|I-|``). The other steps up to 149 are bubbles, because everything
+else the unit needs comes from the other units later in the tick.
 ``o_done`` is high in clock F+306. In the other ticks the engine does not
 run and nothing in the unit changes.
 
@@ -145,6 +153,9 @@ run and nothing in the unit changes.
    * - F+226 (read clock of step 225)
      - Helper starts the root of the measured ``|I-|`` from r13, valid from
        F+253.
+   * - F+232 (write-back of step 229)
+     - Flags f3 to f5 hold the three step tests, which decide the clamp of
+       the integrator at step 299.
    * - F+273 (read clock of step 272)
      - Helper starts the square root of r13, valid from F+300.
    * - F+305 (write-back of step 302)
@@ -169,7 +180,16 @@ Registers r3 to r6 are the next copy of the references. In a clock with
 ``i_apex`` high and the written bit set, the current copy is loaded from
 them and the written bit is cleared, so ``o_exp`` shows the new references
 from the clock after the apex. imb_cc reads only the current copy, and its
-first tick to use new references is the one after that apex.
+first tick to use new references is the one after that apex. The written
+bit is set by the write of r3 in the clock after the read stage has stopped
+(step 302), because step 142 also writes r3.
+
+An 8-bit count of outer ticks (``OUTER_COUNT_W``) is incremented, modulo
+256, at the F of every outer tick, before anything reads it. The references
+of outer tick c therefore carry ``ref_tick`` = c, which moves to the current
+copy with them. The first outer tick after reset has count 1, and the zero
+references of reset have ``ref_tick`` 0. A tick that runs no engine, because
+its frame is missing or its phase is not 1, leaves the count alone.
 
 .. list-table::
    :header-rows: 1
@@ -188,6 +208,9 @@ first tick to use new references is the one after that apex.
      - 0
    * - ``iq_n_ref``
      - r6
+     - 0
+   * - ``ref_tick``
+     - the outer-tick count
      - 0
 
 ``ref_cur_valid`` is always 1. The current copy holds zero references from
@@ -236,6 +259,17 @@ applies when the value read is a non-zero cut or a set flag, so a tick in
 which imb_cc reports no cut passes it, and a non-zero cut read without its
 valid bit fails it.
 
+A second assertion checks the age of the cut that a clamp uses. In the read
+clock of step 299 of outer tick c, with condition 0 set, the clamp not
+skipped and ``cut_valid`` high, ``cut_tick`` must equal c - 1 modulo 256,
+the count of the references that imb_cc worked on in this tick. The
+assertion is armed by the first ``cut_tick`` that imb_cc reports as non-zero
+with ``cut_valid``, and disarmed by reset. An imb_cc that drives
+``cut_tick`` as the count of the current copy arms it after its first outer
+tick, and one that ties the field to zero leaves it idle. The outer test
+drives ``cut_tick`` from ``ref_tick`` in every tick, so there the assertion
+runs in every clamped outer tick.
+
 Engine inputs
 -------------
 
@@ -260,6 +294,9 @@ Engine inputs
    * - ``A_EXT``
      - 7, 8
      - ``id_n_filt``, ``iq_n_filt`` of ``i_cc_exp``
+   * - ``A_EXT``
+     - 9
+     - ``iq_p_ref`` of the current copy, the iq+ of the last outer tick
    * - ``B_EXT``
      - 0
      - Helper result H, bits 17:0 (w or k, 0 to 65536)
@@ -293,6 +330,13 @@ Engine inputs
    * - limit pair 4
      -
      - (H, 0x7FFF_FFFF), with H zero-extended to 32 bits
+   * - limit pair 5
+     -
+     - (``~REF_STEP``, ``REF_STEP``)
+   * - limit pair 6
+     -
+     - (0x8000_0000, 0x7FFF_FFFF) when any of f3 to f5 is set, which never
+       clamps, and limit pair 2 otherwise
    * - condition 0
      -
      - ``run_r`` and the state is not TRIP
@@ -307,7 +351,7 @@ Engine inputs
      - the state is SAG or RECOVERY
 
 ``q15(x)`` rounds a Q12.20 register to Q3.15: ``floor((x + 16) / 32)``,
-saturated to [-2^17, 2^17 - 1]. Conditions 4 to 7 and limit pairs 0 and 6 to
+saturated to [-2^17, 2^17 - 1]. Conditions 4 to 7 and limit pairs 0 and 7 to
 15 are zero. Conditions use the state after the evaluation in clock S, which
 every predicated step from step 174 on sees.
 
@@ -343,8 +387,10 @@ following, in this order.
    and RECOVERY and ``|I-|`` in NORMAL and TRIP, where ``|i-f|`` is the
    magnitude of the filtered negative-sequence current of imb_cc
    (``id_n_filt``, ``iq_n_filt``). The engine squares it with the second
-   factor rounded to Q3.15 (r13), the helper takes the root, and step 250
-   raises r7 to the root through limit pair 4 under condition 3.
+   factor rounded to Q3.15 (r13), the helper takes the root, step 248 copies
+   ``|I-|`` to r13, and step 250 raises r13 to the root through limit pair 4
+   under condition 3. r7 keeps ``|I-|`` for the step test of the next outer
+   tick.
 #. Available active current: ``d = IMAX - |I-|_lim`` and
    ``id_max = max(sqrt(max(0, (d - iq_del) (d + iq_del))), min(floor, d))``.
    The smaller factor, ``d - |iq_del|``, is the full-precision A operand and
@@ -352,28 +398,57 @@ following, in this order.
    where little active current is left. ``min(floor, d)`` is written to r8
    as ``IMAX - room`` when ``room - |I-|_lim`` is not negative (flag f1
    clear), and as d otherwise.
+#. Step test: the clamp is skipped when any of iq+, ``|I-|`` and ``IMAX``
+   differs from its value in the last outer tick by more than ``REF_STEP``.
+   A difference D skips it when ``D > REF_STEP`` or ``D < -REF_STEP - 2^-20``
+   (limit pair 5, whose low limit is the bitwise inverse). The last values
+   are the iq+ of the current copy, the ``|I-|`` reference left in r7 and
+   the ``IMAX`` left in r9, all 0 after reset.
 #. DC-link PI: while condition 0 is low the integrator is set to 0.
-   Otherwise ``x = clamp(x + g e, id_max)``, where g is ``KI_TS_DC``, or 0
-   when ``cut_d_act`` is set and the step ``KI_TS_DC e`` has the opposite
-   sign of ``cut_d``. The output is ``id+ = clamp(KP_DC e + x, id_max)``.
+   Otherwise ``x = clamp(x + g e, id_max)``, or ``x = x + g e`` in a tick
+   whose clamp is skipped, where g is ``KI_TS_DC``, or 0 when ``cut_d_act``
+   is set and the step ``KI_TS_DC e`` has the opposite sign of ``cut_d``.
+   The output is ``id+ = clamp(KP_DC e + x, id_max)`` in every tick.
 
-The integrator never leaves the available current, so it cannot wind up at
-the limit. When the limit releases, the output follows the error at once.
-When reactive current takes the available current away, the integrator is
-clamped to the new ``id_max`` in the same tick, held step or not.
+The integrator never stays outside the available current for more than one
+outer tick, so it cannot wind up at the limit. When the limit releases, the
+output follows the error at once. When reactive current takes the available
+current away, the integrator is clamped to the new ``id_max``, held step or
+not, in the same tick when the change is small and in the next outer tick
+after a step.
 
-The clamp in the same tick has a known weakness. ``cut_q`` belongs to the
-references that imb_cc used in this tick, and a new iq+ is cut only from the
-next tick on, so in the tick in which iq+ steps, ``iq_del`` is the new iq+
-without its cut. A step of ``Q_REF`` to -1.0 pu on a link that cannot carry
-it gives ``id_max = sqrt(1 - 0.96^2)`` = 0.28 pu in that tick, and 0.9 pu or
-more once imb_cc has cut the reactive reference. The clamp took the
-integrator of ``make test-top_outer_overmod`` from 0.505 to 0.280 pu, and
-when ``Q_REF`` returned to 0 with the PV source restored the link was left
-31 V above its reference after 400 ticks (known issue). A clamp to the
-larger ``id_max`` of this and the last outer tick passed that test but
-raised the tracking error of ``make test-top_overmod_sag`` after the release
-of the vector limit from 0.047 to 0.115 pu (bound 0.05), so it is not used.
+Step of a reference
+~~~~~~~~~~~~~~~~~~~
+
+``cut_q`` belongs to the references that imb_cc used in this tick, which are
+those of the last outer tick, so a new iq+ is cut only from the next tick
+on. In the tick in which iq+ steps, ``iq_del`` is therefore the new iq+
+without its cut, and ``id_max`` can be far below what the cut reference will
+leave. A step of ``Q_REF`` to -1.0 pu on a link that cannot carry it gives
+``id_max = sqrt(1 - 0.96^2)`` = 0.28 pu in that tick, and 0.9 pu or more once
+imb_cc has cut the reactive reference. A clamp in that tick took the
+integrator of ``make test-top_outer_overmod`` from 0.505 to 0.280 pu and
+threw away the export that the cut reference allowed. The same holds for a
+step of ``|I-|`` or ``IMAX``, which moves the current bound of imb_cc.
+
+So in the outer tick of a step the integrator only takes its step, held in
+the direction of the cut as below, and it is clamped normally from the next
+outer tick, when the cut belongs to the new references. The output id+ is
+clamped in the step tick as well, so the references stay within ``IMAX``
+for the four ticks in which imb_cc uses them. Clamping one outer tick late
+in every tick is not the same. That form (the larger ``id_max`` of this and
+the last outer tick) raised the tracking error of
+``make test-top_overmod_sag`` after the release of the vector limit from
+0.047 to 0.115 pu (bound 0.05), because there iq+ stays put while the cut
+moves, and the clamp of that tick is the right one.
+
+Changes below ``REF_STEP`` keep the clamp, because the cut of the last
+references still describes the new ones. The droop moves iq+ in every outer
+tick, and near the PV open-circuit voltage only the integrator moves the
+link, so a step that small changes must not reach would stop the regulation
+whenever the grid voltage moves. The recovery ramp moves iq+ by at most
+``|iq_nrm - iq_hold| / OUTER_RAMP`` per outer tick, 0.005 pu with the reset
+ramp and a 1 pu curve.
 
 Hold against the cut
 ~~~~~~~~~~~~~~~~~~~~
@@ -386,7 +461,9 @@ product of the step and the cut is negative). A step away from the cut is
 taken, so the loop leaves the cut as soon as its error turns. Without the
 hold the DC-link integrator winds up along a cut that lasts (a night start
 on the bare capacitor, a link below what the grid needs), because the
-active current that it asks for never flows.
+active current that it asks for never flows. The hold acts in every outer
+tick, and in a tick whose clamp is skipped after a step it is the only bound
+on the integrator step.
 
 After the cut ends, imb_cc returns its reference in use to the request
 through a lag (doc/cc.rst), and the cut it reports keeps its sign until the
@@ -596,88 +673,101 @@ on engine flag N. Rows with ``nop`` are bubbles.
 
 .. _outer-schedule:
 
-=======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
-Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Result
-=======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
-0-149    nop    -        -           -      -     -      -          -        bubble
-150      start  ext 0    imm 65536   16     -     -      -          -        -
-151      add    ext 1    imm 65536   16     -     -      -          -        -
-152      add    bank 0   imm -65536  16     r0    -      -          -        link error e
-153      start  ext 4    bank 15     14     r6    -      -          -        K_NEG vn_d
-154      start  ext 5    bank 15     14     r5    -      -          -        K_NEG vn_q
-155      nop    -        -           -      -     -      -          -        bubble
-156      start  r6       imm -65536  16     r6    -      -          -        minus K_NEG vn_d
-157      nop    -        -           -      -     -      -          -        bubble
-158      start  ext 2    imm 65536   16     -     -      -          -        -
-159      add    bank 5   imm -65536  16     r9    -      -          -        vm minus V_REF
-160      start  bank 3   imm 65536   16     r8    -      c1 = 0     -        iq_nrm from Q_REF
-161      nop    -        -           -      -     -      -          -        bubble
-162      start  r9       bank 4      14     r8    -      c1 = 1     -        iq_nrm from droop
-163      start  bank 7   imm 65536   16     -     -      -          -        -
-164      add    ext 2    imm -65536  16     r10   1      -          -        hinge 0
-165      start  bank 8   imm 65536   16     -     -      -          -        -
-166      add    ext 2    imm -65536  16     r11   1      -          -        hinge 1
-167      start  bank 9   imm 65536   16     -     -      -          -        -
-168      add    ext 2    imm -65536  16     r12   1      -          -        hinge 2
-169      start  bank 10  imm 65536   16     -     -      -          -        -
-170      add    ext 2    imm -65536  16     r13   1      -          -        hinge 3
-171      start  r8       imm 65536   16     -     -      -          -        -
-172      add    r2       imm -65536  16     r9    -      -          -        iq_nrm minus iq_hold
-173      start  ext 3    ext 2       14     r7    -      -          -        K_NEG magnitude of V-
-174      start  r10      bank 11     14     -     -      -          -        -
-175      add    r11      bank 12     14     -     -      -          -        -
-176      add    r12      bank 13     14     -     -      -          -        -
-177      add    r13      bank 14     14     r2    -      c2 = 1     -        iq_hold
-178      start  bank 6   imm 65536   16     -     -      -          -        -
-179      add    bank 16  imm -65536  16     r10   3      -          -        room
-180      start  ext 7    imm 65536   16     r11   -      -          -        filtered id- of imb_cc
-181      start  ext 8    imm 65536   16     r12   -      -          -        filtered iq- of imb_cc
-182-184  nop    -        -           -      -     -      -          -        bubble
-185      start  r11      ext 3       15     -     -      -          -        -
-186      add    r12      ext 4       15     r13   1      -          -        measured magnitude squared
-187-192  nop    -        -           -      -     -      -          -        bubble
-193      start  r2       ext 1       16     -     -      -          -        -
-194      add    r8       ext 0       16     r4    -      -          sign f0  iq_t
-195      start  r7       ext 1       16     r7    -      -          -        in_mag
-196      start  r5       ext 1       16     r5    -      -          -        in_d
-197      start  r6       ext 1       16     r6    -      -          -        in_q
-198      start  r4       imm 65536   16     -     -      -          -        -
-199      add    r7       imm 65536   16     r9    -      f0 = 0     -        s for iq_t >= 0
-200      start  r4       imm -65536  16     -     -      -          -        -
-201      add    r7       imm 65536   16     r9    -      f0 = 1     -        s for iq_t < 0
-202      start  one      imm 0       0      r1    -      c0 = 0     -        hold integrator at zero
-203-220  nop    -        -           -      -     -      -          -        bubble
-221      start  r7       ext 0       16     r7    -      -          -        magnitude of I-
-222      start  r4       ext 0       16     r4    -      -          -        iq+ reference
-223      start  r5       ext 0       16     r5    -      -          -        id- reference
-224      start  r6       ext 0       16     r6    -      -          -        iq- reference
-225-249  nop    -        -           -      -     -      -          -        bubble
-250      start  r7       imm 65536   16     r7    4      c3 = 1     -        magnitude of I- for the limit
-251-252  nop    -        -           -      -     -      -          -        bubble
-253      start  bank 6   imm 65536   16     -     -      -          -        -
-254      add    r7       imm -65536  16     r9    -      -          -        available current d
-255      start  r4       imm 65536   16     -     -      -          -        -
-256      add    ext 6    imm 65536   16     -     -      -          sign f2  -
-257      start  r10      imm 65536   16     -     -      -          -        -
-258      add    r7       imm -65536  16     -     -      -          sign f1  -
-259      start  r9       imm 65536   16     -     -      -          -        -
-260      add    r4       imm -65536  16     -     -      -          -        -
-261      add    ext 6    imm -65536  16     r11   -      -          -        d minus delivered iq
-262      start  r9       imm 65536   16     -     -      -          -        -
-263      add    r4       imm 65536   16     -     -      -          -        -
-264      add    ext 6    imm 65536   16     r12   -      -          -        d plus delivered iq
-265      start  bank 6   imm 65536   16     -     -      -          -        -
-266      add    r10      imm -65536  16     r8    -      f1 = 0     -        floor
-267      start  r9       imm 65536   16     r8    -      f1 = 1     -        d below the floor
-268      start  r12      ext 3       15     r13   1      f2 = 1     -        radicand for iq < 0
-269      start  r11      ext 4       15     r13   1      f2 = 0     -        radicand for iq >= 0
-270-297  nop    -        -           -      -     -      -          -        bubble
-298      start  r1       imm 65536   16     -     -      -          -        -
-299      add    r0       ext 5       20     r1    2      c0 = 1     -        integrator x
-300      start  r0       bank 1      14     -     -      -          -        -
-301      nop    -        -           -      -     -      -          -        bubble
-302      add    r1       imm 65536   16     r3    2      -          -        id+ reference
-=======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
+=======  =====  =======  ==========  =====  ====  =====  =========  ========  ===========================
+Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag      Result
+=======  =====  =======  ==========  =====  ====  =====  =========  ========  ===========================
+0-139    nop    -        -           -      -     -      -          -         bubble
+140      start  bank 6   imm 65536   16     -     -      -          -         -
+141      add    r9       imm -65536  16     -     5      -          clamp f3  step of IMAX
+142      start  r7       imm 65536   16     r3    -      -          -         last magnitude of I-
+143-149  nop    -        -           -      -     -      -          -         bubble
+150      start  ext 0    imm 65536   16     -     -      -          -         -
+151      add    ext 1    imm 65536   16     -     -      -          -         -
+152      add    bank 0   imm -65536  16     r0    -      -          -         link error e
+153      start  ext 4    bank 15     14     r6    -      -          -         K_NEG vn_d
+154      start  ext 5    bank 15     14     r5    -      -          -         K_NEG vn_q
+155      nop    -        -           -      -     -      -          -         bubble
+156      start  r6       imm -65536  16     r6    -      -          -         minus K_NEG vn_d
+157      nop    -        -           -      -     -      -          -         bubble
+158      start  ext 2    imm 65536   16     -     -      -          -         -
+159      add    bank 5   imm -65536  16     r9    -      -          -         vm minus V_REF
+160      start  bank 3   imm 65536   16     r8    -      c1 = 0     -         iq_nrm from Q_REF
+161      nop    -        -           -      -     -      -          -         bubble
+162      start  r9       bank 4      14     r8    -      c1 = 1     -         iq_nrm from droop
+163      start  bank 7   imm 65536   16     -     -      -          -         -
+164      add    ext 2    imm -65536  16     r10   1      -          -         hinge 0
+165      start  bank 8   imm 65536   16     -     -      -          -         -
+166      add    ext 2    imm -65536  16     r11   1      -          -         hinge 1
+167      start  bank 9   imm 65536   16     -     -      -          -         -
+168      add    ext 2    imm -65536  16     r12   1      -          -         hinge 2
+169      start  bank 10  imm 65536   16     -     -      -          -         -
+170      add    ext 2    imm -65536  16     r13   1      -          -         hinge 3
+171      start  r8       imm 65536   16     -     -      -          -         -
+172      add    r2       imm -65536  16     r9    -      -          -         iq_nrm minus iq_hold
+173      start  ext 3    ext 2       14     r7    -      -          -         K_NEG magnitude of V-
+174      start  r10      bank 11     14     -     -      -          -         -
+175      add    r11      bank 12     14     -     -      -          -         -
+176      add    r12      bank 13     14     -     -      -          -         -
+177      add    r13      bank 14     14     r2    -      c2 = 1     -         iq_hold
+178      start  bank 6   imm 65536   16     -     -      -          -         -
+179      add    bank 16  imm -65536  16     r10   3      -          -         room
+180      start  ext 7    imm 65536   16     r11   -      -          -         filtered id- of imb_cc
+181      start  ext 8    imm 65536   16     r12   -      -          -         filtered iq- of imb_cc
+182-184  nop    -        -           -      -     -      -          -         bubble
+185      start  r11      ext 3       15     -     -      -          -         -
+186      add    r12      ext 4       15     r13   1      -          -         measured magnitude squared
+187-192  nop    -        -           -      -     -      -          -         bubble
+193      start  r2       ext 1       16     -     -      -          -         -
+194      add    r8       ext 0       16     r4    -      -          sign f0   iq_t
+195      start  r7       ext 1       16     r7    -      -          -         in_mag
+196      start  r5       ext 1       16     r5    -      -          -         in_d
+197      start  r6       ext 1       16     r6    -      -          -         in_q
+198      start  r4       imm 65536   16     -     -      -          -         -
+199      add    r7       imm 65536   16     r9    -      f0 = 0     -         s for iq_t >= 0
+200      start  r4       imm -65536  16     -     -      -          -         -
+201      add    r7       imm 65536   16     r9    -      f0 = 1     -         s for iq_t < 0
+202      start  one      imm 0       0      r1    -      c0 = 0     -         hold integrator at zero
+203-220  nop    -        -           -      -     -      -          -         bubble
+221      start  r7       ext 0       16     r7    -      -          -         magnitude of I-
+222      start  r4       ext 0       16     r4    -      -          -         iq+ reference
+223      start  r5       ext 0       16     r5    -      -          -         id- reference
+224      start  r6       ext 0       16     r6    -      -          -         iq- reference
+225      nop    -        -           -      -     -      -          -         bubble
+226      start  r7       imm 65536   16     -     -      -          -         -
+227      add    r3       imm -65536  16     -     5      -          clamp f4  step of the magnitude of I-
+228      start  r4       imm 65536   16     -     -      -          -         -
+229      add    ext 9    imm -65536  16     -     5      -          clamp f5  step of iq+
+230-247  nop    -        -           -      -     -      -          -         bubble
+248      start  r7       imm 65536   16     r13   -      -          -         magnitude of I- for the limit
+249      nop    -        -           -      -     -      -          -         bubble
+250      start  r7       imm 65536   16     r13   4      c3 = 1     -         measured magnitude above it
+251-252  nop    -        -           -      -     -      -          -         bubble
+253      start  bank 6   imm 65536   16     -     -      -          -         -
+254      add    r13      imm -65536  16     r9    -      -          -         available current d
+255      start  r4       imm 65536   16     -     -      -          -         -
+256      add    ext 6    imm 65536   16     -     -      -          sign f2   -
+257      start  r10      imm 65536   16     -     -      -          -         -
+258      add    r13      imm -65536  16     -     -      -          sign f1   -
+259      start  r9       imm 65536   16     -     -      -          -         -
+260      add    r4       imm -65536  16     -     -      -          -         -
+261      add    ext 6    imm -65536  16     r11   -      -          -         d minus delivered iq
+262      start  r9       imm 65536   16     -     -      -          -         -
+263      add    r4       imm 65536   16     -     -      -          -         -
+264      add    ext 6    imm 65536   16     r12   -      -          -         d plus delivered iq
+265      start  bank 6   imm 65536   16     -     -      -          -         -
+266      add    r10      imm -65536  16     r8    -      f1 = 0     -         floor
+267      start  r9       imm 65536   16     r8    -      f1 = 1     -         d below the floor
+268      start  r12      ext 3       15     r13   1      f2 = 1     -         radicand for iq < 0
+269      start  r11      ext 4       15     r13   1      f2 = 0     -         radicand for iq >= 0
+270-274  nop    -        -           -      -     -      -          -         bubble
+275      start  bank 6   imm 65536   16     r9    -      -          -         IMAX for the next step test
+276-297  nop    -        -           -      -     -      -          -         bubble
+298      start  r1       imm 65536   16     -     -      -          -         -
+299      add    r0       ext 5       20     r1    6      c0 = 1     -         integrator x
+300      start  r0       bank 1      14     -     -      -          -         -
+301      nop    -        -           -      -     -      -          -         bubble
+302      add    r1       imm 65536   16     r3    2      -          -         id+ reference
+=======  =====  =======  ==========  =====  ====  =====  =========  ========  ===========================
 
 The table is the constant ``OUTER_TABLE`` in rtl/pkg/imb_sched_outer.svh,
 and the outer test compares the two row by row.
@@ -704,32 +794,49 @@ Registers and flags
      - DC-link integrator x (kept between ticks)
    * - r2
      - ``iq_hold``, the curve of the last SAG tick (kept between ticks)
-   * - r3 to r6
-     - Next copy of id+, iq+, id- and iq- (r4 holds ``iq_t`` and r5, r6 the
+   * - r3
+     - The ``|I-|`` of the last outer tick from step 142 to step 227, then
+       the next copy of id+ from step 302
+   * - r4 to r6
+     - Next copy of iq+, id- and iq- (r4 holds ``iq_t`` and r5, r6 the
        unlimited negative sequence before steps 223 and 224)
    * - r7
-     - ``in_mag``, then ``|I-|``, then ``|I-|_lim``
+     - ``|I-|`` of the last outer tick up to step 142, then ``in_mag``, then
+       ``|I-|`` (kept between ticks)
    * - r8
      - ``iq_nrm``, then ``min(floor, d)``
    * - r9
-     - ``vm - V_REF``, then ``iq_nrm - iq_hold``, then s, then d
+     - ``IMAX`` of the last outer tick up to step 141, then ``vm - V_REF``,
+       then ``iq_nrm - iq_hold``, then s, then d, then ``IMAX`` from step 275
+       (kept between ticks)
    * - r10
      - Hinge 0, then room
    * - r11 to r13
      - Hinges 1 to 3, then the filtered id- and iq- in r11 and r12 and their
-       squared magnitude in r13, then ``d - iq_del`` in r11, ``d + iq_del``
-       in r12 and the radicand in r13
+       squared magnitude in r13, then ``|I-|_lim`` in r13 (steps 248 to 258),
+       then ``d - iq_del`` in r11, ``d + iq_del`` in r12 and the radicand in
+       r13
 
 The register file has 14 entries (``OUTER_N_REGS``), and every register
 resets to 0. The engine flags are f0, the sign of ``iq_t``, f1, the sign of
-``room - |I-|_lim``, and f2, the sign of ``iq_del``. Flags f3 to f7 stay 0.
+``room - |I-|_lim``, f2, the sign of ``iq_del``, and f3, f4 and f5, the step
+tests of ``IMAX``, ``|I-|`` and iq+ (set when limit pair 5 clamps). Flags f6
+and f7 stay 0.
+
+Beside the engine the step test adds 16 flops to the unit: the 8-bit count
+of outer ticks and the ``ref_tick`` of the current copy. The last iq+ is the
+current copy, and the last ``|I-|`` and ``IMAX`` stay in r7 and r9 between
+outer ticks, so the test needs no register of its own, and it runs on the
+engine's own adder with no new multiplier.
 
 Reset and the first tick
 ------------------------
 
 After reset every register, flag, counter and the helper are 0, the state is
 NORMAL, the written bit is clear and the current copy holds zero references
-with ``ref_cur_valid`` set. A reset in the middle of a tick abandons it:
+with ``ref_cur_valid`` set and ``ref_tick`` 0. Because the last ``IMAX`` is
+0, the first outer tick after reset skips the clamp of the integrator,
+which is 0 or held at 0 while the gates are off. A reset in the middle of a tick abandons it:
 the engine and the helper stop, and no event is raised for it. An
 ``i_start`` in the first clock after the reset ends is accepted.
 
@@ -769,6 +876,12 @@ Defaults that matter after reset:
 * The envelope trips after 150 ms below 0.15 pu or 1 s below 0.45 pu. A
   balanced sag to 0.5 pu never trips, whatever its length.
 * ``IMAX`` is 1.0 pu and ``K_NEG`` is 0, which gives balanced currents.
+* ``REF_STEP`` is 0.0625 pu. In the droop case of the floating-point model
+  (``K_DROOP`` 2.0, grid steps to 1.05 and 0.95 pu at SCR 6) iq+ changes by
+  at most 0.0076 pu between outer ticks and the clamp is never skipped
+  after the first outer tick (``make test-model_outer``). With a larger
+  ``K_DROOP`` or a grid that moves faster, check that the droop stays below
+  ``REF_STEP``, or the integrator stops regulating in every skipped tick.
 
 Verification
 ------------
@@ -817,6 +930,12 @@ bit.
    * - ``hold``
      - Integrator held at zero while ``run`` is low or the state is TRIP,
        release in the first tick
+   * - ``skip``
+     - The clamp skipped for one outer tick after a ``Q_REF`` step with and
+       without the cut that imb_cc reports from the next tick, after an
+       ``IMAX`` step and after a ``|I-|`` step in SAG, kept under an
+       ``IMAX`` change of 0.03 pu and a droop that moves iq+ by 0.03 pu a
+       tick, and ``REF_STEP`` of 0x7FFF_FFFF and 0
    * - ``reset``
      - State after reset, the first tick, a reset in mid-tick and a strobe
        in the first clock after it, references moved only at the apex
@@ -852,10 +971,23 @@ bit.
    * - ``reset``
      - 23
      - four resets in mid-tick, state and references zero after each
+   * - ``skip``
+     - 129
+     - integrator kept in each step tick and within 1e-4 pu of the cut
+       remainder in the next, skip of the unit equal to the page's in
+       every outer tick of every case
+
+Every case also checks the skip decision of the unit against the
+equations, the ``ref_tick`` of the current copy against a count of its own
+after every apex, and that neither the references nor ``ref_tick`` move
+before the apex. It drives ``cut_tick`` from ``ref_tick`` as imb_cc must, so
+the assertion on the age of the cut runs in every clamped outer tick.
 
 The control datapath harness (``make test-ctrl_random``) runs imb_outer in
 every fourth tick of its three random runs, 1,125 outer ticks in all, and
-the integer model of doc/model.rst matches them bit for bit. imb_seq does
+the integer model of doc/model.rst matches them bit for bit, the clamp
+skipped or not. imb_cc there ties ``cut_tick`` to 0, so the assertion on the
+age of the cut stays idle in that test. imb_seq does
 not check ``o_done``, because the unit is off the latency path. The
 assertion on the apex reports an outer tick that has not finished in time.
 The closed-loop behaviour of the DC-link loop and the balanced-sag matrix
@@ -870,4 +1002,11 @@ stub of imb_cc reports random filtered negative-sequence currents of up to
 against the real-number equations of this page (id+ squared within 5e-4,
 iq+, id- and iq- within 2e-4 pu, relative to the reactive sum above 1 pu)
 and the peak current above within 1e-4 pu, and it fails when the measured
-``|I-|`` never sets the limit in SAG or RECOVERY.
+``|I-|`` never sets the limit in SAG or RECOVERY. ``REF_STEP`` is drawn from
+its reset value, 0, 0x7FFF_FFFF and values up to 0.5 pu, and a skip decision
+that differs from the equations fails the test unless the step lies within
+1e-4 pu of ``REF_STEP``. The test fails as well when the clamp is skipped
+in no outer tick or in every one. It then runs the droop case of the
+floating-point model of the whole law and fails when iq+ changes by more
+than half the reset ``REF_STEP`` between outer ticks or the clamp is skipped
+after the first outer tick.

@@ -72,7 +72,7 @@ Coefficient bank
 Word N is at byte offset 4N. A Q12.20 word uses all 32 bits. Every other
 word uses bits 17:0 as a signed number, and bits 31:18 are not writable and
 read as zero. Word 2 has 20 fractional bits, so its range is [-0.125, 0.125)
-and its step is 9.5e-7. Words 17 to 63 are unmapped. ``IMAX`` must lie
+and its step is 9.5e-7. Words 18 to 63 are unmapped. ``IMAX`` must lie
 between 0 and 1.9 pu, because the limit rounds 2 ``IMAX`` to Q3.15 and the
 ramp weights to Q2.16.
 
@@ -98,6 +98,7 @@ Word  Name            Format  Reset        Description
 14    ``CURVE_S3``    Q3.14   0x0000_0000  Slope below breakpoint 3
 15    ``K_NEG``       Q3.14   0x0000_0000  Negative-sequence current per pu of V- in SAG
 16    ``I_FLOOR``     Q12.20  0x0000_A3D7  Import floor of the DC-link loop (0.04 pu)
+17    ``REF_STEP``    Q12.20  0x0001_0000  Step of iq+, ``|I-|`` or ``IMAX`` that skips the clamp (0.0625 pu)
 ====  ==============  ======  ===========  ==================================================
 
 The curve is the sum of ``CURVE_S_i`` times the depth of ``|V+|`` below
@@ -110,3 +111,15 @@ DC-link loop. The reactive parts are scaled to ``IMAX - I_FLOOR``, and the
 active limit never falls below ``I_FLOOR``. Values below 0 act as 0 and
 values above ``IMAX`` as ``IMAX``. With 0 the limit gives reactive current
 the whole of ``IMAX``.
+
+``REF_STEP`` decides in which outer ticks the DC-link integrator is not
+clamped to the active current. When iq+, the ``|I-|`` reference or ``IMAX``
+differs from its value in the last outer tick by more than ``REF_STEP``, the
+clamp waits one outer tick for the cut that imb_cc makes of the new
+references. The reset value of 0.0625 pu is eight times the largest change
+of iq+ between outer ticks that the droop makes in the droop case of the
+floating-point model (0.0076 pu, ``make test-model_outer``), so the droop
+never skips the clamp, and a set-point step, a sag entry or a commit of
+``IMAX`` does. 0 skips the clamp after any change, and 0x7FFF_FFFF never
+skips it. A negative value skips it in every outer tick, which leaves the
+integrator bounded by the word range only.

@@ -1328,7 +1328,7 @@
 #define IMB_MOD_COEF_OFS_VP_RESET                0x00000000u
 
 /* outer coefficient bank */
-#define IMB_OUTER_BANK_WORDS                     17u
+#define IMB_OUTER_BANK_WORDS                     18u
 #define IMB_OUTER_BANK0                          0x600u
 #define IMB_OUTER_BANK0_RESET                    0x00200000u
 #define IMB_OUTER_BANK0_WMASK                    0xFFFFFFFFu
@@ -1380,8 +1380,16 @@
 #define IMB_OUTER_BANK16                         0x640u
 #define IMB_OUTER_BANK16_RESET                   0x0000A3D7u
 #define IMB_OUTER_BANK16_WMASK                   0xFFFFFFFFu
+#define IMB_OUTER_BANK17                         0x644u
+#define IMB_OUTER_BANK17_RESET                   0x00010000u
+#define IMB_OUTER_BANK17_WMASK                   0xFFFFFFFFu
 
 /* outer bank fields */
+#define IMB_OUTER_COEF_REF_STEP_ADDR             0x644u
+#define IMB_OUTER_COEF_REF_STEP_SHIFT            0u
+#define IMB_OUTER_COEF_REF_STEP_WIDTH            32u
+#define IMB_OUTER_COEF_REF_STEP_MASK             0xFFFFFFFFu
+#define IMB_OUTER_COEF_REF_STEP_RESET            0x00010000u
 #define IMB_OUTER_COEF_I_FLOOR_ADDR              0x640u
 #define IMB_OUTER_COEF_I_FLOOR_SHIFT             0u
 #define IMB_OUTER_COEF_I_FLOOR_WIDTH             32u

@@ -85,6 +85,19 @@ module imb_outer
 
   assign eng_start = i_start && (i_outer_phase == OUTER_PHASE);
 
+  // Count the outer ticks
+  // The count of this tick tags its references, and imb_cc returns the tag
+  // with the cut it makes for them.
+  outer_count_t count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (eng_start) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
   // Look up the step
   localparam int unsigned PC_W = $clog2(OUTER_N_STEPS);
 
@@ -260,6 +273,9 @@ module imb_outer
   end
 
   // Assemble the engine inputs
+  // The current copy still holds the iq+ of the last outer tick, because
+  // the apex that replaces it comes after this tick.
+  q_t    [        N_REF-1:0] ref_cur_r;
   q_t    [OUTER_N_A_EXT-1:0] a_ext;
   coef_t [OUTER_N_B_EXT-1:0] b_ext;
 
@@ -273,6 +289,7 @@ module imb_outer
     a_ext[OUTER_A_CUT_Q]     = i_cc_exp.cut_q;
     a_ext[OUTER_A_ID_N_FILT] = i_cc_exp.id_n_filt;
     a_ext[OUTER_A_IQ_N_FILT] = i_cc_exp.iq_n_filt;
+    a_ext[OUTER_A_IQ_P_CUR]  = ref_cur_r[1];
     b_ext[OUTER_B_HELP]      = help_result[COEF_W-1:0];
     b_ext[OUTER_B_HELP_INV]  = HELP_ONE - help_result[COEF_W-1:0];
     b_ext[OUTER_B_K_NEG_ABS] = k_neg_abs;
@@ -281,19 +298,36 @@ module imb_outer
     b_ext[OUTER_B_KI]        = int_hold ? '0 : ki;
   end
 
+  // Skip the integrator clamp after a step of iq+, |I-| or IMAX
+  // The cut that imb_cc reports in this tick belongs to the references of
+  // the last outer tick, so a remainder taken from a reference that stepped
+  // would clamp the integrator to a current that is not the one delivered.
+  // Only f3 to f5 of the engine flags are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_FLAGS-1:0] flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               skip_clamp;
+
+  assign skip_clamp = flags[OUTER_FL_IMAX_STEP] || flags[OUTER_FL_I_NEG_STEP]
+      || flags[OUTER_FL_IQ_STEP];
+
   // Build the limit pairs
   // The active-current pair is the root in the helper or the floor in r8,
   // whichever is larger. Its low limit is the bitwise inverse (-limit - 1
-  // LSB), which saves a negator. The |I-| pair raises the reference to the
-  // measured magnitude, the first root in the helper.
+  // LSB), which saves a negator, and so is the low limit of the step pair.
+  // The |I-| pair raises the reference to the measured magnitude, the first
+  // root in the helper. The integrator pair opens to the word range, which
+  // the engine never counts as a clamp.
   q_t        root;
   q_t        id_limit;
+  q_t        int_limit;
   q_t [15:0] lim_lo;
   q_t [15:0] lim_hi;
 
   always_comb begin
     root = q_t'(help_result);
     id_limit = ($signed(root) < $signed(regs[OUTER_R_FLOOR])) ? regs[OUTER_R_FLOOR] : root;
+    int_limit = skip_clamp ? Q_MAX : id_limit;
     lim_lo = '0;
     lim_hi = '0;
     lim_hi[OUTER_LIM_NONNEG] = Q_MAX;
@@ -302,6 +336,10 @@ module imb_outer
     lim_hi[OUTER_LIM_ROOM] = coef[OUTER_K_IMAX];
     lim_lo[OUTER_LIM_I_NEG] = root;
     lim_hi[OUTER_LIM_I_NEG] = Q_MAX;
+    lim_hi[OUTER_LIM_STEP] = coef[OUTER_K_REF_STEP];
+    lim_lo[OUTER_LIM_STEP] = ~coef[OUTER_K_REF_STEP];
+    lim_hi[OUTER_LIM_INT] = int_limit;
+    lim_lo[OUTER_LIM_INT] = ~int_limit;
   end
 
   // Form the unit conditions
@@ -317,11 +355,10 @@ module imb_outer
 
   // Run the engine
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [N_FLAGS-1:0] flags;
-  logic [  IDX_W-1:0] wb_idx;
-  q_t                 wb_data;
+  logic [IDX_W-1:0] wb_idx;
+  q_t               wb_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               wb;
+  logic             wb;
 
   imb_eng #(
       .N_STEPS  (OUTER_N_STEPS),
@@ -361,12 +398,13 @@ module imb_outer
 
   // Track the next copy
   // The id+ reference is the last export written, so its write marks the set
-  // complete.
+  // complete. r3 also carries the last |I-| early in the tick, so only its
+  // write after the read stage has stopped counts.
   logic written_r;
   logic started_r;
   logic export_wb;
 
-  assign export_wb = wb && (wb_idx == IDX_W'(OUTER_R_ID_P_REF));
+  assign export_wb = wb && (wb_idx == IDX_W'(OUTER_R_ID_P_REF)) && (pc == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -381,17 +419,19 @@ module imb_outer
     end
   end
 
-  // Move the references to the current copy at the apex
-  q_t [N_REF-1:0] ref_cur_r;
+  // Move the references and their count to the current copy at the apex
+  outer_count_t ref_tick_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_cur_r <= '0;
+      ref_cur_r  <= '0;
+      ref_tick_r <= '0;
     end else if (i_apex && written_r) begin
       ref_cur_r[0] <= regs[OUTER_R_ID_P_REF];
       ref_cur_r[1] <= regs[OUTER_R_IQ_P_REF];
       ref_cur_r[2] <= regs[OUTER_R_ID_N_REF];
       ref_cur_r[3] <= regs[OUTER_R_IQ_N_REF];
+      ref_tick_r   <= count_r;
     end
   end
 
@@ -401,6 +441,7 @@ module imb_outer
     o_exp.iq_p_ref = ref_cur_r[1];
     o_exp.id_n_ref = ref_cur_r[2];
     o_exp.iq_n_ref = ref_cur_r[3];
+    o_exp.ref_tick = ref_tick_r;
     o_exp.ref_cur_valid = 1'b1;
     o_stat.state_ticks = state_ticks;
     o_stat.reserved_state = '0;
@@ -443,6 +484,30 @@ module imb_outer
     && (i_cc_exp.cut_d != '0 || i_cc_exp.cut_q != '0 || i_cc_exp.cut_d_act || i_cc_exp.cut_q_act)
     |-> i_cc_exp.cut_valid)
   else $error("imb_outer: cut read at step %0d without a valid export", pc);
+
+  // A clamp uses the cut of the references of the last outer tick
+  // The check arms at the first non-zero cut_tick, so it stays idle while
+  // imb_cc ties the field to zero.
+  bit cut_tick_seen;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_tick_seen <= 1'b0;
+    end else if (i_cc_exp.cut_valid && i_cc_exp.cut_tick != '0) begin
+      cut_tick_seen <= 1'b1;
+    end
+  end
+
+  a_cut_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy && pc == step_idx_t'(OUTER_STEP_INT) && cond[OUTER_C_RUN] && !skip_clamp
+    && i_cc_exp.cut_valid && cut_tick_seen |-> i_cc_exp.cut_tick == count_r - 1'b1)
+  else
+    $error(
+        "imb_outer: clamp on the cut of outer tick %0d in outer tick %0d",
+        i_cc_exp.cut_tick,
+        count_r
+    );
 
   // Helper results are read only while they stand still
   a_weight_ready :

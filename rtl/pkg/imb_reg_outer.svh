@@ -48,9 +48,10 @@ typedef struct packed {
   sup_state_e  state;
 } outer_stat_t;
 
-localparam int unsigned OUTER_BANK_WORDS = 17;
+localparam int unsigned OUTER_BANK_WORDS = 18;
 
 typedef struct packed {
+  logic [31:0] ref_step;
   logic [31:0] i_floor;
   logic [31:0] k_neg;
   logic [3:0][31:0] curve_s;
@@ -65,6 +66,7 @@ typedef struct packed {
 } outer_coef_t;
 
 localparam logic [OUTER_BANK_WORDS-1:0][31:0] OUTER_BANK_RESET = {
+  32'h0001_0000,
   32'h0000_A3D7,
   32'd0,
   32'd0,
@@ -84,6 +86,7 @@ localparam logic [OUTER_BANK_WORDS-1:0][31:0] OUTER_BANK_RESET = {
   32'h0020_0000
 };
 localparam logic [OUTER_BANK_WORDS-1:0][31:0] OUTER_BANK_WMASK = {
+  32'hFFFF_FFFF,
   32'hFFFF_FFFF,
   32'h0003_FFFF,
   {4{32'h0003_FFFF}},

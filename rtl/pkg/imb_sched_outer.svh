@@ -5,6 +5,7 @@ localparam int unsigned OUTER_R_LINK_ERR = 0;
 localparam int unsigned OUTER_R_INT = 1;
 localparam int unsigned OUTER_R_IQ_HOLD = 2;
 localparam int unsigned OUTER_R_ID_P_REF = 3;
+localparam int unsigned OUTER_R_I_NEG_LAST = 3;
 localparam int unsigned OUTER_R_IQ_P_REF = 4;
 localparam int unsigned OUTER_R_ID_N_REF = 5;
 localparam int unsigned OUTER_R_IQ_N_REF = 6;
@@ -15,6 +16,7 @@ localparam int unsigned OUTER_R_DROOP_ERR = 9;
 localparam int unsigned OUTER_R_RAMP_DIR = 9;
 localparam int unsigned OUTER_R_SUM = 9;
 localparam int unsigned OUTER_R_AVAIL = 9;
+localparam int unsigned OUTER_R_IMAX_LAST = 9;
 localparam int unsigned OUTER_R_HINGE0 = 10;
 localparam int unsigned OUTER_R_HINGE1 = 11;
 localparam int unsigned OUTER_R_HINGE2 = 12;
@@ -24,6 +26,7 @@ localparam int unsigned OUTER_R_I_NEG_Q = 12;
 localparam int unsigned OUTER_R_ROOM = 10;
 localparam int unsigned OUTER_R_D_MINUS = 11;
 localparam int unsigned OUTER_R_D_PLUS = 12;
+localparam int unsigned OUTER_R_I_NEG_LIM = 13;
 localparam int unsigned OUTER_R_RADICAND = 13;
 localparam int unsigned OUTER_N_REGS = 14;
 
@@ -37,7 +40,8 @@ localparam int unsigned OUTER_A_VN_Q = 5;
 localparam int unsigned OUTER_A_CUT_Q = 6;
 localparam int unsigned OUTER_A_ID_N_FILT = 7;
 localparam int unsigned OUTER_A_IQ_N_FILT = 8;
-localparam int unsigned OUTER_N_A_EXT = 9;
+localparam int unsigned OUTER_A_IQ_P_CUR = 9;
+localparam int unsigned OUTER_N_A_EXT = 10;
 
 // B_EXT inputs
 localparam int unsigned OUTER_B_HELP = 0;
@@ -66,13 +70,16 @@ localparam int unsigned OUTER_K_CURVE_S2 = 13;
 localparam int unsigned OUTER_K_CURVE_S3 = 14;
 localparam int unsigned OUTER_K_K_NEG = 15;
 localparam int unsigned OUTER_K_I_FLOOR = 16;
-localparam int unsigned OUTER_N_COEF = 17;
+localparam int unsigned OUTER_K_REF_STEP = 17;
+localparam int unsigned OUTER_N_COEF = 18;
 
 // Limit pairs
 localparam int unsigned OUTER_LIM_NONNEG = 1;
 localparam int unsigned OUTER_LIM_ID = 2;
 localparam int unsigned OUTER_LIM_ROOM = 3;
 localparam int unsigned OUTER_LIM_I_NEG = 4;
+localparam int unsigned OUTER_LIM_STEP = 5;
+localparam int unsigned OUTER_LIM_INT = 6;
 
 // Unit conditions
 localparam int unsigned OUTER_C_RUN = 0;
@@ -84,6 +91,9 @@ localparam int unsigned OUTER_C_RIDE = 3;
 localparam int unsigned OUTER_FL_IQ_NEG = 0;
 localparam int unsigned OUTER_FL_SHORT = 1;
 localparam int unsigned OUTER_FL_DEL_NEG = 2;
+localparam int unsigned OUTER_FL_IMAX_STEP = 3;
+localparam int unsigned OUTER_FL_I_NEG_STEP = 4;
+localparam int unsigned OUTER_FL_IQ_STEP = 5;
 
 // Predicates as {pred_en, pred_pol, pred_idx}
 localparam logic [5:0] OUTER_P_ALWAYS = 6'b00_0000;
@@ -105,6 +115,9 @@ localparam logic [4:0] OUTER_F_NONE = 5'b0_0000;
 localparam logic [4:0] OUTER_F_SIGN_IQ = {FL_SIGN, 3'(OUTER_FL_IQ_NEG)};
 localparam logic [4:0] OUTER_F_SIGN_SHORT = {FL_SIGN, 3'(OUTER_FL_SHORT)};
 localparam logic [4:0] OUTER_F_SIGN_DEL = {FL_SIGN, 3'(OUTER_FL_DEL_NEG)};
+localparam logic [4:0] OUTER_F_STEP_IMAX = {FL_CLAMP, 3'(OUTER_FL_IMAX_STEP)};
+localparam logic [4:0] OUTER_F_STEP_I_NEG = {FL_CLAMP, 3'(OUTER_FL_I_NEG_STEP)};
+localparam logic [4:0] OUTER_F_STEP_IQ = {FL_CLAMP, 3'(OUTER_FL_IQ_STEP)};
 
 // Immediates at shift 16
 localparam int OUTER_ONE = 65536;
@@ -112,6 +125,9 @@ localparam int OUTER_MINUS_ONE = -65536;
 localparam int OUTER_NO_WB = -1;
 
 // Steps that side logic and testbenches key on
+localparam int unsigned OUTER_STEP_IMAX_STEP = 141;
+localparam int unsigned OUTER_STEP_I_NEG_STEP = 227;
+localparam int unsigned OUTER_STEP_IQ_STEP = 229;
 localparam int unsigned OUTER_STEP_VP = 150;
 localparam int unsigned OUTER_STEP_VN = 151;
 localparam int unsigned OUTER_STEP_VN_D = 153;
@@ -179,6 +195,10 @@ endfunction
 // destination, clamp pair, predicate, flag. Missing rows are bubbles.
 // verilog_format: off
 localparam step_t OUTER_TABLE[OUTER_N_STEPS] = '{
+    // step of IMAX since the last outer tick, and the last |I-| kept in r3
+    140: outer_step(1, A_COEF, OUTER_K_IMAX,      B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
+    141: outer_step(0, A_REG,  OUTER_R_IMAX_LAST, B_IMM,  OUTER_MINUS_ONE,   16, OUTER_NO_WB,       OUTER_LIM_STEP,   OUTER_P_ALWAYS,      OUTER_F_STEP_IMAX),
+    142: outer_step(1, A_REG,  OUTER_R_I_NEG,     B_IMM,  OUTER_ONE,         16, OUTER_R_I_NEG_LAST, 0,               OUTER_P_ALWAYS,      OUTER_F_NONE),
     // link error
     150: outer_step(1, A_EXT,  OUTER_A_VP,        B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
     151: outer_step(0, A_EXT,  OUTER_A_VN,        B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
@@ -237,16 +257,22 @@ localparam step_t OUTER_TABLE[OUTER_N_STEPS] = '{
     222: outer_step(1, A_REG,  OUTER_R_IQ_P_REF,  B_EXT,  OUTER_B_HELP,      16, OUTER_R_IQ_P_REF,  0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
     223: outer_step(1, A_REG,  OUTER_R_ID_N_REF,  B_EXT,  OUTER_B_HELP,      16, OUTER_R_ID_N_REF,  0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
     224: outer_step(1, A_REG,  OUTER_R_IQ_N_REF,  B_EXT,  OUTER_B_HELP,      16, OUTER_R_IQ_N_REF,  0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
-    // measured |I-| above the reference in SAG and RECOVERY
-    250: outer_step(1, A_REG,  OUTER_R_I_NEG,     B_IMM,  OUTER_ONE,         16, OUTER_R_I_NEG,     OUTER_LIM_I_NEG,  OUTER_P_RIDE,        OUTER_F_NONE),
+    // steps of |I-| and iq+ since the last outer tick
+    226: outer_step(1, A_REG,  OUTER_R_I_NEG,     B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
+    227: outer_step(0, A_REG,  OUTER_R_I_NEG_LAST, B_IMM, OUTER_MINUS_ONE,   16, OUTER_NO_WB,       OUTER_LIM_STEP,   OUTER_P_ALWAYS,      OUTER_F_STEP_I_NEG),
+    228: outer_step(1, A_REG,  OUTER_R_IQ_P_REF,  B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
+    229: outer_step(0, A_EXT,  OUTER_A_IQ_P_CUR,  B_IMM,  OUTER_MINUS_ONE,   16, OUTER_NO_WB,       OUTER_LIM_STEP,   OUTER_P_ALWAYS,      OUTER_F_STEP_IQ),
+    // measured |I-| above the reference in SAG and RECOVERY, kept apart from the reference
+    248: outer_step(1, A_REG,  OUTER_R_I_NEG,     B_IMM,  OUTER_ONE,         16, OUTER_R_I_NEG_LIM, 0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
+    250: outer_step(1, A_REG,  OUTER_R_I_NEG,     B_IMM,  OUTER_ONE,         16, OUTER_R_I_NEG_LIM, OUTER_LIM_I_NEG,  OUTER_P_RIDE,        OUTER_F_NONE),
     // available current d
     253: outer_step(1, A_COEF, OUTER_K_IMAX,      B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
-    254: outer_step(0, A_REG,  OUTER_R_I_NEG,     B_IMM,  OUTER_MINUS_ONE,   16, OUTER_R_AVAIL,     0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
+    254: outer_step(0, A_REG,  OUTER_R_I_NEG_LIM, B_IMM,  OUTER_MINUS_ONE,   16, OUTER_R_AVAIL,     0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
     // signs of the delivered iq and of room - |I-|
     255: outer_step(1, A_REG,  OUTER_R_IQ_P_REF,  B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
     256: outer_step(0, A_EXT,  OUTER_A_CUT_Q,     B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_SIGN_DEL),
     257: outer_step(1, A_REG,  OUTER_R_ROOM,      B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
-    258: outer_step(0, A_REG,  OUTER_R_I_NEG,     B_IMM,  OUTER_MINUS_ONE,   16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_SIGN_SHORT),
+    258: outer_step(0, A_REG,  OUTER_R_I_NEG_LIM, B_IMM,  OUTER_MINUS_ONE,   16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_SIGN_SHORT),
     // d minus and plus the delivered iq
     259: outer_step(1, A_REG,  OUTER_R_AVAIL,     B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
     260: outer_step(0, A_REG,  OUTER_R_IQ_P_REF,  B_IMM,  OUTER_MINUS_ONE,   16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
@@ -263,9 +289,11 @@ localparam step_t OUTER_TABLE[OUTER_N_STEPS] = '{
     // where little active current is left.
     268: outer_step(1, A_REG,  OUTER_R_D_PLUS,    B_EXT,  OUTER_B_D_MINUS,   15, OUTER_R_RADICAND,  OUTER_LIM_NONNEG, OUTER_P_DEL_NEG,     OUTER_F_NONE),
     269: outer_step(1, A_REG,  OUTER_R_D_MINUS,   B_EXT,  OUTER_B_D_PLUS,    15, OUTER_R_RADICAND,  OUTER_LIM_NONNEG, OUTER_P_DEL_POS,     OUTER_F_NONE),
-    // DC-link PI inside the available current
+    // IMAX kept for the step test of the next outer tick
+    275: outer_step(1, A_COEF, OUTER_K_IMAX,      B_IMM,  OUTER_ONE,         16, OUTER_R_IMAX_LAST, 0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
+    // DC-link PI inside the available current, the integrator unclamped after a step
     298: outer_step(1, A_REG,  OUTER_R_INT,       B_IMM,  OUTER_ONE,         16, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
-    299: outer_step(0, A_REG,  OUTER_R_LINK_ERR,  B_EXT,  OUTER_B_KI,        20, OUTER_R_INT,       OUTER_LIM_ID,     OUTER_P_RUN,         OUTER_F_NONE),
+    299: outer_step(0, A_REG,  OUTER_R_LINK_ERR,  B_EXT,  OUTER_B_KI,        20, OUTER_R_INT,       OUTER_LIM_INT,    OUTER_P_RUN,         OUTER_F_NONE),
     300: outer_step(1, A_REG,  OUTER_R_LINK_ERR,  B_COEF, OUTER_K_KP_DC,     14, OUTER_NO_WB,       0,                OUTER_P_ALWAYS,      OUTER_F_NONE),
     302: outer_step(0, A_REG,  OUTER_R_INT,       B_IMM,  OUTER_ONE,         16, OUTER_R_ID_P_REF,  OUTER_LIM_ID,     OUTER_P_ALWAYS,      OUTER_F_NONE),
     default: STEP_NOP

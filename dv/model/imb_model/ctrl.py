@@ -833,14 +833,19 @@ class OuterUnit(Unit):
     """imb_outer: engine, supervisor, helper and the reference copies."""
 
     name = "outer"
-    carried = ("run_r", "state", "state_ticks", "env_count", "helper", "written", "ref_cur")
+    carried = ("run_r", "state", "state_ticks", "env_count", "helper", "written", "ref_cur",
+               "count", "ref_tick")
 
     NEXT_REFS = (3, 4, 5, 6)
     OUTER_PHASE = 1
     KI_WORD = 2
     IMAX_WORD = 6
     K_NEG_WORD = 15
+    REF_STEP_WORD = 17
     LINK_ERROR = 0
+    # engine flags of the step tests of IMAX, |I-| and iq+
+    STEP_FLAGS = (3, 4, 5)
+    COUNT_MOD = 256
 
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.outer_table(), [0] * ctrl.reg_counts["outer"], exact)
@@ -862,6 +867,8 @@ class OuterUnit(Unit):
         self.helper_due = None
         self.written = 0
         self.ref_cur = [0, 0, 0, 0]
+        self.count = 0
+        self.ref_tick = 0
         self.events = [0, 0]
 
     def start(self, inputs):
@@ -869,6 +876,8 @@ class OuterUnit(Unit):
         self.cfg = list(inputs.outer_cfg) if inputs.outer_cfg else [0] * 12
         self.tripped = inputs.tripped & 1
         self.active_tick = inputs.outer_phase == self.OUTER_PHASE
+        if self.active_tick:
+            self.count = (self.count + 1) % self.COUNT_MOD
         self.events = [0, 0]
         self.reads = {}
 
@@ -909,6 +918,8 @@ class OuterUnit(Unit):
             value = self.cut()[1]
         elif index in (7, 8):
             value = self.neg_filtered()[index - 7]
+        elif index == 9:
+            value = self.ref_cur[1]
         self.reads[index] = value
         return value
 
@@ -974,7 +985,20 @@ class OuterUnit(Unit):
         if pair == 4:
             root = self.helper if self.exact else int(self.helper) & 0xFFFFFFFF
             return root, 0x7FFFFFFF
+        if pair == 5:
+            step = to_signed(self.coef(self.REF_STEP_WORD), 32)
+            return (-step - 1 if self.exact else ~step), step
+        if pair == 6:
+            if self.skip_clamp():
+                return -0x80000000, 0x7FFFFFFF
+            return self.limit(2)
         return 0, 0
+
+    def skip_clamp(self):
+        """iq+, |I-| or IMAX stepped by more than REF_STEP since the last outer tick."""
+        skip = any(self.engine.flags[index] for index in self.STEP_FLAGS)
+        self.reads["skip"] = int(skip)
+        return skip
 
     def cond(self, index, number):
         if index == 0:
@@ -1076,6 +1100,7 @@ class OuterUnit(Unit):
         """Move a complete next copy of the references to the current copy."""
         if self.written:
             self.ref_cur = [self.regs[index] for index in self.NEXT_REFS]
+            self.ref_tick = self.count
             self.written = 0
 
 

@@ -8,7 +8,7 @@ KI_ONE = float(1 << 20)
 COUNT_MAX = 0xFFFF
 NORMAL, SAG, RECOVERY, TRIP = range(4)
 REF_STEP_WORD = 17
-REF_STEP_RESET = 0x0000_CCCD
+REF_STEP_RESET = 0x0001_0000
 
 
 def q_value(word):
@@ -62,6 +62,8 @@ class OuterFloat:
         self.delivered = 0.0
         self.floor_sets = False
         self.skipped = False
+        self.step_margin = 0.0
+        self.i_neg_limit = 0.0
 
     def supervise(self, inputs, hold_ramp=False):
         s = self.s
@@ -156,6 +158,7 @@ class OuterFloat:
             i_neg_limit = max(i_neg, inputs.i_neg_meas)
 
         # take the active remainder from the delivered iq+, never below the floor
+        self.i_neg_limit = i_neg_limit
         available = imax - i_neg_limit
         delivered = iq_p + inputs.cut_q
         root = math.sqrt(max(0.0, available * available - delivered * delivered))
@@ -167,7 +170,8 @@ class OuterFloat:
         # remainder taken from a reference that stepped past it would throw away export.
         step_limit = q_value(bank[REF_STEP_WORD] if len(bank) > REF_STEP_WORD else REF_STEP_RESET)
         refs = (iq_p, i_neg, imax)
-        self.skipped = any(abs(new - old) > step_limit for new, old in zip(refs, s.last_refs))
+        self.step_margin = max(abs(new - old) for new, old in zip(refs, s.last_refs)) - step_limit
+        self.skipped = self.step_margin > 0.0
         s.last_refs = refs
 
         # DC-link PI held at zero while stopped or in TRIP, and against a cut
@@ -200,11 +204,14 @@ class OuterCheck:
 
     The cut, the filtered i-dq of imb_cc and the floor are taken from the
     integer model where it records them (reads 6 to 8 and "cut_d", bank word
-    16) and are zero otherwise.
+    16) and are zero otherwise. A different decision to skip the integrator
+    clamp is a fault unless the largest step lies within STEP_TOL of
+    REF_STEP, where rounding decides it.
     """
 
     NAMES = ("id+ squared", "iq+", "id-", "iq-")
     D_MIN = 0.1
+    STEP_TOL = 1e-4
 
     def __init__(self):
         self.float = OuterFloat()
@@ -238,6 +245,10 @@ class OuterCheck:
         if self.float.s.state != unit.state or self.float.s.ticks != unit.state_ticks:
             self.faults.append(f"tick {tick.number}: float supervisor {self.float.s.state}/"
                                f"{self.float.s.ticks}, integer {unit.state}/{unit.state_ticks}")
+        skipped = bool(reads.get("skip", 0))
+        if self.float.skipped != skipped and abs(self.float.step_margin) > self.STEP_TOL:
+            self.faults.append(f"tick {tick.number}: clamp skip {skipped} in the integer model, "
+                               f"{self.float.skipped} in the equations")
 
         # compare one tick of arithmetic, relative to the sum s when it exceeds 1 pu
         scale = max(1.0, self.float.total)
@@ -245,13 +256,13 @@ class OuterCheck:
         errors += [abs(e - v) / scale for e, v in zip(expected[1:], seen[1:])]
         if errors[0] > self.worst[0]:
             self.worst_case = (f"tick {tick.number}: IMAX {q_value(tick.banks['outer'][6]):.4f}, "
-                               f"|I-| {q_value(regs[7]):.4f}, iq+ {seen[1]:.4f}, id+ {seen[0]:.4f} "
-                               f"where the equations give {expected[0]:.4f}")
+                               f"|I-| {self.float.i_neg_limit:.4f}, iq+ {seen[1]:.4f}, "
+                               f"id+ {seen[0]:.4f} where the equations give {expected[0]:.4f}")
         self.worst = [max(w, e) for w, e in zip(self.worst, errors)]
 
         # check the peak current where the page bounds it
         imax = q_value(tick.banks["outer"][6])
-        if imax - q_value(regs[7]) >= self.D_MIN and not self.float.floor_sets:
+        if imax - self.float.i_neg_limit >= self.D_MIN and not self.float.floor_sets:
             peak = math.hypot(seen[0], seen[1] + cut_q) + math.hypot(seen[2], seen[3])
             self.excess = max(self.excess, peak - imax)
         self.ticks += 1
@@ -262,3 +273,4 @@ class OuterCheck:
         self.float.s.state = unit.state
         self.float.s.ticks = unit.state_ticks
         self.float.s.env_count = list(unit.env_count)
+        self.float.s.last_refs = (q_value(regs[4]), q_value(regs[7]), imax)

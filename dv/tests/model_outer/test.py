@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Outer loop of the integer model against its real-number equations
 
-The hold against the cut of imb_cc, the delivered reactive current and the
-import floor are checked against the equations of LawFloat below, which
+The hold against the cut of imb_cc, the delivered reactive current, the
+import floor and the clamp skipped after a step of a reference are checked
+against the equations of LawFloat below, which
 extend OuterFloat of the model package. imb_cc is replaced by a stub that
 reports a random cut and random filtered negative-sequence currents, held for
 the whole tick.
@@ -28,9 +29,12 @@ OSR = 256
 NORM = (20 << 27) | (1 << 25) | OSR
 BOUNDS = (5e-4, 2e-4, 2e-4, 2e-4)
 PEAK_EXCESS = 1e-4
-# a ramp direction closer to zero than this may round to either sign
+# a ramp direction closer to zero than this may round to either sign, and so
+# may a step of a reference this close to REF_STEP
 DIRECTION_TOL = 1e-4
+STEP_TOL = 1e-4
 FLOOR_WORD = 16
+STEP_WORD = 17
 SYNC_BANK = [0, 0x8000, 0, 0x8000, 0, 0x8000, 0xF146, 0xB5EB, 0xE6666, 0x11999A, 0x5A82,
              0x1999A, 0x141B3, 0x71C7, 0x16C1, 0x15555, 0x1999A, 40, 200]
 CC_BANK = [0, 0xC000] * 6 + [0x4000, 0x100, 0x8F6, 0x2000, 0x8000, 0x180000, 0x200000, 0, 0,
@@ -66,6 +70,11 @@ def floor_word(rng):
     """I_FLOOR across its useful range, with 0, negative values and values above IMAX."""
     return q_word(rng.choice((0.0, 0.04, rng.uniform(-0.2, 0.0), rng.uniform(0.0, 0.6),
                               rng.uniform(1.0, 2.0))))
+
+
+def step_word(rng):
+    """REF_STEP at its reset value, 0, the largest word or a value up to 0.5 pu."""
+    return rng.choice((0x0001_0000, 0x0001_0000, 0, 0x7FFF_FFFF, q_word(rng.uniform(0.0, 0.5))))
 
 
 def outer_cfg(rng):
@@ -144,12 +153,13 @@ class LawFloat(OuterFloat):
             return coef_value(bank[4]) * (inputs.vp_mag - q_value(bank[5]))
         return q_value(bank[3])
 
-    def tick(self, inputs, cut, held=None, i_neg_meas=0.0):
+    def tick(self, inputs, cut, held=None, i_neg_meas=0.0, skip=None):
         """One outer tick with the cut (cut_d, cut_q, d_act, q_act) of imb_cc.
 
         held overrides the ramp hold where the direction is too close to 0 to
-        decide. Returns the references, |I-|, the delivered iq, id_max, the
-        reactive sum and the ramp hold.
+        decide, and skip the clamp skip where a step is too close to REF_STEP.
+        Returns the references, |I-|, the delivered iq, id_max, the reactive
+        sum, the |I-| of the limit and the largest step less REF_STEP.
         """
         s = self.s
         bank = inputs.bank
@@ -189,16 +199,25 @@ class LawFloat(OuterFloat):
         id_max = math.sqrt(max(0.0, available * available - iq_del * iq_del))
         id_max = max(id_max, min(floor, available))
 
+        # clamp skipped in the tick in which iq+, |I-| or IMAX steps
+        refs = (iq_p, i_neg, imax)
+        largest = max(abs(new - old) for new, old in zip(refs, s.last_refs))
+        margin = largest - q_value(bank[STEP_WORD])
+        s.last_refs = refs
+        if skip is None:
+            skip = margin > 0.0
+
         # DC-link PI, its step held against a cut of id+
         step = coef_value(bank[2], KI_ONE) * error
         if inputs.run and s.state != TRIP:
             if not (d_act and step * cut_d < 0):
                 s.integrator += step
-            s.integrator = min(id_max, max(-id_max, s.integrator))
+            if not skip:
+                s.integrator = min(id_max, max(-id_max, s.integrator))
         else:
             s.integrator = 0.0
         id_p = min(id_max, max(-id_max, coef_value(bank[1]) * error + s.integrator))
-        return (id_p, iq_p, id_n, iq_n), i_neg, iq_del, id_max, total
+        return (id_p, iq_p, id_n, iq_n), i_neg, iq_del, id_max, total, i_neg_limit, margin
 
 
 class LawCheck:
@@ -219,7 +238,7 @@ class LawCheck:
         self.excess = -math.inf
         self.worst_case = "none"
         self.ticks = 0
-        self.holds = {"integrator": 0, "ramp": 0, "floor": 0, "measured": 0}
+        self.holds = {"integrator": 0, "ramp": 0, "floor": 0, "measured": 0, "skip": 0}
         self.faults = []
 
     def __call__(self, tick, model, out, cut):
@@ -242,8 +261,20 @@ class LawCheck:
             self.faults.append(f"tick {tick.number}: ramp hold {held} in the integer model, "
                                f"{float_held} in the equations")
         i_neg_meas = math.hypot(q_value(reads.get(7, 0)), q_value(reads.get(8, 0)))
-        result = self.float.tick(inputs, cut_real, held, i_neg_meas)
-        expected, i_neg, iq_del, id_max, total = result[:5]
+
+        # take the integer decision where a step rounds to either side of REF_STEP
+        skipped = bool(reads.get("skip", 0))
+        state = (self.float.s.integrator, list(self.float.s.env_count), self.float.s.state,
+                 self.float.s.ticks, self.float.s.iq_hold, self.float.s.last_refs)
+        margin = self.float.tick(inputs, cut_real, held, i_neg_meas)[6]
+        (self.float.s.integrator, self.float.s.env_count, self.float.s.state, self.float.s.ticks,
+         self.float.s.iq_hold, self.float.s.last_refs) = state
+        if (margin > 0.0) != skipped and abs(margin) > STEP_TOL:
+            self.faults.append(f"tick {tick.number}: clamp skip {skipped} in the integer model, "
+                               f"{margin > 0.0} in the equations")
+        result = self.float.tick(inputs, cut_real, held, i_neg_meas, skipped)
+        expected, i_neg, iq_del, id_max, total, i_neg_limit = result[:6]
+        self.holds["skip"] += int(skipped)
         self.holds["measured"] += int(self.float.s.state in (SAG, RECOVERY)
                                       and i_neg_meas > i_neg)
         self.holds["ramp"] += int(held)
@@ -263,13 +294,13 @@ class LawCheck:
         errors += [abs(e - v) / scale for e, v in zip(expected[1:], seen[1:])]
         if errors[0] > self.worst[0]:
             self.worst_case = (f"tick {tick.number}: IMAX {q_value(tick.banks['outer'][6]):.4f}, "
-                               f"|I-| {q_value(regs[7]):.4f}, iq_del {iq_del:.4f}, "
+                               f"|I-| {i_neg_limit:.4f}, iq_del {iq_del:.4f}, "
                                f"id+ {seen[0]:.4f} where the equations give {expected[0]:.4f}")
         self.worst = [max(w, e) for w, e in zip(self.worst, errors)]
 
         # check the peak current of doc/outer.rst where d is at least 0.1 pu
         imax = q_value(tick.banks["outer"][6])
-        available = imax - q_value(regs[7])
+        available = imax - i_neg_limit
         if available >= self.D_MIN:
             root = math.sqrt(max(0.0, available ** 2 - iq_del ** 2))
             floor = min(max(q_value(tick.banks["outer"][FLOOR_WORD]), 0.0), imax, available)
@@ -284,6 +315,7 @@ class LawCheck:
         self.float.s.state = unit.state
         self.float.s.ticks = unit.state_ticks
         self.float.s.env_count = list(unit.env_count)
+        self.float.s.last_refs = (q_value(regs[4]), q_value(regs[7]), imax)
 
 
 def random_neg(rng):
@@ -320,7 +352,7 @@ def run(name, ticks, seed, with_cut):
     check = LawCheck()
     grid = {"v_pos": 1.0, "v_neg": 0.0, "vp": 1.05, "vn": 1.05}
     banks = {"sync": SYNC_BANK, "cc": CC_BANK, "mod": MOD_BANK,
-             "outer": outer_bank(rng) + [0]}
+             "outer": outer_bank(rng) + [0, 0x0001_0000]}
     cfg = outer_cfg(rng)
     cut = (0, 0, 0, 0, 0, 1)
     neg_rng = random.Random(seed + 100)
@@ -330,7 +362,7 @@ def run(name, ticks, seed, with_cut):
     model.cc.neg_filtered = lambda: neg
     for tick in range(ticks):
         if tick % BANK_TICKS == 0 and tick >= 400:
-            banks = dict(banks, outer=outer_bank(rng) + [floor_word(rng)])
+            banks = dict(banks, outer=outer_bank(rng) + [floor_word(rng), step_word(rng)])
             cfg = outer_cfg(rng)
             grid = {"v_pos": rng.uniform(0.1, 1.1), "v_neg": rng.uniform(0.0, 0.4),
                     "vp": rng.uniform(0.6, 1.4), "vn": rng.uniform(0.6, 1.4)}
@@ -358,7 +390,11 @@ def run(name, ticks, seed, with_cut):
         failures += 1
     print(f"  outer ticks with the integrator held {check.holds['integrator']}, the ramp held "
           f"{check.holds['ramp']}, id_max at the floor {check.holds['floor']}, the measured |I-| "
-          f"above the reference in a sag {check.holds['measured']}")
+          f"above the reference in a sag {check.holds['measured']}, the clamp skipped "
+          f"{check.holds['skip']}")
+    if not check.holds["skip"] or check.holds["skip"] == check.ticks:
+        print("  the clamp was skipped in no outer tick or in every one")
+        failures += 1
     if not check.holds["measured"]:
         print("  the measured |I-| never set the limit in SAG or RECOVERY")
         failures += 1
@@ -371,8 +407,47 @@ def run(name, ticks, seed, with_cut):
     return failures + len(check.faults)
 
 
+def droop_steps():
+    """Largest change of iq+ between outer ticks in the droop case of the whole-law float model.
+
+    The case steps the grid to 1.05 and 0.95 pu at SCR 6 with the reset bank,
+    so iq+ moves in every outer tick while the supervisor stays in NORMAL.
+    """
+    from imb_model import ride, ride_cases
+
+    seen = []
+
+    class Recorded(ride.OuterFloat):
+        def tick(self, inputs):
+            result = super().tick(inputs)
+            seen.append((result[0][1], self.s.state, self.skipped))
+            return result
+
+    ride.OuterFloat = Recorded
+    bank = ride.reset_bank()
+    result = ride_cases.droop(bank)
+    steps = [abs(b[0] - a[0]) for a, b in zip(seen, seen[1:]) if b[1] == NORMAL]
+    step = q_value(bank.outer_bank[STEP_WORD])
+    skips = sum(skipped for _, _, skipped in seen[1:])
+    print(f"droop case of the floating-point model: {len(seen)} outer ticks, largest change of "
+          f"iq+ between them {max(steps):.4f} pu against a reset REF_STEP of {step:.4f} pu, "
+          f"clamp skipped in {skips} after the first")
+    failures = 0
+    if not result.passed:
+        print(f"  the droop case fails: {result.failed()}")
+        failures += 1
+    if 2 * max(steps) > step:
+        print("  the droop moves iq+ by more than half the reset REF_STEP")
+        failures += 1
+    if skips:
+        print("  the droop skipped the clamp")
+        failures += 1
+    return failures
+
+
 failures = run("no cut", TICKS, 5, False)
 failures += run("random cut", CUT_TICKS, 6, True)
+failures += droop_steps()
 print(f"wall time {time.time() - started:.1f} s")
 if failures:
     print(f"TEST FAILED ({failures} checks)")

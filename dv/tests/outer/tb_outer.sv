@@ -171,6 +171,10 @@ module tb_outer;
   real        m_idmax;
   real        m_floor;
   real        m_iq_del;
+  real        m_ineg_lim;
+  real        m_last       [3];
+  bit         m_skip;
+  int         m_count;
   bit         m_root_rules;
   bit         m_hold_int;
   bit         m_ramp_hold;
@@ -185,7 +189,13 @@ module tb_outer;
     m_x = 0.0;
     m_hold = 0.0;
     foreach (m_cur[i]) m_cur[i] = '0;
+    foreach (m_last[i]) m_last[i] = 0.0;
+    m_count = 0;
   endtask
+
+  function automatic bit stepped(input real value, input real last, input real limit);
+    return value - last > limit || last - value > limit;
+  endfunction
 
   task automatic model_tick(input bit run_tick, input bit tripped_tick, input outer_cfg_t cfg);
     sup_state_e next;
@@ -207,6 +217,7 @@ module tb_outer;
     real step;
     real i_neg;
     real i_neg_meas;
+    real ref_step;
     int ramp;
     vm = vp_mag;
 
@@ -282,6 +293,7 @@ module tb_outer;
     i_neg = m_imag;
     i_neg_meas = $sqrt(id_n_filt * id_n_filt + iq_n_filt * iq_n_filt);
     if ((m_state == SUP_SAG || m_state == SUP_RECOVERY) && i_neg_meas > i_neg) i_neg = i_neg_meas;
+    m_ineg_lim = i_neg;
     d = to_real(coef.imax) - i_neg;
     m_iq_del = m_iq + cut_q;
     radicand = d * d - m_iq_del * m_iq_del;
@@ -289,11 +301,20 @@ module tb_outer;
     m_root_rules = m_idmax >= (m_floor < d ? m_floor : d);
     if (!m_root_rules) m_idmax = m_floor < d ? m_floor : d;
 
+    // clamp skipped where iq+, |I-| or IMAX stepped since the last outer tick
+    ref_step = to_real(coef.ref_step);
+    m_skip = stepped(m_iq, m_last[0], ref_step) || stepped(m_imag, m_last[1], ref_step) ||
+        stepped(to_real(coef.imax), m_last[2], ref_step);
+    m_last[0] = m_iq;
+    m_last[1] = m_imag;
+    m_last[2] = to_real(coef.imax);
+
     // DC-link PI, its step held against a cut of id+
     step = coef_value(coef.ki_ts_dc, 20) * e;
     m_hold_int = cut_d_act && step * cut_d < 0.0;
     if (run_tick && m_state != SUP_TRIP) begin
-      m_x = clip(m_x + (m_hold_int ? 0.0 : step), m_idmax);
+      m_x = m_x + (m_hold_int ? 0.0 : step);
+      if (!m_skip) m_x = clip(m_x, m_idmax);
     end else begin
       m_x = 0.0;
     end
@@ -363,6 +384,7 @@ module tb_outer;
     cc_exp.cut_d_act = 1'($urandom);
     cc_exp.cut_q_act = 1'($urandom);
     cc_exp.cut_ilim = 1'($urandom);
+    cc_exp.cut_tick = outer_count_t'($urandom);
     cc_exp.idq_valid = 1'b0;
     cc_exp.id_n_filt = q_t'($urandom);
     cc_exp.iq_n_filt = q_t'($urandom);
@@ -384,7 +406,9 @@ module tb_outer;
     bit run_tick;
     bit tripped_tick;
     outer_cfg_t cfg_tick;
+    outer_count_t ref_tick;
     real id_tol;
+    ref_tick = outer_exp.ref_tick;
     run_tick = run;
     tripped_tick = tripped;
     cfg_tick = cfg;
@@ -414,6 +438,7 @@ module tb_outer;
         cc_exp.cut_d_act = cut_d_act;
         cc_exp.cut_q_act = cut_q_act;
         cc_exp.cut_ilim = cut_ilim;
+        cc_exp.cut_tick = ref_tick;
         cc_exp.cut_valid = 1'b1;
       end
       if (n == I_NEG_VALID_CLOCK) begin
@@ -446,6 +471,9 @@ module tb_outer;
       end
       if (n < APEX_CLOCK && !current_is(m_cur[0], m_cur[1], m_cur[2], m_cur[3])) begin
         fail($sformatf("tick %0d: current copy changed before the apex, clock %0d", tick, n + 1));
+      end
+      if (n < APEX_CLOCK && outer_exp.ref_tick != ref_tick) begin
+        fail($sformatf("tick %0d: count changed before the apex, clock %0d", tick, n + 1));
       end
       if (n == APEX_CLOCK) log_current();
     end
@@ -486,12 +514,19 @@ module tb_outer;
     check_close($sformatf("tick %0d iq+", tick), to_real(regs[OUTER_R_IQ_P_REF]), m_iq, TOL);
     check_close($sformatf("tick %0d id-", tick), to_real(regs[OUTER_R_ID_N_REF]), m_ind, TOL);
     check_close($sformatf("tick %0d iq-", tick), to_real(regs[OUTER_R_IQ_N_REF]), m_inq, TOL);
+    if (u_outer.skip_clamp != m_skip) begin
+      fail($sformatf("tick %0d: clamp skip %0d expected %0d", tick, u_outer.skip_clamp, m_skip));
+    end
     check_bound();
 
-    // The apex moved this tick's references
+    // The apex moved this tick's references and their count
     for (int i = 0; i < 4; i++) m_cur[i] = regs[OUTER_R_ID_P_REF+i];
     if (!current_is(m_cur[0], m_cur[1], m_cur[2], m_cur[3])) begin
       fail($sformatf("tick %0d: current copy differs from the next copy after the apex", tick));
+    end
+    m_count = (m_count + 1) % 256;
+    if (int'(outer_exp.ref_tick) != m_count) begin
+      fail($sformatf("tick %0d: count %0d expected %0d", tick, outer_exp.ref_tick, m_count));
     end
     tick++;
   endtask
@@ -512,7 +547,7 @@ module tb_outer;
     imax = to_real(coef.imax);
     id   = to_real(regs[OUTER_R_ID_P_REF]);
     iq   = to_real(regs[OUTER_R_IQ_P_REF]);
-    if (m_root_rules && m_iq_del * m_iq_del <= pos(imax - to_real(regs[OUTER_R_I_NEG])) ** 2) begin
+    if (m_root_rules && m_iq_del * m_iq_del <= pos(imax - m_ineg_lim) ** 2) begin
       iq = m_iq_del;
     end
     ind = to_real(regs[OUTER_R_ID_N_REF]);
@@ -520,7 +555,7 @@ module tb_outer;
     total = $sqrt(id * id + iq * iq) + $sqrt(ind * ind + inq * inq);
     excess = total - imax;
     if (excess > worst_excess) worst_excess = excess;
-    if (imax - to_real(regs[OUTER_R_I_NEG]) >= 0.1 && excess > 1.0e-4) begin
+    if (imax - m_ineg_lim >= 0.1 && excess > 1.0e-4) begin
       fail($sformatf("tick %0d: |I+| + |I-| = %.6f above IMAX %.6f", tick, total, imax));
     end
   endtask
@@ -844,7 +879,7 @@ module tb_outer;
     id_n_filt = 0.18;
     iq_n_filt = -0.24;
     outer_ticks(10);
-    check_close("limit |I-|", to_real(regs[OUTER_R_I_NEG]), 0.3, 1.0e-4);
+    check_close("limit |I-|", m_ineg_lim, 0.3, 1.0e-4);
     check_close("id+ with a measured |I-|", to_real(regs[OUTER_R_ID_P_REF]), $sqrt(0.49 - 0.36),
                 1.0e-3);
     id_n_filt = 0.0;
@@ -1014,6 +1049,8 @@ module tb_outer;
     cut_d_act = 1'b1;
     coef.q_ref = q_word(-0.8);
     outer_ticks(1);
+    check_int("held integrator unclamped in the tick of the step", 1.0);
+    outer_ticks(1);
     check_int("held integrator clamped to the new limit", 0.6);
     no_cut();
 
@@ -1062,6 +1099,156 @@ module tb_outer;
     coef = outer_coef_t'(OUTER_BANK_RESET);
     outer_ticks(4);
     $display("outer: cut case done");
+  endtask
+
+  // Clamp skipped in the outer tick in which a reference steps
+  task automatic expect_skip(input string where, input bit skip);
+    if (m_skip != skip) fail($sformatf("%s: model skip %0d expected %0d", where, m_skip, skip));
+  endtask
+
+  task automatic case_skip();
+    real root;
+    outer_coef_t reset_coef;
+    reset_coef = outer_coef_t'(OUTER_BANK_RESET);
+    nominal_grid();
+    run = 1'b1;
+    coef.ki_ts_dc = coef_word(0.1, 20);
+    vp = 1.25;
+    vn = 1.25;
+    outer_ticks(24);
+    check_int("integrator at the limit", 1.0);
+    vp = 1.0;
+    vn = 1.0;
+    outer_ticks(2);
+
+    // Q_REF step without a cut: unclamped once, then clamped to the uncut remainder
+    coef.q_ref = q_word(-0.9);
+    outer_ticks(1);
+    expect_skip("Q_REF step", 1'b1);
+    check_int("integrator kept in the tick of the step", 1.0);
+    root = $sqrt(0.19);
+    check_close("output bounded in the step", to_real(regs[OUTER_R_ID_P_REF]), root, 1.0e-4);
+    outer_ticks(1);
+    expect_skip("after the step", 1'b0);
+    check_root("integrator clamped in the next tick", $sqrt(0.19));
+
+    // Q_REF step that imb_cc cuts from the next tick: the clamp sees the cut remainder
+    coef.q_ref = '0;
+    vp = 1.25;
+    vn = 1.25;
+    outer_ticks(12);
+    check_int("integrator back at the limit", 1.0);
+    vp = 1.0;
+    vn = 1.0;
+    coef.q_ref = q_word(-0.9);
+    outer_ticks(1);
+    check_int("integrator kept before the cut", 1.0);
+    cut_q = 0.5;
+    cut_q_act = 1'b1;
+    outer_ticks(1);
+    check_root("integrator clamped to the cut remainder", $sqrt(0.84));
+    no_cut();
+    coef.q_ref = '0;
+    outer_ticks(2);
+
+    // Droop moving iq+ by less than the step every tick keeps the clamp in every tick
+    coef.k_droop = coef_word(7.5, 14);
+    cfg.droop = 1'b1;
+    vp = 1.25;
+    vn = 1.25;
+    outer_ticks(8);
+    vp = 1.0;
+    vn = 1.0;
+    for (int i = 1; i <= 24; i++) begin
+      vp_mag = 1.0 - 0.004 * i;
+      outer_ticks(1);
+      expect_skip("droop", 1'b0);
+    end
+    root = $sqrt(1.0 - (7.5 * 0.096) ** 2);
+    check_close("droop iq+", to_real(regs[OUTER_R_IQ_P_REF]), -7.5 * 0.096, TOL);
+    check_root("integrator clamped along the droop", root);
+    cfg.droop = 1'b0;
+    coef.k_droop = reset_coef.k_droop;
+    vp_mag = 1.0;
+    outer_ticks(2);
+
+    // IMAX steps above and below the step size
+    vp = 1.25;
+    vn = 1.25;
+    outer_ticks(8);
+    vp = 1.0;
+    vn = 1.0;
+    coef.imax = q_word(0.97);
+    outer_ticks(1);
+    expect_skip("small IMAX step", 1'b0);
+    check_int("integrator clamped to a slightly lower IMAX", 0.97);
+    coef.imax = q_word(0.5);
+    outer_ticks(1);
+    expect_skip("IMAX step", 1'b1);
+    check_int("integrator kept in the tick of the IMAX step", 0.97);
+    outer_ticks(1);
+    check_int("integrator clamped after the IMAX step", 0.5);
+    coef.imax = q_word(1.0);
+    vp = 1.25;
+    vn = 1.25;
+    outer_ticks(8);
+
+    // |I-| step in a sag, the measured |I-| left at zero
+    cfg.ramp = 16'd2;
+    coef.i_floor = '0;
+    coef.k_neg = coef_word(2.0, 14);
+    vp_mag = 0.85;
+    outer_ticks(4);
+    vp = 1.0;
+    vn = 1.0;
+    outer_ticks(1);
+    x_check_sag();
+    vn_mag = 0.2;
+    vn_d   = 0.12;
+    vn_q   = -0.16;
+    outer_ticks(1);
+    expect_skip("|I-| step", 1'b1);
+    outer_ticks(1);
+    expect_skip("after the |I-| step", 1'b0);
+    check_root("integrator clamped after the |I-| step", $sqrt(0.6 * 0.6 - 0.1 * 0.1));
+    nominal_grid();
+    coef.k_neg   = '0;
+    coef.i_floor = reset_coef.i_floor;
+    outer_ticks(8);
+
+    // A step of 0x7FFF_FFFF never skips, and a step of 0 skips on any change
+    coef.ref_step = 32'h7FFF_FFFF;
+    vp = 1.25;
+    vn = 1.25;
+    outer_ticks(10);
+    vp = 1.0;
+    vn = 1.0;
+    coef.q_ref = q_word(-0.9);
+    outer_ticks(1);
+    expect_skip("largest step", 1'b0);
+    check_root("integrator clamped in the tick of the step", $sqrt(0.19));
+    coef.ref_step = '0;
+    coef.q_ref = q_word(-0.8999);
+    outer_ticks(1);
+    expect_skip("zero step", 1'b1);
+    outer_ticks(1);
+    expect_skip("zero step, no change", 1'b0);
+    coef = outer_coef_t'(OUTER_BANK_RESET);
+    cfg  = outer_cfg_t'(OUTER_CFG_RESET);
+    nominal_grid();
+    outer_ticks(4);
+    $display("outer: skip case done, reference count %0d", outer_exp.ref_tick);
+  endtask
+
+  // Integrator at the remainder of a sag without I-
+  task automatic x_check_sag();
+    expect_state(SUP_SAG, "sag for the |I-| step");
+    check_root("integrator at the sag remainder", $sqrt(1.0 - 0.1 * 0.1));
+  endtask
+
+  // Roots carry the rounding of the radicand factors
+  task automatic check_root(input string name, input real expected);
+    check_close(name, to_real(regs[OUTER_R_INT]), expected, 1.0e-4);
   endtask
 
   task automatic expect_ramp(input int ticks, input real iq, input string where);
@@ -1228,6 +1415,7 @@ module tb_outer;
       "floor": case_floor();
       "dcloop": case_dcloop();
       "hold": case_hold();
+      "skip": case_skip();
       "reset": case_reset();
       default: fail($sformatf("unknown case %s", test_case));
     endcase

@@ -30,11 +30,15 @@ W_STEPS = range(193, 198)
 K_STEPS = range(221, 225)
 R_LINK_ERR, R_FLOOR, R_SUM, R_ROOM, R_D_MINUS, R_D_PLUS, R_RADICAND = 0, 8, 9, 10, 11, 12, 13
 R_RAMP_DIR = 9
-K_KI, K_IMAX, K_NEG = 2, 6, 15
+K_KI, K_IMAX, K_NEG, K_REF_STEP = 2, 6, 15, 17
+# engine flags of the three step tests, any of which opens the integrator pair
+STEP_FLAGS = (3, 4, 5)
 # exports logged per tick: six engine inputs, cut_d, cut_q, the cut flags and the filtered i-dq
 X_CUT_D, X_CUT_Q, X_FLAGS, X_I_NEG_D, X_I_NEG_Q = 6, 7, 8, 9, 10
 CUT_D_ACT, CUT_Q_ACT = 1, 2
 SUP_AFTER_STEP = 173
+# the root of the measured |I-| starts at step 225, and r13 changes before step 250 reads it
+I_NEG_ROOT_STEP = 225
 NORMAL, SAG, RECOVERY, TRIP = 0, 1, 2, 3
 STATE_NAMES = ("NORMAL", "SAG", "RECOVERY", "TRIP")
 CFG_BASE = 0x280
@@ -126,9 +130,10 @@ def doc_schedule(text):
                 step["pred_pol"] = int(match.group(3))
                 step["pred_idx"] = (N_FLAGS if match.group(1) == "c" else 0) + int(match.group(2))
             if flag != "-":
-                match = re.fullmatch(r"sign f(\d)", flag)
-                step["flag_mode"] = engine.FLAG_MODE["FL_SIGN"]
-                step["flag_idx"] = int(match.group(1))
+                match = re.fullmatch(r"(sign|clamp) f(\d)", flag)
+                step["flag_mode"] = engine.FLAG_MODE["FL_SIGN" if match.group(1) == "sign"
+                                                     else "FL_CLAMP"]
+                step["flag_idx"] = int(match.group(2))
         for index in range(int(first), int(last or first) + 1):
             if index in steps:
                 raise ValueError(f"step {index} listed twice")
@@ -245,11 +250,12 @@ class Supervisor:
 class TickEnv:
     """Engine inputs and side logic of one outer tick."""
 
-    def __init__(self, eng, bank, cfg, exports, run, sup):
+    def __init__(self, eng, bank, cfg, exports, run, sup, current):
         self.eng = eng
         self.bank = bank
         words = [signed(word, Q_W) for word in exports]
-        self.a_words = words[:6] + [words[X_CUT_Q], words[X_I_NEG_D], words[X_I_NEG_Q]]
+        self.a_words = words[:6] + [words[X_CUT_Q], words[X_I_NEG_D], words[X_I_NEG_Q],
+                                    signed(current[1], Q_W)]
         self.cut_d, self.cut_q = words[X_CUT_D], words[X_CUT_Q]
         self.cut_flags = exports[X_FLAGS]
         self.run = run
@@ -261,6 +267,7 @@ class TickEnv:
         k_neg = signed(bank[K_NEG], COEF_W)
         self.k_neg_abs = min(abs(k_neg), (1 << (COEF_W - 1)) - 1)
         self.scale = None
+        self.i_neg_root = 0
 
     def coef(self, index):
         return self.bank[index]
@@ -322,7 +329,13 @@ class TickEnv:
         if pair == 3:
             return 0, self.bank[K_IMAX]
         if pair == 4:
-            return root(self.eng.regs[R_RADICAND]), 0x7FFFFFFF
+            return self.i_neg_root, 0x7FFFFFFF
+        if pair == 5:
+            return (~self.bank[K_REF_STEP]) & 0xFFFFFFFF, self.bank[K_REF_STEP]
+        if pair == 6:
+            if any(self.eng.flags[index] for index in STEP_FLAGS):
+                return 0x80000000, 0x7FFFFFFF
+            return self.limit(2)
         return 0, 0
 
     def cond(self, index, number):
@@ -361,12 +374,15 @@ def replay(path, table):
         elif kind in ("B", "C", "X"):
             pending[kind] = [int(word, 16) for word in fields[1:]]
         elif kind == "R":
-            env = TickEnv(eng, pending["B"], pending["C"], pending["X"], pending["run"], sup)
+            env = TickEnv(eng, pending["B"], pending["C"], pending["X"], pending["run"], sup,
+                          current)
 
             # Steps from 174 on write back after S, so they see the new state.
             def evaluate_before(number, engine, env=env, tripped=pending["tripped"]):
                 if number == SUP_AFTER_STEP:
                     env.supervise(tripped)
+                if number == I_NEG_ROOT_STEP - 1:
+                    env.i_neg_root = root(engine.regs[R_RADICAND])
             eng.run(env, evaluate_before)
             change, trip = env.events
             seen = [int(word, 16) for word in fields[1:1 + N_REGS]]
