@@ -426,10 +426,12 @@ on. In the tick in which iq+ steps, ``iq_del`` is therefore the new iq+
 without its cut, and ``id_max`` can be far below what the cut reference will
 leave. A step of ``Q_REF`` to -1.0 pu on a link that cannot carry it gives
 ``id_max = sqrt(1 - 0.96^2)`` = 0.28 pu in that tick, and 0.9 pu or more once
-imb_cc has cut the reactive reference. A clamp in that tick took the
+imb_cc has cut the reactive reference. A clamp in that tick takes the
 integrator of ``make test-top_outer_overmod`` from 0.505 to 0.280 pu and
-threw away the export that the cut reference allowed. The same holds for a
-step of ``|I-|`` or ``IMAX``, which moves the current bound of imb_cc.
+throws away the export that the cut reference allows, and when ``Q_REF``
+returns to 0 with the PV source restored the link is then left 31 V above
+its reference after 400 ticks. The same holds for a step of ``|I-|`` or
+``IMAX``, which moves the current bound of imb_cc.
 
 So in the outer tick of a step the integrator only takes its step, held in
 the direction of the cut as below, and it is clamped normally from the next
@@ -444,11 +446,12 @@ moves, and the clamp of that tick is the right one.
 
 Changes below ``REF_STEP`` keep the clamp, because the cut of the last
 references still describes the new ones. The droop moves iq+ in every outer
-tick, and near the PV open-circuit voltage only the integrator moves the
-link, so a step that small changes must not reach would stop the regulation
-whenever the grid voltage moves. The recovery ramp moves iq+ by at most
-``|iq_nrm - iq_hold| / OUTER_RAMP`` per outer tick, 0.005 pu with the reset
-ramp and a 1 pu curve.
+tick, so ``REF_STEP`` must lie above what the droop moves it by. Otherwise
+the clamp would be skipped in every outer tick while the grid voltage moves,
+and the integrator, which alone moves the link near the PV open-circuit
+voltage, would wind up beyond the available current. The recovery ramp
+moves iq+ by at most ``|iq_nrm - iq_hold| / OUTER_RAMP`` per outer tick,
+0.005 pu with the reset ramp and a 1 pu curve.
 
 Hold against the cut
 ~~~~~~~~~~~~~~~~~~~~
@@ -774,11 +777,14 @@ and the outer test compares the two row by row.
 
 ``B_EXT`` 0 and 1 hold w at steps 193 to 197 and k at steps 221 to 224,
 limit pair 4 holds the root of the measured ``|I-|`` at step 250, and limit
-pair 2 holds ``id_max`` at steps 299 and 302. ``B_EXT``
+pairs 6 and 2 hold ``id_max`` at steps 299 and 302. ``B_EXT``
 3 and 4 are read only at steps 185, 186, 268 and 269, at least four steps
 after the writes of r11 and r12. Assertions check the helper reads in their
 read or write-back
-clock.
+clock. Step 250 reads the root of the measured ``|I-|`` that the helper took
+from r13 at step 225, although steps 248 and 250 write r13 again, because the
+helper holds its result until the next start. A model that forms the root
+from r13 when step 250 runs therefore gets it wrong.
 
 Registers and flags
 -------------------
@@ -881,7 +887,8 @@ Defaults that matter after reset:
   at most 0.0076 pu between outer ticks and the clamp is never skipped
   after the first outer tick (``make test-model_outer``). With a larger
   ``K_DROOP`` or a grid that moves faster, check that the droop stays below
-  ``REF_STEP``, or the integrator stops regulating in every skipped tick.
+  ``REF_STEP``, or the clamp is skipped in every outer tick and the
+  integrator winds up beyond the available current.
 
 Verification
 ------------
@@ -991,7 +998,34 @@ age of the cut stays idle in that test. imb_seq does
 not check ``o_done``, because the unit is off the latency path. The
 assertion on the apex reports an outer tick that has not finished in time.
 The closed-loop behaviour of the DC-link loop and the balanced-sag matrix
-are measured by the top-level tests, not here.
+are measured by the top-level tests, not here. The skip of the clamp changes
+what these four of them see, and each also matches the integer model bit for
+bit on its tick log.
+
+.. list-table:: Top-level tests of the DC-link clamp
+   :header-rows: 1
+
+   * - Test
+     - Bound
+     - Result
+   * - ``make test-top_outer_overmod``
+     - Link at least 10 V closer to its 1,126.8 V reference, or within 1 %,
+       400 ticks after ``Q_REF`` returns to 0
+     - 1,005.5 V to 1,142.5 V
+   * - ``make test-top_overmod_sag``
+     - Limit clear within 990 ticks of the release, grid current within
+       0.05 pu of the references from 40 ticks later, link within 2 % at
+       the end
+     - Clear from tick 217, 0.0467 pu, 0.4 %
+   * - ``make test-top_outer_windup``
+     - Link within 2 % of its reference from tick 990 after ``IMAX`` returns
+       to 1.0 pu
+     - From tick 564
+   * - ``make test-top_droop``
+     - Change of iq+ within 10 % of ``K_DROOP`` times the change of ``|V+|``
+     - 0.88 % off up, 0.38 % off down, no SAG, no trip
+
+The other top-level tests were not run for this change.
 
 The model test (``make test-model_outer``) runs the integer model of the
 control tick for two runs of 2,400 ticks with a new outer bank, ``I_FLOOR``
