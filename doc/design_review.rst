@@ -530,11 +530,17 @@ row says so.
        source needs when it returns, and the link moves away from its
        reference.
      - medium
-     - None yet. A clamp to the larger of the available current of this and
-       of the last outer tick passed this case but raised the tracking error
-       of ``make test-top_overmod_sag`` from 0.047 to 0.115 pu (bound 0.05),
-       so it was taken out again.
-     - ``make test-top_outer_overmod``, which fails (known issue)
+     - In the outer tick in which iq+, ``|I-|`` or ``IMAX`` steps by more
+       than ``REF_STEP`` the integrator is not clamped, only held against
+       the cut, and it is clamped from the next outer tick. The references
+       carry their outer-tick count, which imb_cc returns with its cut, and
+       an assertion checks that a clamp uses the cut of the last outer tick.
+       A clamp one outer tick late in every tick passed this case but raised
+       the tracking error of ``make test-top_overmod_sag`` to 0.115 pu, so it
+       is not used.
+     - ``make test-top_outer_overmod`` (link 1,005.5 V to 1,142.5 V in 400
+       ticks), ``make test-top_overmod_sag`` (0.047 pu), ``make test-outer``
+       (``skip``)
    * - 45
      - Phase a sags while the stage exports 1 pu with ``K_NEG`` 0. The
        negative-sequence reference is zero, so the current limit of imb_outer

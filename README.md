@@ -203,10 +203,6 @@ because the items below are open.
   (bound 40), and in the second hold id drifts under the vector limit.
 - In `top_restart_voc` the link is within 2 % of its reference from tick
   1,080 (bound 990, derived for a former `KP_DC`).
-- `top_outer_overmod` passed before the feasible references and now fails:
-  the DC-link integrator is clamped in the outer tick before imb_cc cuts a
-  new Q_REF. A clamp one outer tick later passes it but breaks
-  `top_overmod_sag`, so it is not built.
 - `model_ride` fails on six required cases of the floating-point model
   (`cut_hold`, `cut_hold_top`, `cut_highgrid_top`, `cut_jump20`, `windup`,
   `restart_voc`).
