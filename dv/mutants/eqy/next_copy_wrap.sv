@@ -9,8 +9,11 @@ module `NEXT_COPY_NAME
     input  logic                         i_start,
     input  logic                         i_wb,
     input  logic [            IDX_W-1:0] i_wb_idx,
+    input  step_idx_t                    i_pc,
+    input  outer_count_t                 i_count,
     input  q_t   [     OUTER_N_REGS-1:0] i_regs,
-    output q_t   [                  3:0] o_ref
+    output q_t   [                  3:0] o_ref,
+    output outer_count_t                 o_ref_tick
 );
 
   localparam int unsigned N_REF = 4;
@@ -19,10 +22,13 @@ module `NEXT_COPY_NAME
   logic                    wb;
   logic [       IDX_W-1:0] wb_idx;
   q_t   [OUTER_N_REGS-1:0] regs;
+  step_idx_t               pc;
+  outer_count_t            count_r;
+  q_t   [       N_REF-1:0] ref_cur_r;
   logic                    ran_r;
 
-  // The engine register file leaves reset at zero and is written only by a
-  // schedule that a start has begun.
+  // The engine register file and the count leave reset at zero and change
+  // only after a start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ran_r <= 1'b0;
     else if (i_start) ran_r <= 1'b1;
@@ -32,10 +38,13 @@ module `NEXT_COPY_NAME
   assign wb = i_wb && ran_r;
   assign wb_idx = i_wb_idx;
   assign regs = ran_r ? i_regs : '0;
+  assign pc = i_pc;
+  assign count_r = ran_r ? i_count : '0;
 
 `include "next_copy.svh"
 
   assign o_ref = ref_cur_r;
+  assign o_ref_tick = ref_tick_r;
 
   // Start from a reset clock, and keep every apex out of a started run
   logic init_r = 1'b1;
@@ -45,7 +54,7 @@ module `NEXT_COPY_NAME
     init_r <= 1'b0;
     if (!i_rst_n) open_r <= 1'b0;
     else if (i_start) open_r <= 1'b1;
-    else if (wb && wb_idx == IDX_W'(OUTER_R_ID_P_REF)) open_r <= 1'b0;
+    else if (export_wb) open_r <= 1'b0;
   end
 
   always_comb begin
