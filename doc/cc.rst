@@ -17,16 +17,21 @@ the negative-frame integrators hold when the radial backstop of imb_mod
 acted. While the gates are off, every integrator is preset so that the first
 tick with the gates on applies the grid voltage, and a commit that changes
 ``k_ff`` moves the integrators so that the applied voltage does not step.
-Before the positive PI the references are cut to what the link and the
-current limit allow (Feasible reference, below), and the cut is exported.
-All arithmetic runs on the unit's own engine (doc/engine.rst) through a
-fixed table of 177 steps, with a shift-subtract root and divide helper for
-the magnitudes and quotients of the cut. A little side logic beside the
-engine latches ``run`` and the reference source, keeps ``k_ff`` of the last
-tick, rounds omega and negates sine for the B operand, selects the current
-references and the preset gains, forms the integrator conditions, the limit
-pairs and the lag gain, starts the helper, and keeps the flags of the cut
-and the valid bits of the exports.
+Before the positive PI the references are cut to what the source voltage,
+the link and the current limit allow (Feasible reference, below), and the
+cut and the steady-state converter voltage of the reference in use (the
+anchor) are exported. The cut uses only quantities of the previous tick and
+the references, which are current from the apex, so it runs from the apex,
+in the idle time before the sample, and adds nothing to the latency. All
+arithmetic runs on the unit's own engine (doc/engine.rst) through two fixed
+tables: a frame table of 171 steps started at F and a cut table of 161
+steps started at the apex, with a shift-subtract root and divide helper for
+the admittance, the magnitudes and the quotients of the cut. A little side
+logic beside the engine latches ``run`` and the reference source, keeps
+``k_ff`` of the last tick, rounds omega and negates sine for the B operand,
+selects the table, the current references and the preset gains, forms the
+integrator conditions, the limit pairs and the lag gain, starts the helper,
+and keeps the flags of the cut and the valid bits of the exports.
 
 Ports
 -----
@@ -46,6 +51,11 @@ Ports
      - in
      - logic
      - Frame strobe F. Must not be asserted while the engine is busy.
+   * - ``i_apex``
+     - in
+     - logic
+     - Carrier apex, one clock. Starts the cut. Must not be asserted while
+       the engine is busy, and F must follow it by at least 165 clocks.
    * - ``i_frame``
      - in
      - ``frame_t``
@@ -59,7 +69,7 @@ Ports
    * - ``i_coef``
      - in
      - ``cc_coef_t``
-     - Active bank (doc/regs_cc.rst). Must hold from F to ``o_done``.
+     - Active bank (doc/regs_cc.rst). Must hold from the apex to ``o_done``.
    * - ``i_sync_exp``
      - in
      - ``sync_exp_t``
@@ -71,30 +81,35 @@ Ports
      - ``mod_exp_t``
      - Reads ``dv_d_cur``, ``dv_q_cur``, ``backstop_cur`` and ``sat_cur``,
        the per-axis differences, the radial backstop and the compare
-       backstop of the previous tick.
+       backstop of the previous tick, and in the cut ``vn_share`` and
+       ``damp_share`` as imb_mod wrote them in the previous tick. The
+       assertion on VLIM' reads ``vlim_pos``.
    * - ``i_outer_exp``
      - in
      - ``outer_exp_t``
-     - Current references of imb_outer (current copy).
+     - Current references of imb_outer (current copy) and their
+       ``ref_tick``.
    * - ``i_host_ref``
      - in
      - logic
-     - ``OUTER_MODE.HOST_REF``. Sampled at F. 1 takes the references from
-       the bank instead of imb_outer.
+     - ``OUTER_MODE.HOST_REF``. Sampled at the apex. 1 takes the references
+       from the bank instead of imb_outer.
    * - ``i_vlim``, ``i_vlim_valid``
      - in
      - ``q_t``, logic
-     - Linear range VLIM of imb_mod for this frame, and its valid bit.
+     - Linear range VLIM of imb_mod, read by the cut at the apex, so it is
+       the VLIM of the previous tick, and its valid bit.
    * - ``i_imax``
      - in
      - ``q_t``
-     - ``IMAX`` of the active outer bank. Must hold from F to ``o_done``.
+     - ``IMAX`` of the active outer bank. Must hold from the apex to the end
+       of the cut.
    * - ``o_exp``
      - out
      - ``cc_exp_t``
      - Voltage references, negative-sequence bases, damping term, the dq
-       currents of both sequences and the cut of the positive references,
-       with valid bits.
+       currents of both sequences, the cut of the positive references with
+       its ``cut_tick``, and the anchor, with valid bits.
    * - ``o_norm[5:0]``
      - out
      - ``q_t``
@@ -102,17 +117,27 @@ Ports
    * - ``o_done``
      - out
      - logic
-     - One clock at F+180, after the last write-back.
+     - One clock at F+174, after the last write-back of the frame table.
+       The cut raises no ``o_done``.
 
 Timing
 ------
 
-Step k reads its operands in clock F+1+k and writes back in clock F+3+k, so
-its result is visible from clock F+4+k. The engine is busy from F+1 to F+179
-and ``o_done`` is asserted in F+180. The exports and their valid bits are
-listed below. A valid bit is cleared in the clock after F and set in the clock
-after the write-back of its step, so a consumer step j may read the value when
-j is at least the export step plus three.
+The engine runs the cut table from the apex and the frame table from F.
+Step k of the cut table reads its operands in clock A+1+k, with A the apex
+clock, and step k of the frame table in clock F+1+k. Each step writes back
+two clocks after its read, so its result is visible from the third clock
+after the read. The engine is busy from A+1 to A+173 and from F+1 to F+173,
+because it runs the length of the longer table from either start, and
+``o_done`` is asserted in F+174 only. F follows the apex by 6 R + 16 clocks,
+at least 208 at the smallest OSR of 32, so the cut has ended before every
+frame, and an elaboration check fails if the cut table grows past that.
+
+A valid bit of the frame exports is cleared in the clock after F and set in
+the clock after the write-back of its step, so a consumer step j may read
+the value when j is at least the export step plus three. The cut and the
+anchor are cleared in the clock after the apex and stay valid through the
+whole frame.
 
 .. list-table::
    :header-rows: 1
@@ -152,27 +177,36 @@ j is at least the export step plus three.
      - ``vref_n_valid``
      - 131 (``CC_STEP_EXPORT_VBASE_N``)
      - F+136
-   * - ``cut_d``, ``cut_q``, ``cut_d_act``, ``cut_q_act``, ``cut_ilim``
-     - r45, r46 and two side flags
+   * - ``cut_d``, ``cut_q``, ``cut_d_act``, ``cut_q_act``, ``cut_ilim``,
+       ``cut_tick``
+     - r45, r46, two side flags and ``ref_tick`` of ``i_outer_exp``
      - ``cut_valid``
-     - 150 (``CC_STEP_EXPORT_CUT``)
-     - F+154
+     - cut step 159 (``CC_CUT_STEP_EXPORT_CUT``)
+     - A+163
+   * - ``anchor_d``, ``anchor_q``
+     - r42, r43
+     - ``anchor_valid``
+     - cut step 160 (``CC_CUT_STEP_EXPORT_ANCHOR``)
+     - A+164
 
-imb_regs swaps the active bank at an apex. F follows the apex by 1.5 R
-modulator bits (6 R clocks) plus a few clocks, so the whole tick of imb_cc
-ends about 6 R + 190 clocks after the apex, well before the next apex at
-every OSR and T_HALF that the measurement allows. The bank, the outer
-references (moved at the apex) and ``OUTER_MODE`` are therefore constant
-within a tick.
+imb_regs swaps the active bank and imb_outer moves its references to the
+current copy at the apex, in the clock before the first read of the cut.
+The whole tick of imb_cc ends about 6 R + 190 clocks after the apex, well
+before the next apex at every OSR and T_HALF that the measurement allows.
+The bank, the outer references and ``OUTER_MODE`` are therefore constant
+from the cut to the end of the frame. ``cut_tick`` is the ``ref_tick`` of
+the current copy, which changes only at an apex, when ``cut_valid`` falls.
 
 The export values are the engine registers themselves, so they hold their
 last value between ticks and change only at their own write-back. Note that
 ``vref_pd`` is written at step 166, four steps before its valid bit,
-``vbase_nd`` at step 127 and ``cut_d`` at step 148, and that the dq currents
-are written twice in a tick, first before and then after the decoupling
-(steps 47, 50, 52 and 54, then 57, 64, 67 and 70). Only the second value is
-exported as valid. ``cut_d_act`` and ``cut_q_act`` follow r45 and r46 at
-once, so they are meaningful only while ``cut_valid`` is set.
+``vbase_nd`` at step 127, ``cut_d`` at cut step 157 and ``anchor_q`` at cut
+step 155, that r42 holds minus ``anchor_d`` from cut step 150 to cut step
+160, and that the dq currents are written twice in a tick, first before and
+then after the decoupling (steps 47, 50, 52 and 54, then 57, 64, 67 and 70).
+Only the second value is exported as valid. ``cut_d_act`` and ``cut_q_act``
+follow r45 and r46 at once, so they are meaningful only while
+``cut_valid`` is set.
 
 The bases share r12 and r13 with the grid current in alpha-beta, which
 steps 36 and 38 of the next tick write. You must therefore read
@@ -184,7 +218,8 @@ Cross-unit reads
 
 Every read of another unit's result is checked by an assertion on its valid
 bit in the read clock of the step. The assertions find the reading steps in
-``CC_TABLE`` by their ``A_EXT`` and ``B_EXT`` operands.
+``CC_TABLE`` and ``CC_CUT_TABLE`` by their ``A_EXT`` and ``B_EXT``
+operands.
 
 .. list-table::
    :header-rows: 1
@@ -202,19 +237,21 @@ bit in the read clock of the step. The assertions find the reading steps in
        tick)
      - 75, 76, 79, 80
      - ``v_ab_valid``
-   * - ``vp_d``, ``vp_q`` (preset, feedforward and the copy for the next
-       tick's cut, same tick)
-     - 103, 106, 143, 144, 165, 169
+   * - ``vp_d``, ``vp_q`` (preset and feedforward, same tick)
+     - 103, 106, 165, 169
      - ``vp_dq_valid``
+   * - ``vp_d``, ``vp_q`` (cut, previous tick)
+     - cut steps 7, 14, 29, 32
+     - ``vp_dq_valid``, once a tick has ended since reset
    * - ``vn_d``, ``vn_q`` (preset and feedforward, same tick)
      - 118, 120, 126, 130
      - ``vn_dq_valid``
-   * - ``vn_mag`` (filter of the cut, same tick)
-     - 171
-     - ``mag_valid``
-   * - ``i_vlim`` (cut, same tick)
-     - 24
-     - ``i_vlim_valid``
+   * - ``i_vlim`` (cut, previous tick)
+     - cut step 39, and the limit pair of cut step 36
+     - ``i_vlim_valid``, once a tick has ended since reset
+   * - ``vn_share``, ``damp_share`` (cut, previous tick)
+     - cut steps 37 and 45, and the limit pair of cut step 42
+     - none, imb_mod holds them from its write to the next one
    * - ``dv_d_cur``, ``dv_q_cur`` (tracking, previous tick)
      - 159, 162
      - ``limit_cur_valid``
@@ -222,19 +259,21 @@ bit in the read clock of the step. The assertions find the reading steps in
      - 122, 124, 159, 162
      - ``limit_cur_valid``
    * - ``id_p_ref``, ``iq_p_ref``, ``id_n_ref``, ``iq_n_ref`` of imb_outer
-     - 1, 2, 4, 5, 10, 11, 58, 60, 107, 109, 111, 113, 147, 149, only
-       while ``host_ref_r`` is 0
+     - cut steps 10 to 13, 17 to 20, 24, 25, 70, 72, 156, 158 and steps
+       107, 109, 111 and 113, only while ``host_ref_r`` is 0
      - ``ref_cur_valid``
 
 imb_sync exports the sequences in alpha-beta at its step 45
-(``SYNC_STEP_EXPORT_VAB``), v+dq at its step 49, v-dq at its step 53 and the
-magnitudes at its step 155. imb_mod writes VLIM at its step 13. Elaboration
-checks in imb_cc fail if a damping, preset, feedforward or cut step reads
-them fewer than three steps later.
+(``SYNC_STEP_EXPORT_VAB``), v+dq at its step 49 and v-dq at its step 53.
+imb_mod writes VLIM at its step 13. Elaboration checks in imb_cc fail if a
+damping, preset or feedforward step reads them fewer than three steps
+later. The cut reads them at the apex, long after the previous frame wrote
+them and before the next F clears their valid bits.
 
 The damping term is valid from F+108. imb_mod reads it at its steps 182, 265
 and 269, and its elaboration check (``CC_STEP_EXPORT_DAMP`` at least three
-steps before those) still holds.
+steps before those) still holds. imb_mod may read the anchor at any step of
+the frame.
 
 Engine inputs
 -------------
@@ -280,8 +319,8 @@ Engine inputs
      - 23
      - Result of the helper, zero-extended from 26 bits
    * - ``A_EXT``
-     - 24
-     - ``vn_mag``
+     - 24, 25
+     - ``vn_share`` and ``damp_share`` of ``i_mod_exp``
    * - ``B_EXT``
      - 0
      - ``i_frame.norm.mant`` (always below 2^17, so positive)
@@ -309,7 +348,7 @@ Engine inputs
        least -1.0)
    * - ``B_EXT``
      - 8, 9
-     - The negation of bits 17:0 of ``r_ss`` and of ``b_ss``, saturated to
+     - The negation of bits 17:0 of ``r_ss`` and of ``x_g``, saturated to
        2^17 - 1
    * - ``B_EXT``
      - 10
@@ -320,9 +359,12 @@ Engine inputs
      - ``B_EXT`` 10 minus 65536
    * - ``B_EXT``
      - 12
-     - One minus the lag gain in Q1.17 (131072 minus ``k_cut_lag`` shifted
-       left by 0, 1 or 2 bits, saturated to [-2^17, 2^17 - 1]) while
-       ``run_r`` and either ``volt_cut_r`` or ``lag_r`` are set, otherwise 0
+     - One minus the lag gain in Q1.17 (131072 minus ``k_cut_lag``,
+       saturated to 2^17 - 1) while ``run_r`` and either ``volt_cut_r`` or
+       ``lag_r`` are set, otherwise 0
+   * - ``B_EXT``
+     - 13
+     - The negation of bits 17:0 of ``r_g``, saturated to 2^17 - 1
    * - ``shift_ext``
      - 
      - ``i_frame.norm.shift``
@@ -335,6 +377,13 @@ Engine inputs
    * - limit pair 3
      - 
      - (0, 2^31 - 1), which keeps a result at 0 or above
+   * - limit pair 4
+     - 
+     - (-2^31, ``i_vlim``), which makes the link hold fall at once
+   * - limit pair 5
+     - 
+     - (``damp_share``, 2^31 - 1), which makes the damping filter rise at
+       once
    * - condition 0
      - 
      - ``run_r``
@@ -350,11 +399,23 @@ Engine inputs
    * - condition 4
      - 
      - ``run_r`` and not B and not (S and f5 = f7)
+   * - condition 5
+     - 
+     - ``k_ff_seen_r`` (a tick has ended since reset)
+   * - condition 6
+     - 
+     - ``k_ff_seen_r`` and not ``run_r`` (the gates were off in the last
+       tick)
+   * - condition 7
+     - 
+     - ``volt_cut_r`` or a lag product (r25 or r26) above 2^20 in
+       magnitude, that is 2^-7 pu
 
-Conditions 5 to 7 and limit pairs 0 and 4 to 15 are zero. S is ``sat_cur``
+Limit pairs 0 and 6 to 15 are zero. S is ``sat_cur``
 and B is ``backstop_cur``, each taken only when ``run_last_r`` is 1.
 
-The side logic keeps the following state. All of it resets to 0.
+The side logic keeps the following state. All of it resets to 0. In the
+cut, ``run_r`` is still the run state of the previous frame.
 
 .. list-table::
    :header-rows: 1
@@ -370,7 +431,10 @@ The side logic keeps the following state. All of it resets to 0.
      - at F
    * - ``host_ref_r``
      - ``i_host_ref``
-     - at F
+     - at the apex
+   * - ``cut_run_r``
+     - The engine runs the cut table
+     - set at the apex, cleared at F
    * - ``k_ff_last_r``
      - Bits 17:0 of bank word 15 (``k_ff``) of the tick that just ended
      - in the clock of ``o_done``
@@ -379,16 +443,19 @@ The side logic keeps the following state. All of it resets to 0.
      - in the clock of ``o_done``
    * - ``volt_cut_r``
      - The quotient of the voltage limit is below 1.0 (the voltage cut acts)
-     - in the read clock of step 58, cleared at F
+     - in the read clock of cut step 71, cleared at the apex
    * - ``lag_r``
-     - ``volt_cut_r`` or a lag product above 2^-7 pu, for the next tick
-     - in the read clock of step 86
+     - Condition 7, for the next cut
+     - in the read clock of cut step 84
    * - ``cut_ilim_r``
      - ``volt_cut_r`` and the quotient of the current limit below 1.0
-     - in the read clock of step 145, cleared at F
+     - in the read clock of cut step 144, cleared at the apex
    * - ``cut_valid_r``
      - Valid bit of the cut
-     - set in the clock after step 150 writes, cleared at F
+     - set in the clock after cut step 159 writes, cleared at the apex
+   * - ``anchor_valid_r``
+     - Valid bit of the anchor
+     - set in the clock after cut step 160 writes, cleared at the apex
    * - helper
      - Root and divide state of ``u_help`` (``imb_outer_divsqrt``)
      - at the helper steps
@@ -510,107 +577,152 @@ Feasible reference
 ~~~~~~~~~~~~~~~~~~
 
 The positive-sequence references are made feasible before the PI, so that
-the vector limit of imb_mod acts only in transients. The cut works on slow
-quantities and on the references of this tick, and it runs from F beside
-imb_sync, so it adds nothing to the latency. In real numbers, with i* the
-positive references in use, i-* the negative ones, v+ the v+dq of the
-previous tick and Z = ``r_ss`` + j ``x_dec``:
+the vector limit of imb_mod acts only in transients. The rule is formed on
+the source voltage behind a programmable grid impedance, not on the filter
+voltage, because a rule on the filter voltage feeds back on itself in a
+weak grid: the cut current moves v+dq by the grid impedance times its
+change. The cut runs from the apex on quantities of the previous tick and
+on the references of this tick. In real numbers, with i* the positive
+references in use, i-* the negative ones, v+ and f+ the v+dq and the
+filtered positive-sequence grid current (the DDSRF state fd+, fq+) of the
+previous tick, Z_g = ``r_g`` + j ``x_g`` and Z = Z_f + Z_g with Z_f =
+``r_ss`` + j ``x_dec``:
 
-#. ``VLIM' = max(0, VLIM - vn_f - v_damp - v_margin)``, with VLIM the linear
-   range that imb_mod forms from the link of this frame and ``vn_f`` the
-   filtered ``|v-dq|``.
-#. ``v* = v+ + Z i*``, so ``v*d = v+d + r_ss id* - x_dec iq*`` and
-   ``v*q = v+q + r_ss iq* + x_dec id*``.
-#. The target is ``t = s i* + (s - 1) Y v+`` with ``s = min(1, VLIM' /
-   |v*|)`` and the programmable admittance Y = ``g_ss`` + j ``b_ss`` = 1 / Z.
-   This is ``(s v* - v+) / Z``, the current of the voltage scaled radially
-   onto VLIM', and it equals i* exactly when ``|v*|`` is at most VLIM'.
+#. The link hold follows VLIM, the linear range that imb_mod formed in the
+   previous tick. While the gates were on in the previous tick it is
+   ``h = min(VLIM, h + vlim_rise)``, so it falls at once and rises by
+   ``vlim_rise`` per tick. After a tick with the gates off it is
+   ``h = VLIM``.
+#. The damping filter follows the damping share ``s_d`` that imb_mod took
+   in the previous tick. It is ``d = max(s_d, d + k_damp_fall (s_d - d))``
+   while the gates were on, so it rises at once and falls slowly, and 0
+   after a tick with the gates off.
+#. ``VLIM' = max(0, h - s_n - d - v_margin)``, with ``s_n`` the
+   negative-sequence share that imb_mod took in the previous tick, used
+   unfiltered.
+#. ``v_s = v+ - Z_g f+``, the source voltage.
+#. ``v* = v_s + Z i*``, the steady-state converter voltage of the
+   references.
+#. The target is ``t = s i* + (s - 1) Y v_s`` with ``s = min(1, VLIM' /
+   |v*|)`` and Y = 1 / Z. This is ``(s v* - v_s) / Z``, the current of the
+   voltage scaled radially onto VLIM', and it equals i* exactly when
+   ``|v*|`` is at most VLIM'.
 #. The lag moves the reference in use, u, towards the target. When the
-   gates are enabled (run high) and the voltage cut acts (s below 1) or the
-   lag of the last tick was set,
-   ``i_f = u + g (t - u)``, with g = ``k_cut_lag`` when the step needs more
-   voltage (``(t - u) x v*`` above zero), ``4 k_cut_lag`` when the cut
-   deepens and ``2 k_cut_lag`` on the return after the cut (s equal to 1).
-   The lag stays set while the cut acts or while ``t - i_f`` exceeds 2^-7 pu
-   on either axis. Otherwise ``i_f = t``, which is also the case in every
-   tick with the gates off.
+   gates were on in the previous tick and the voltage cut acts (s below 1)
+   or the lag of the last cut was set, ``i_f = u + k_cut_lag (t - u)``.
+   The lag stays set while the cut acts or while ``t - i_f`` exceeds 2^-7
+   pu on either axis. A cut in which the voltage cut does not act and
+   ``t - i_f`` is within 2^-7 pu on both axes ends the return with
+   ``i_f = t`` at once. Otherwise ``i_f = t``, which is also the case in
+   every cut after a tick with the gates off.
 #. ``I_lim = max(0, IMAX - |i-*| + 2^-13)``, with ``IMAX`` the word of the
    active outer bank, also under host references, and a rounding allowance
    of 2^-13 pu (below).
 #. ``k = min(1, I_lim / |i_f|)``, and the reference in use becomes
-   ``u = k i_f``. The positive errors are formed from it, and it is kept for
-   the lag of the next tick.
-#. ``cut_d = ud - id*`` and ``cut_q = uq - iq*`` are exported.
-#. ``vn_f = vn_f + k_vn_lpf (|v-dq| - vn_f)`` with ``|v-dq|`` of this tick, at
-   the end of the tick, so the next tick uses it.
+   ``u = k i_f``. The positive errors of the frame are formed from it, and
+   it is kept for the lag of the next cut.
+#. ``cut_d = ud - id*`` and ``cut_q = uq - iq*`` are exported, and so is
+   the anchor ``v_a = v_s + Z u``, the steady-state converter voltage of the
+   reference in use, for the vector limit of imb_mod.
 
-The lag is there because v+dq comes through the DSOGI and lags the
-capacitor voltage by tens of ticks, while that voltage moves with the
-current through the grid impedance, so a target taken at once overshoots
-the current of the rule and brings the vector limit of imb_mod back.
+With Z_g equal to the grid impedance, v_s does not move with the cut
+current and the rule needs no relaxation. With Z_g at its reset value of 0
+the rule is the filter-voltage form, and the lag makes it converge. The lag
+also covers the DSOGI delay of v+dq, which lags the capacitor voltage by
+tens of ticks.
+
+The admittance is formed in the cut from ``r_ss``, ``x_dec``, ``r_g`` and
+``x_g``, so a commit that changes Z_g alone gives the right admittance in
+the first cut after the swap. Cut steps 0 to 6 form ``|Z|^2`` from the
+sums R = ``r_ss + r_g`` and X = ``x_dec + x_g``, and the helper divides
+2^-8 pu^2 by it. The quotient q (65536 is 1.0) is 2^-8 / ``|Z|^2`` and is
+kept at cut step 26. ``Y v_s`` is then ``conj(Z) v_s q 2^8``. The quotient
+saturates at 1.0 where ``|Z|`` is below 1/16 pu, so Z must be at least 1/16
+pu in magnitude, and R and X must each lie in [-8, 8) pu. Over that range
+the quotient keeps a relative resolution of ``2^-8 / (|Z|^2 q)``, which is
+7.7e-5 with the reset bank and 8.6e-4 at ``|Z|`` of 0.47 pu (SCR 3).
 
 Both limits act only when they are exceeded strictly. The current bound
 applies whether or not the voltage cut acted, so a host reference above
-``IMAX - |I-|`` is cut as well. ``cut_ilim`` is set only in a tick in which
-both limits acted. The two limits then leave no common point on the line of
-the radial cut, the current limit wins, and the vector limit of imb_mod
-does the rest. ``cut_d_act`` and ``cut_q_act`` are set when the exported cut
-of their axis is not zero. Every step of the cut runs whatever the run
-state, so the filter follows the grid while the gates are off. The lag does
-not act while the gates are off, so the reference in use at the gate enable
-is the cut of the references of the tick before it. Otherwise a reference
-that was in use while the stage was stopped (for example an import that the
-DC-link loop of imb_outer asked for) would still be followed for tens of
-ticks after the enable, and the start would draw that current.
+``IMAX - |I-|`` is cut as well. ``cut_ilim`` is set only in a cut in which
+both limits acted. The two limits then leave no common point on the line
+of the radial cut, the current limit wins, and the vector limit of imb_mod
+does the rest. ``cut_d_act`` and ``cut_q_act`` are set when the exported
+cut of their axis is not zero. Every step of the cut runs whatever the run
+state, so the hold and the filter follow the link while the gates are off.
+The lag does not act after a tick with the gates off, so the reference in
+use at the gate enable is the cut of the references of that tick. Otherwise
+a reference that was in use while the stage was stopped (for example an
+import that the DC-link loop of imb_outer asked for) would still be
+followed for tens of ticks after the enable, and the start would draw that
+current.
 
-The magnitudes and the two quotients come from a shift-subtract root and
-divide helper (an instance of ``imb_outer_divsqrt``) that the side logic
-starts at fixed steps. A root takes 26 clocks and gives
-``floor(sqrt(R * 2^20))``, and a divide takes 16 clocks and gives
-``floor(N * 65536 / D)``, or exactly 65536 when N is at least D. Each
-operation starts in the read clock of its step, with its operand read from
-the register file in that clock, and its result is held from the clock
-after it ends until the next operation starts. A divide takes its
-denominator from the result of the root before it.
+The link hold resets to 2^31 - 1 and is first written in the cut after the
+first frame since reset, so that cut takes VLIM at once, whatever the run
+state. The other states of the cut reset to 0.
+
+VLIM' must not exceed VLIM+, the range that imb_mod leaves to the positive
+sequence in the tick of the cut, or the voltage of the rule is out of reach.
+The assertion ``a_vlim_cut_reachable`` checks this at the apex that ends
+the tick. It allows VLIM' of the cut to exceed ``vlim_pos`` by the rise of
+``vn_share`` and of ``damp_share`` from the tick before the cut to the
+tick of the cut, and by the fall from the link hold of the cut to the VLIM
+of the tick of the cut, each counted only where positive. No other excess
+is allowed. With ``v_margin`` at 0 or above, the rule above gives this by
+construction.
+
+The magnitudes, the admittance and the two quotients come from a
+shift-subtract root and divide helper (an instance of
+``imb_outer_divsqrt``) that the side logic starts at fixed cut steps. A
+root takes 26 clocks and gives ``floor(sqrt(R * 2^20))``, and a divide
+takes 16 clocks and gives ``floor(N * 65536 / D)``, or exactly 65536 when N
+is at least D. Each operation starts in the read clock of its step, with
+its operand read from the register file in that clock, and its result is
+held from the clock after it ends until the next operation starts. A
+divide takes its denominator from the result of the root before it, except
+the admittance divide, which takes it from r8.
 
 .. _cc-helper:
 
 ==========  =========  ======================================  ==========================================
 Start step  Operation  Operand                                 Result read at
 ==========  =========  ======================================  ==========================================
-12          root       R = r25, square of v*                   the divide at step 39
-39          divide     N = r25, VLIM'                          steps 58 to 61 as ``ext 10`` and ``ext 11``
-61          root       R = r26, square of the I- reference     step 93, into ``IMAX - |I-|``
-99          root       R = r25, square of i_f                  the divide at step 126
-126         divide     N = r26, ``IMAX - |I-|``                steps 145 and 146 as ``ext 10``
+9           divide     D = r8, N = 2^18                        cut step 26 as ``ext 10``
+26          root       R = r11, square of v*                   the divide at cut step 53
+53          divide     N = r11, VLIM'                          cut steps 70 to 73 as ``ext 10`` and ``ext 11``
+73          root       R = r16, square of the I- reference     cut step 100, into ``IMAX - |I-|``
+100         root       R = r11, square of i_f                  the divide at cut step 127
+127         divide     N = r6, ``IMAX - |I-|``                 cut steps 144 and 145 as ``ext 10``
 ==========  =========  ======================================  ==========================================
 
-The squares are formed on the engine with the ``B_REG`` operand, so each
-factor is rounded to 13 fractional bits before the product. The quotient has
-16 fractional bits, so ``(s - 1) Y v+`` carries an error of up to
-``|i* + Y v+|`` times about 10^-4, about 7e-4 pu with the reset bank, and
-``k`` an error of up to ``|i_f|`` times 2^-16. A cut that does not act leaves
-both quotients at 65536 and the lag gain operand at 0, and the steps then
-copy the references exactly.
+The start steps are steps of the cut table. r8 holds ``|Z|^2`` times
+2^26, so N = 2^18 is 2^-8 pu^2 in the same scale. The squares are formed on
+the engine with the ``B_REG`` operand, so each factor is rounded to 13
+fractional bits before the product. The quotient has 16 fractional bits,
+so ``(s - 1) Y v_s`` carries an error of up to ``|i* + Y v_s|`` times about
+10^-4, and ``k`` an error of up to ``|i_f|`` times 2^-16. A cut that does
+not act leaves the voltage quotient at 65536 and the lag gain operand at 0,
+and the steps then copy the references exactly.
 
-The side logic takes the voltage flag from the quotient in the read clock of
-step 58, chooses the lag gain from that flag, the lag flag of the last tick
-and the sign of the cross product (r25, step 78) for steps 81 and 82, sets
-the lag flag in the read clock of step 86 from the two lag products (r19 and
-r20), and takes ``cut_ilim`` from the voltage flag and the second quotient
-in the read clock of step 145. The voltage flag and ``cut_ilim`` are cleared
-at F, and the lag flag is kept for the next tick and reset to 0.
-``cut_d`` and ``cut_q`` are r45 and r46, written at steps 148 and 150, and
-``cut_valid`` is set in the clock after step 150 writes, F+154. The
-reference in use is kept in r47 and r48 at steps 151 and 152.
+The side logic takes the voltage flag from the quotient in the read clock
+of cut step 71, sets the lag flag in the read clock of cut step 84 from
+condition 7, and takes ``cut_ilim`` from the voltage flag and the second
+quotient in the read clock of cut step 144. Cut steps 82 and 84 write the
+lagged reference only under condition 7, so the return ends with the
+target itself. The voltage flag and ``cut_ilim`` are cleared at the apex,
+and the lag flag is kept for the next cut and reset to 0. ``cut_d`` and
+``cut_q`` are r45 and r46, written at cut steps 157 and 159, and
+``cut_valid`` is set in the clock after cut step 159 writes, A+163. The
+reference in use is kept in r47 and r48 at cut steps 144 and 145, and the
+anchor in r42 and r43, valid from A+164.
 
 Anti-windup
 ~~~~~~~~~~~
 
 imb_mod takes the damping term and the negative-sequence vector from its
-linear range first and limits the positive-sequence vector to the rest, with
-priority for the d axis. A radial limit of the total vector stays as a
-backstop. For the tick after, it reports the applied minus the requested
+linear range first and limits the positive-sequence vector to the rest,
+towards the anchor that the cut exports. A radial limit of the total vector
+stays as a backstop. For the tick after, it reports the applied minus the requested
 positive-frame voltage on each axis (``dv_d_cur``, ``dv_q_cur``, Q12.20, 0
 when nothing was cut), whether the radial backstop acted (``backstop_cur``)
 and whether a compare value saturated at the carrier (``sat_cur``). Only
@@ -619,7 +731,7 @@ voltage and is not reported.
 
 Each positive-frame integrator adds ``k_track`` times the difference of its
 own axis, so under the limit the request is drawn back towards the voltage
-that was applied, axis by axis, and the d priority of imb_mod is kept. The
+that was applied, axis by axis, and the point that imb_mod chose is kept. The
 negative-frame integrators get no tracking term. The positive-sequence limit
 leaves the negative vector as requested, so they keep integrating while the
 positive frame is at its limit, and they hold only in a tick after the
@@ -705,8 +817,9 @@ Reference source
 
 The references come from the current copy of imb_outer while
 ``OUTER_MODE.HOST_REF`` is 0, its reset value. Setting it to 1 selects bank
-words 19, 20, 23 and 24 for commissioning. The choice is sampled at F, so a
-change takes effect in the next tick and never within one.
+words 19, 20, 23 and 24 for commissioning. The choice is sampled at the
+apex, so a change takes effect in the next tick and never within one, and
+the cut and both controllers of a tick use the same references.
 
 Gate enable
 ~~~~~~~~~~~
@@ -736,8 +849,8 @@ apex by 1.5 R modulator bits and a few clocks, so the first tick after a
 swap is the one whose F follows that apex. It is also the first tick that
 computes with the new bank. ``k_ff_last_r`` is loaded with ``k_ff`` in the
 clock of ``o_done`` and therefore still holds the gain of the tick before.
-In the first tick after a swap that changed ``k_ff``, steps 64 to 67 and 96
-to 99 move every integrator by ``(k_ff_last - k_ff) * v`` before it
+In the first tick after a swap that changed ``k_ff``, steps 102 to 106 and 117
+to 120 move every integrator by ``(k_ff_last - k_ff) * v`` before it
 integrates. The request of the tick is then the request with the old gain,
 up to the rounding of the two products (one LSB each), and the applied
 voltage does not step. From the next tick on, the move is 0.
@@ -768,7 +881,7 @@ Arithmetic
 ----------
 
 The engine rounds each product half up at its own shift and saturates the
-sum as doc/engine.rst describes. The schedule below is the complete
+sum as doc/engine.rst describes. The two schedules below are the complete
 definition of the unit's arithmetic. Operand columns use ``rN`` for register
 N, ``ext N`` for an ``A_EXT`` or ``B_EXT`` input, ``bank N`` for bank word N
 (all 32 bits as A, bits 17:0 as B), ``reg rN`` for the ``B_REG`` operand of
@@ -786,39 +899,19 @@ shift 5, which gives twice the product in Q2.30, and step 45 adds
 high and 0 while it is low, so steps 102, 103, 105, 106 and 117 to 120
 either preset or move the integrators with no predicate. Steps 127 and 131 write
 the negative bases in the middle of an accumulation, which the next step
-continues from the unclamped sum.
-
-The cut keeps some values pre-scaled by 2^7 (Q5.27) so that ``B_REG``, which
-takes bits 31:14 of a register, reads them with 13 fractional bits: the
-copies of the negative references (steps 10 and 11), v* q and minus v* d
-(steps 2 and 5), the target t (steps 59 and 61), the step of the lag (steps
-72 and 74) and i_f (steps 84 and 86). Their squares and the cross product
-are formed at shift 20, and steps 145 and 146 scale i_f back to Q12.20 at
-shift 23, so from step 145 r23 and r24 hold the reference in use in Q12.20.
-The format covers [-16, 16) pu. v* d is kept negated, which leaves its
-square unchanged and turns the cross product into a sum. Steps 92 to 94
-form ``IMAX - |I-|`` plus a rounding
-allowance of 2^-13 pu (``one`` times 128 at shift 20), so that a reference
-that imb_outer has already bounded by ``IMAX - |I-|`` is not cut by the
-rounding of the two roots. Rows marked ``nop`` are bubbles.
+continues from the unclamped sum. The frame table keeps the step numbers
+that its exports had before the cut moved to the apex, so the rows that the
+cut left are bubbles.
 
 .. _cc-schedule:
 
 =======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
 Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Result
 =======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
-0        start  r43      imm 65536   9      -     -      -          -        -
-1        add    ext 12   bank 29     7      -     -      -          -        -
-2        add    ext 11   bank 14     7      r50   -      -          -        v* q
-3        start  r42      imm -65536  9      -     -      -          -        -
-4        add    ext 11   ext 8       7      -     -      -          -        -
-5        add    ext 12   bank 14     7      r49   -      -          -        minus v* d
+0-5      nop    -        -           -      -     -      -          -        -
 6        start  ext 0    ext 0       frame  r0    -      -          -        iga normalised
 7        add    bank 0   imm -65536  16     r6    -      -          -        iga minus offset
-8        start  r50      reg r50     20     -     -      -          -        -
-9        add    r49      reg r49     20     r25   -      -          -        square of v*
-10       start  ext 13   imm 65536   9      r19   -      -          -        id- reference
-11       start  ext 14   imm 65536   9      r20   -      -          -        iq- reference
+8-11     nop    -        -           -      -     -      -          -        -
 12       start  ext 1    ext 0       frame  r1    -      -          -        igb normalised
 13       add    bank 2   imm -65536  16     r7    -      -          -        igb minus offset
 14       start  ext 2    ext 0       frame  r2    -      -          -        igc normalised
@@ -829,12 +922,7 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 19       add    bank 8   imm -65536  16     r10   -      -          -        icb minus offset
 20       start  ext 5    ext 0       frame  r5    -      -          -        icc normalised
 21       add    bank 10  imm -65536  16     r11   -      -          -        icc minus offset
-22       start  r19      reg r19     20     -     -      -          -        -
-23       add    r20      reg r20     20     r26   -      -          -        square of I- reference
-24       start  ext 21   imm 65536   16     -     -      -          -        -
-25       add    r44      imm -65536  16     -     -      -          -        -
-26       add    bank 33  imm -65536  16     -     -      -          -        -
-27       add    bank 32  imm -65536  16     r25   3      -          -        VLIM'
+22-27    nop    -        -           -      -     -      -          -        -
 28       start  r6       bank 1      14     r6    -      -          -        iga calibrated
 29       start  r7       bank 3      14     r7    -      -          -        igb calibrated
 30       start  r8       bank 5      14     r8    -      -          -        igc calibrated
@@ -846,10 +934,7 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 36       add    r8       imm -43691  17     r12   -      -          -        ig alpha
 37       start  r7       imm 75674   17     -     -      -          -        -
 38       add    r8       imm -75674  17     r13   -      -          -        ig beta
-39       start  r42      bank 30     12     -     -      -          -        -
-40       add    r43      ext 9       12     r23   -      -          -        Y v+ d
-41       start  r43      bank 30     12     -     -      -          -        -
-42       add    r42      bank 31     12     r24   -      -          -        Y v+ q
+39-42    nop    -        -           -      -     -      -          -        -
 43       start  ext 10   ext 1       5      r16   -      -          -        sin 2 theta
 44       start  ext 10   ext 2       5      -     -      -          -        -
 45       add    one      imm -65536  6      r34   -      -          -        minus cos 2 theta
@@ -865,10 +950,7 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 55       start  r17      imm 65536   16     -     -      -          -        -
 56       add    r39      reg r34     16     -     -      -          -        -
 57       add    r40      reg r20     16     r17   -      -          -        id+
-58       start  ext 11   ext 10      9      -     -      -          -        -
-59       add    r23      ext 11      9      r23   -      -          -        target id+
-60       start  ext 12   ext 10      9      -     -      -          -        -
-61       add    r24      ext 11      9      r24   -      -          -        target iq+
+58-61    nop    -        -           -      -     -      -          -        -
 62       start  r18      imm 65536   16     -     -      -          -        -
 63       add    r39      reg r16     16     -     -      -          -        -
 64       add    r40      reg r34     16     r18   -      -          -        iq+
@@ -878,32 +960,19 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 68       start  r36      imm 65536   16     -     -      -          -        -
 69       add    r37      reg r20     16     -     -      -          -        -
 70       add    r38      reg r34     16     r36   -      -          -        iq-
-71       start  r23      imm 65536   16     -     -      -          -        -
-72       add    r47      imm -65536  9      r19   -      -          -        step d
-73       start  r24      imm 65536   16     -     -      -          -        -
-74       add    r48      imm -65536  9      r20   -      -          -        step q
+71-74    nop    -        -           -      -     -      -          -        -
 75       start  ext 18   ext 4       14     -     -      -          -        -
 76       add    ext 20   ext 3       14     r14   -      -          -        omega (v-beta - v+beta)
-77       start  r19      reg r50     20     -     -      -          -        -
-78       add    r20      reg r49     20     r25   -      -          -        step cross v*
+77-78    nop    -        -           -      -     -      -          -        -
 79       start  ext 17   ext 3       14     -     -      -          -        -
 80       add    ext 19   ext 4       14     r15   -      -          -        omega (v+alpha - v-alpha)
-81       start  r19      ext 12      17     r19   -      -          -        lag d
-82       start  r20      ext 12      17     r20   -      -          -        lag q
-83       start  r23      imm 65536   16     -     -      -          -        -
-84       add    r19      imm -65536  16     r23   -      -          -        feasible id+
-85       start  r24      imm 65536   16     -     -      -          -        -
-86       add    r20      imm -65536  16     r24   -      -          -        feasible iq+
+81-86    nop    -        -           -      -     -      -          -        -
 87       start  r12      imm 65536   16     -     -      -          -        -
 88       add    r9       imm -87381  17     -     -      -          -        -
 89       add    r10      imm 43691   17     -     -      -          -        -
 90       add    r11      imm 43691   17     -     -      -          -        -
 91       add    r14      bank 28     18     r19   -      -          -        sum for damping, alpha
-92       start  ext 22   imm 65536   16     -     -      -          -        -
-93       add    ext 23   imm -65536  16     -     -      -          -        -
-94       add    one      imm 128     20     r26   3      -          -        current limit
-95       start  r23      reg r23     20     -     -      -          -        -
-96       add    r24      reg r24     20     r25   -      -          -        square of feasible current
+92-96    nop    -        -           -      -     -      -          -        -
 97       start  r13      imm 65536   16     -     -      -          -        -
 98       add    r10      imm -75674  17     -     -      -          -        -
 99       add    r11      imm 75674   17     -     -      -          -        -
@@ -950,19 +1019,10 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 140      add    r36      bank 25     17     r40   -      -          -        filtered iq-
 141      start  r17      ext 3       14     r25   -      -          -        omega id+
 142      start  r18      ext 4       14     r26   -      -          -        minus omega iq+
-143      start  ext 6    imm 65536   16     r42   -      -          -        v+ d of this tick
-144      start  ext 7    imm 65536   16     r43   -      -          -        v+ q of this tick
-145      start  r23      ext 10      23     r23   -      -          -        bounded id+
-146      start  r24      ext 10      23     r24   -      -          -        bounded iq+
-147      start  ext 11   imm -65536  16     -     -      -          -        -
-148      add    r23      imm 65536   16     r45   -      -          -        cut d
-149      start  ext 12   imm -65536  16     -     -      -          -        -
-150      add    r24      imm 65536   16     r46   -      -          -        cut q
-151      start  r23      imm 65536   16     r47   -      -          -        id+ reference in use
-152      start  r24      imm 65536   16     r48   -      -          -        iq+ reference in use
-153      start  r23      imm 65536   16     -     -      -          -        -
+143-152  nop    -        -           -      -     -      -          -        -
+153      start  r47      imm 65536   16     -     -      -          -        -
 154      add    r17      imm -65536  16     r23   -      -          sign f0  ed+
-155      start  r24      imm 65536   16     -     -      -          -        -
+155      start  r48      imm 65536   16     -     -      -          -        -
 156      add    r18      imm -65536  16     r24   -      -          sign f1  eq+
 157      start  r28      imm 65536   16     -     -      -          -        -
 158      add    r23      bank 13     18     -     -      -          -        -
@@ -978,17 +1038,135 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 168      add    r29      imm 65536   16     -     -      -          -        -
 169      add    ext 7    bank 15     14     -     -      -          -        -
 170      add    r25      bank 14     14     r31   2      -          sign f3  vref q+
-171      start  ext 24   imm 65536   16     -     -      -          -        -
-172      add    r44      imm -65536  16     r25   -      -          -        |v-dq| minus its filter
-173      nop    -        -           -      -     -      -          -        -
-174      nop    -        -           -      -     -      -          -        -
-175      start  r44      imm 65536   16     -     -      -          -        -
-176      add    r25      bank 34     17     r44   -      -          -        filtered |v-dq|
 =======  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
 
 
-The table is the constant ``CC_TABLE`` in rtl/pkg/imb_sched_cc.svh, and the
-cc test compares the two row by row.
+The cut keeps some values pre-scaled by 2^7 (Q5.27) so that ``B_REG``,
+which takes bits 31:14 of a register, reads them with 13 fractional bits:
+minus v* d and v* q (cut steps 13 and 20), the copies of the negative
+references (cut steps 24 and 25), ``w = conj(Z) v_s`` (cut steps 51 and 55),
+the target t (cut steps 71 and 73), the step of the lag (cut steps 75 and
+77) and i_f (cut steps 82 and 84). Their squares are formed at shift 20,
+and cut steps 144 and 145 scale i_f back to Q12.20 at shift 23, so r47 and
+r48 hold the reference in use in Q12.20. The format covers [-16, 16) pu.
+Cut steps 0 to 3 form R and X times 2^14 in the integer, so that ``B_REG``
+reads the Q3.14 sums exactly, and cut step 26 keeps the quotient times
+2^14 for the same reason. Cut steps 99 to 101 form ``IMAX - |I-|`` plus a
+rounding allowance of 2^-13 pu (``one`` times 128 at shift 20), so that a
+reference that imb_outer has already bounded by ``IMAX - |I-|`` is not cut
+by the rounding of the two roots. Rows marked ``nop`` are bubbles, and
+every bubble from cut step 88 to 143 waits for the helper.
+
+.. _cc-cut-schedule:
+
+========  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
+Cut step  Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Result
+========  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
+0         start  one      bank 31     6      -     -      -          -        -
+1         add    one      bank 14     6      r6    -      -          -        X, times 2^8
+2         start  one      bank 29     6      -     -      -          -        -
+3         add    one      bank 30     6      r7    -      -          -        R, times 2^8
+4         start  r6       reg r6      16     -     -      -          -        -
+5         nop    -        -           -      -     -      -          -        -
+6         add    r7       reg r7      16     r8    -      -          -        abs(Z) squared, times 2^26
+7         start  ext 6    imm -65536  9      -     -      -          -        -
+8         add    r37      bank 30     7      -     -      -          -        -
+9         add    r38      ext 9       7      -     -      -          -        -
+10        add    ext 11   ext 8       7      -     -      -          -        -
+11        add    ext 11   ext 13      7      -     -      -          -        -
+12        add    ext 12   bank 14     7      -     -      -          -        -
+13        add    ext 12   bank 31     7      r9    -      -          -        minus v* d, x 2^7
+14        start  ext 7    imm 65536   9      -     -      -          -        -
+15        add    r38      ext 13      7      -     -      -          -        -
+16        add    r37      ext 9       7      -     -      -          -        -
+17        add    ext 12   bank 29     7      -     -      -          -        -
+18        add    ext 12   bank 30     7      -     -      -          -        -
+19        add    ext 11   bank 14     7      -     -      -          -        -
+20        add    ext 11   bank 31     7      r10   -      -          -        v* q, x 2^7
+21        start  r9       reg r9      20     -     -      -          -        -
+22        nop    -        -           -      -     -      -          -        -
+23        add    r10      reg r10     20     r11   -      -          -        square of v*
+24        start  ext 13   imm 65536   9      r14   -      -          -        id- reference, x 2^7
+25        start  ext 14   imm 65536   9      r15   -      -          -        iq- reference, x 2^7
+26        start  one      ext 10      6      r19   -      -          -        admittance scale q, x 2^14
+27        start  r14      reg r14     20     -     -      -          -        -
+28        add    r15      reg r15     20     r16   -      -          -        square of I- reference
+29        start  ext 6    imm -65536  16     -     -      -          -        -
+30        add    r37      bank 30     14     -     -      -          -        -
+31        add    r38      ext 9       14     r20   -      -          -        minus v_s d
+32        start  ext 7    imm 65536   16     -     -      -          -        -
+33        add    r38      ext 13      14     -     -      -          -        -
+34        add    r37      ext 9       14     r34   -      -          -        v_s q
+35        start  r44      imm 65536   16     -     -      -          -        -
+36        add    bank 34  imm 65536   16     r44   4      c5 = 1     -        link hold
+37        start  ext 25   imm 65536   16     -     -      -          -        -
+38        add    r49      imm -65536  16     r7    -      -          -        damping share minus its filter
+39        start  ext 21   imm 65536   16     r44   -      c6 = 1     -        link hold, gates off
+40        nop    -        -           -      -     -      -          -        -
+41        start  r49      imm 65536   16     -     -      -          -        -
+42        add    r7       bank 33     17     r49   5      -          -        damping filter
+43        start  one      imm 0       16     r49   -      c6 = 1     -        damping filter, gates off
+44        start  r44      imm 65536   16     -     -      -          -        -
+45        add    ext 24   imm -65536  16     -     -      -          -        -
+46        add    r49      imm -65536  16     -     -      -          -        -
+47        add    bank 32  imm -65536  16     r11   3      -          -        VLIM'
+48        start  r20      ext 8       7      -     -      -          -        -
+49        add    r20      ext 13      7      -     -      -          -        -
+50        add    r34      bank 14     7      -     -      -          -        -
+51        add    r34      bank 31     7      r6    -      -          -        w d, x 2^7
+52        start  r34      bank 29     7      -     -      -          -        -
+53        add    r34      bank 30     7      -     -      -          -        -
+54        add    r20      bank 14     7      -     -      -          -        -
+55        add    r20      bank 31     7      r7    -      -          -        w q, x 2^7
+56        start  r6       reg r19     15     r8    -      -          -        Y v_s d
+57        nop    -        -           -      -     -      -          -        -
+58        start  r7       reg r19     15     r14   -      -          -        Y v_s q
+59-69     nop    -        -           -      -     -      -          -        -
+70        start  ext 11   ext 10      9      -     -      -          -        -
+71        add    r8       ext 11      9      r23   -      -          -        target id+, x 2^7
+72        start  ext 12   ext 10      9      -     -      -          -        -
+73        add    r14      ext 11      9      r24   -      -          -        target iq+, x 2^7
+74        start  r23      imm 65536   16     -     -      -          -        -
+75        add    r47      imm -65536  9      r25   -      -          -        step d
+76        start  r24      imm 65536   16     -     -      -          -        -
+77        add    r48      imm -65536  9      r26   -      -          -        step q
+78        start  r25      ext 12      17     r25   -      -          -        lag d
+79        nop    -        -           -      -     -      -          -        -
+80        start  r26      ext 12      17     r26   -      -          -        lag q
+81        start  r23      imm 65536   16     -     -      -          -        -
+82        add    r25      imm -65536  16     r23   -      c7 = 1     -        feasible id+, x 2^7
+83        start  r24      imm 65536   16     -     -      -          -        -
+84        add    r26      imm -65536  16     r24   -      c7 = 1     -        feasible iq+, x 2^7
+85        start  r23      reg r23     20     -     -      -          -        -
+86        nop    -        -           -      -     -      -          -        -
+87        add    r24      reg r24     20     r11   -      -          -        square of feasible current
+88-98     nop    -        -           -      -     -      -          -        -
+99        start  ext 22   imm 65536   16     -     -      -          -        -
+100       add    ext 23   imm -65536  16     -     -      -          -        -
+101       add    one      imm 128     20     r6    3      -          -        current limit
+102-143   nop    -        -           -      -     -      -          -        -
+144       start  r23      ext 10      23     r47   -      -          -        id+ reference in use
+145       start  r24      ext 10      23     r48   -      -          -        iq+ reference in use
+146       start  r20      imm 65536   16     -     -      -          -        -
+147       add    r47      ext 8       14     -     -      -          -        -
+148       add    r47      ext 13      14     -     -      -          -        -
+149       add    r48      bank 14     14     -     -      -          -        -
+150       add    r48      bank 31     14     r42   -      -          -        minus anchor d
+151       start  r34      imm 65536   16     -     -      -          -        -
+152       add    r48      bank 29     14     -     -      -          -        -
+153       add    r48      bank 30     14     -     -      -          -        -
+154       add    r47      bank 14     14     -     -      -          -        -
+155       add    r47      bank 31     14     r43   -      -          -        anchor q
+156       start  ext 11   imm -65536  16     -     -      -          -        -
+157       add    r47      imm 65536   16     r45   -      -          -        cut d
+158       start  ext 12   imm -65536  16     -     -      -          -        -
+159       add    r48      imm 65536   16     r46   -      -          -        cut q
+160       start  r42      imm -65536  16     r42   -      -          -        anchor d
+========  =====  =======  ==========  =====  ====  =====  =========  =======  ===========================
+
+The tables are the constants ``CC_TABLE`` and ``CC_CUT_TABLE`` in
+rtl/pkg/imb_sched_cc.svh, and the cc test compares each with its table
+here row by row.
 
 Registers and flags
 -------------------
@@ -1007,34 +1185,38 @@ them.
    * - r6 to r11
      - The same channels minus offset, then calibrated in place (pu). From
        step 108: ed-, eq- in r9 and r10, from step 112: pd- and pq- in r6 and
-       r7, from step 115: omega fq- in r11
+       r7, from step 115: omega fq- in r11. In the cut: X and R (cut steps 1
+       and 3), ``|Z|^2`` (cut step 6), minus v* d and v* q (cut steps 13 and
+       20), the square of v* (cut step 23), the damping difference (r7, cut
+       step 38), VLIM' (r11, cut step 47), w (r6, r7, cut steps 51 and 55),
+       Y v_s d (r8, cut step 56), the square of i_f (r11, cut step 87) and
+       ``IMAX - |I-|`` (r6, cut step 101)
    * - r12, r13
      - Grid current alpha, beta. From steps 127 and 131: negative bases d-
        and q- (export)
    * - r14, r15
-     - ``omega * (vn_beta - vp_beta)`` and ``omega * (vp_alpha - vn_alpha)``
+     - ``omega * (vn_beta - vp_beta)`` and ``omega * (vp_alpha - vn_alpha)``.
+       In the cut: the copies of the negative references, x 2^7 (cut steps
+       24 and 25), then Y v_s q in r14 (cut step 58)
    * - r16
-     - sin 2 theta (Q2.30). From step 116: minus omega fd-
+     - sin 2 theta (Q2.30). From step 116: minus omega fd-. In the cut: the
+       square of the I- reference (cut step 28)
    * - r17, r18
      - id+, iq+ (decoupled from step 57)
    * - r19, r20
-     - Copies of the negative references, x 2^7 (steps 10 and 11), the
-       step of the lag (steps 72 and 74) and the lag products (steps 81 and
-       82). From steps 91 and 100: sums for the damping, alpha and beta.
-       From step 48 to step 68, r20 holds minus sin 2 theta (Q2.30)
+     - From steps 91 and 100: sums for the damping, alpha and beta. From
+       step 48 to step 68, r20 holds minus sin 2 theta (Q2.30). In the cut:
+       the admittance scale (r19, cut step 26) and minus v_s d (r20, cut
+       step 31)
    * - r21, r22
      - Damping term alpha, beta (export)
    * - r23, r24
-     - Y v+ d and q (steps 40 and 42). From steps 59 and 61: the target t,
-       x 2^7. From steps 84 and 86: i_f, x 2^7. From steps 145 and 146: the
-       reference in use. From steps 154 and 156: errors ed+, eq+
-   * - r25
-     - Square of v* (step 9), VLIM' (step 27), the cross product of the lag
-       step and v* (step 78), the square of i_f (step 96), omega id+ (step
-       141), and ``|v-dq|`` minus its filter (step 172)
-   * - r26
-     - Square of the I- reference (step 23), ``IMAX - |I-|`` (step 94). From
-       step 142: minus omega iq+
+     - Errors ed+, eq+ (steps 154 and 156). In the cut: the target t, x 2^7
+       (cut steps 71 and 73), then i_f, x 2^7 (cut steps 82 and 84)
+   * - r25, r26
+     - omega id+ and minus omega iq+ (steps 141 and 142). In the cut: the
+       step of the lag (cut steps 75 and 77), then the lag products (cut
+       steps 78 and 80)
    * - r27
      - Integrator xq-
    * - r28, r29
@@ -1044,7 +1226,7 @@ them.
    * - r32, r33
      - vref d-, q- (export)
    * - r34
-     - Minus cos 2 theta (Q2.30)
+     - Minus cos 2 theta (Q2.30). In the cut: v_s q (cut step 34)
    * - r35, r36
      - id-, iq- (decoupled from step 67)
    * - r37 to r40
@@ -1052,43 +1234,50 @@ them.
    * - r41
      - Integrator xd-
    * - r42, r43
-     - v+dq of the tick, kept for the cut of the next tick (steps 143 and
-       144)
+     - Anchor d and q (export, cut steps 160 and 155)
    * - r44
-     - Filtered ``|v-dq|`` (step 176)
+     - Link hold h (cut steps 36 and 39)
    * - r45, r46
-     - Cut d and q (export)
+     - Cut d and q (export, cut steps 157 and 159)
    * - r47, r48
-     - Reference in use, kept for the lag of the next tick (steps 151 and
-       152)
-   * - r49, r50
-     - Minus v* d and v* q, x 2^7 (steps 5 and 2)
+     - Reference in use u (cut steps 144 and 145), kept for the lag of the
+       next cut
+   * - r49
+     - Damping filter d (cut steps 42 and 43)
 
-The register file has 51 entries (``CC_N_REGS``). Every register resets to 0
-(``CC_REG_RESET``), so the first tick after reset cuts against a v+dq, a
-filtered ``|v-dq|`` and a reference in use of zero. The engine flags are the signs of ed+ (f0), eq+
-(f1), vref d+ (f2), vref q+ (f3), ed- (f4), eq- (f5), vref d- (f6) and vref q-
-(f7). Flags reset to 0 and keep their value between ticks, so in tick k the
+The register file has 50 entries (``CC_N_REGS``). Every register resets to
+0 except r44, the link hold, which resets to 2^31 - 1 (``CC_REG_RESET``).
+The frame table writes every cut scratch register before it reads it, and
+the cut writes none of the frame's exports, integrators or filters. The
+engine flags are the signs of ed+ (f0), eq+ (f1), vref d+ (f2), vref q+
+(f3), ed- (f4), eq- (f5), vref d- (f6) and vref q- (f7). The cut sets no
+flag. Flags reset to 0 and keep their value between ticks, so in tick k the
 compare-backstop rule compares the error of tick k with the output of tick
 k-1.
 
 Reset and the first tick
 ------------------------
 
-After reset every register, flag, valid bit and side-logic register is 0,
-so the exports read as zero and not valid until their steps run. The first
-tick after reset computes from zero integrators and filter states, takes the
-previous outputs as zero and positive, takes no modulator feedback because
-``run_last_r`` is 0, and moves no integrator for a gain change. With ``run``
-low it presets the integrators as in any stopped tick. An ``i_start`` in
-the first clock after the reset ends is accepted. A reset in the middle of a tick abandons it, and the engine and
+After reset every register other than the link hold, every flag, valid bit
+and side-logic register is 0, so the exports read as zero and not valid
+until their steps run. A cut before the first frame after reset cuts
+against a v+dq, a filtered current and a reference in use of zero and an
+open link hold, so it cuts only by the current limit. The first tick after
+reset computes from zero integrators and filter states, takes the previous
+outputs as zero and positive, takes no modulator feedback because
+``run_last_r`` is 0, and moves no integrator for a gain change. With
+``run`` low it presets the integrators as in any stopped tick. An
+``i_start`` or ``i_apex`` in the first clock after the reset ends is
+accepted. A reset in the middle of a tick abandons it, and the engine and
 the valid bits restart from their reset values.
 
 Verification
 ------------
 
 The cc test (``make test-cc``) runs imb_cc with its engine in a testbench
-that holds a floating-point model of the cut and of both controllers and, in
+that drives an apex, the cut, and the frame 208 clocks later (the shortest
+gap at OSR 32) in every tick. The testbench holds a floating-point model of
+the cut and of both controllers and, in
 the closed-loop cases, an inductive plant in alpha-beta with one tick of
 transport delay and a stand-in for the limit of imb_mod (negative sequence
 first, d priority on the positive vector, radial backstop, no charging
@@ -1096,27 +1285,28 @@ reserve and no damping term). The stand-in returns the per-axis differences
 and the backstop flag to the next tick. Every tick the testbench compares the
 currents before and after the decoupling, the filter states, the
 integrators, the outputs, the negative bases and the damping term with the
-model within 2e-4 pu and the cut within 1e-3 pu, checks the clock of each
-valid bit and of ``o_done``, and checks that the bases do not change after
-``vref_n_valid`` rises. The cases other than ``cut`` drive a VLIM and an
+model within 2e-4 pu and the cut and the anchor within 1e-3 pu, checks the
+clock of each valid bit and of ``o_done``, that the cut raises no
+``o_done``, that ``cut_tick`` follows ``ref_tick``, and that the bases do
+not change after ``vref_n_valid`` rises. Its stand-in for imb_mod also
+returns the shares and ``vlim_pos``, so ``a_vlim_cut_reachable`` runs in
+every tick. The cases other than ``cut`` drive a VLIM and an
 ``IMAX`` of 4 pu, so their cut is zero and their figures are those of the
-controller alone. The
-test script then checks this document against the compiled table and bank,
-checks that ``CC_N_REGS`` is one more than the highest register of the
-schedule, and replays every logged tick through the engine model of
-dv/model with its own implementation of the side logic above, helper and
-lag included, which must match the register file and flags bit for bit.
+controller alone. The test script then checks this document against both
+compiled tables, the bank and ``CC_REG_RESET``, checks that ``CC_N_REGS``
+is one more than the highest register of the schedules, and replays every
+logged cut and frame through the engine model of dv/model with its own
+implementation of the side logic above, helper and lag included, which must
+match the register file and flags bit for bit.
 
 The random control runs (``make test-ctrl_random``) check the cut of every
-tick against the law computed in floating point from the values the tick
-used, within 1e-3 pu, with the voltage cut in the form ``s i* + (s - 1) Y
-v+`` of the bank's own Y, because their random banks do not always hold
-Y = 1 / Z. They leave out ticks in which a vector of the cut reaches 15 pu
-or the lag step is parallel to v*, and they count the voltage cut, the
-current bound alone and ``cut_ilim`` on host and outer references. On the
-three runs the largest difference is 4.99e-4 pu over 4,347 compared ticks,
-with 150 ticks left out, and the cut, the current bound alone and
-``cut_ilim`` are reached in 3,084, 24 and 2,312 ticks.
+tick against the law computed in floating point from the values that the
+cut used, within 1e-3 pu. They leave out ticks in which a vector of the cut
+reaches 15 pu, ticks whose impedance is below 1/16 pu and ticks whose lag
+residual lies within 1e-3 pu of its threshold, and they count the voltage
+cut, the current bound alone and ``cut_ilim`` on host and outer references.
+Their figures with the cut at the apex are given in the verification
+summary of the project, not here.
 
 .. list-table::
    :header-rows: 1
@@ -1188,10 +1378,15 @@ with 150 ticks left out, and the cut, the current bound alone and
        ``IMAX``, three ticks each: a feasible reference leaves a cut of
        exactly zero, the cut is within 1e-3 pu of the law with the lag,
        computed in real numbers by the testbench, and the PI runs on the
-       reference in use. Every tick of every case also checks the cut, its
-       flags, ``cut_ilim`` away from the decisions and the clock of
-       ``cut_valid``. The case must see a tick without a cut, a voltage cut,
-       a current bound alone and ``cut_ilim``
+       reference in use. Then three stopped ticks (the link hold takes VLIM
+       at once), a commit of ``r_g`` and ``x_g`` alone in a running tick,
+       whose first cut must meet the law, rising shares of imb_mod, a fall
+       of the damping share (the filter must fall slowly) and a fall and
+       rise of VLIM (the hold must fall at once and rise at its slope).
+       Every tick of every case also checks the cut, the anchor, their flags,
+       ``cut_ilim`` away from the decisions and the clocks of ``cut_valid``
+       and ``anchor_valid``. The case must see a tick without a cut, a
+       voltage cut, a current bound alone and ``cut_ilim``
 
 .. list-table:: Results of ``make test-cc``
    :header-rows: 1
@@ -1199,7 +1394,7 @@ with 150 ticks left out, and the cut, the current bound alone and
    * - Figure
      - Result
    * - Ticks replayed bit for bit through the engine model (14 runs)
-     - 9,510 of 9,510
+     - 9,544 of 9,544
    * - Largest damping component for a capacitor current at the fundamental
        in both sequences, ``k_d`` 1.5 and 3.0
      - 8.6e-6 pu
@@ -1218,9 +1413,12 @@ with 150 ticks left out, and the cut, the current bound alone and
    * - Reactive step of -0.8 pu after 300 ticks at a limit of 1.005 pu,
        reset gains, once the limit is raised
      - settles at -0.803 pu, peak -0.821 pu (2.6 % over)
-   * - Largest difference of the cut from the law with the lag, ``cut``
-       case (bound 1e-3 pu)
-     - 1.56e-4 pu
+   * - Largest difference of the cut from the law with the lag, first part
+       of the ``cut`` case (bound 1e-3 pu)
+     - 1.50e-4 pu
+   * - Cut in the first tick after a commit of ``r_g`` 0.02 and ``x_g`` 0.3
+       pu alone, against the law
+     - (-0.08907, 0.50523) pu against (-0.08906, 0.50518) pu
 
 The closed-loop cases use an inductive plant without grid impedance, so
 they check the structure and the signs, not the figures of the

@@ -43,12 +43,12 @@ Word  Name            Format  Reset        Description
 27    ``k_track``     Q3.14   0x0000_0010  Anti-windup tracking gain per tick (1/1024)
 28    ``c_f``         Q0.18   0x0000_3333  Filter capacitance, pu (0.05)
 29    ``r_ss``        Q3.14   0x0000_0052  Series resistance R of the cut, pu (0.005)
-30    ``g_ss``        Q5.12   0x0000_0414  Real part of 1 / (R + j ``x_dec``), pu (0.2549)
-31    ``b_ss``        Q5.12   0x0003_8DDF  Imaginary part of 1 / (R + j ``x_dec``) (-7.1331)
+30    ``r_g``         Q3.14   0x0000_0000  Grid resistance R_g of the cut, pu
+31    ``x_g``         Q3.14   0x0000_0000  Grid reactance X_g of the cut, pu
 32    ``v_margin``    Q12.20  0x0000_3958  Margin m of the feasible limit, pu (0.014)
-33    ``v_damp``      Q12.20  0x0000_51EC  Static damping allowance, pu (0.02)
-34    ``k_vn_lpf``    Q1.17   0x0000_0200  Filter gain of ``|v-dq|`` per tick (2^-8)
-35    ``k_cut_lag``   Q1.17   0x0000_0800  Lag gain of the cut reference per tick (2^-6)
+33    ``k_damp_fall`` Q1.17   0x0000_2000  Fall gain of the damping filter per tick (2^-4)
+34    ``vlim_rise``   Q12.20  0x0000_0100  Rise of the link hold per tick, pu (2^-12)
+35    ``k_cut_lag``   Q1.17   0x0000_1000  Lag gain of the cut reference per tick (2^-5)
 ====  ==============  ======  ===========  ================================================
 
 ``ki_ts`` and ``ki_ts_n`` have 18 fractional bits, so their range is
@@ -82,26 +82,29 @@ usual choice for DDSRF. Both words are written by you, and their sum must be
 1.0 (131072) to keep the filter gain at one. A Q1.17 word covers [-1, 1).
 
 Words 29 to 35 set the cut of the positive references (doc/cc.rst,
-Feasible reference). ``r_ss`` and ``x_dec`` give the impedance Z between the
-converter voltage and the grid voltage of v+dq, and ``g_ss`` and ``b_ss`` must
-hold 1 / Z, because the unit has no divider for it. When you change ``r_ss``
-or ``x_dec``, write ``g_ss = r_ss / (r_ss^2 + x_dec^2)`` and
-``b_ss = -x_dec / (r_ss^2 + x_dec^2)`` in the same commit. The reset values
-are those of R = 0.005 pu and the reset ``x_dec``. The Q5.12 format covers
-[-32, 32), so ``x_dec`` must stay above about 0.032 pu.
+Feasible reference). ``r_ss`` and ``x_dec`` give the filter impedance Z_f,
+and ``r_g`` and ``x_g`` the grid impedance Z_g behind which the cut takes
+the source voltage. The unit forms the admittance 1 / (Z_f + Z_g) from these
+four words in every cut, so you can commit Z_g alone, for example from a
+grid-impedance estimate, and the next cut uses it. With Z_g at its reset
+value of 0 the cut works on the filter voltage and converges through the
+lag. ``|Z_f + Z_g|`` must be at least 1/16 pu, and the sums of the
+resistances and of the reactances must each lie in [-8, 8) pu. The reset
+value of ``r_ss`` is 0.005 pu.
 
 ``v_margin`` is a voltage, but it costs a current of ``v_margin / x_dec`` at
 the limit, 0.10 pu with the reset bank, and you should keep it near that
-current. ``v_damp`` is the share of the linear range that the cut leaves for
-the damping term. Both are subtracted from VLIM together with the filtered
-``|v-dq|``, whose first-order filter ``k_vn_lpf`` has a time constant of 256
-ticks (16 ms) at the reset value. A Q1.17 word covers [-1, 1), and only values
-between 0 and 1 are useful.
+current. It must be 0 or above. The link hold falls at once to the VLIM of
+the last tick and rises by ``vlim_rise`` per tick, 0.039 pu over a half grid
+cycle at the reset value, so the 100 Hz ripple of an unbalanced link does
+not reach the reference. The damping filter rises at once to the damping
+share of the last tick and falls by ``k_damp_fall`` of its distance per
+tick, a time constant of 16 ticks (1 ms) at the reset value. A Q1.17 word
+covers [-1, 1), and only values between 0 and 1 are useful for
+``k_damp_fall``.
 
 ``k_cut_lag`` sets how fast the reference in use follows the target of the
-cut: by ``k_cut_lag`` per tick where the step needs more voltage, four times
-that where the cut deepens and twice that on the return after the cut. The
-engine takes one minus the gain in Q1.17, so four times ``k_cut_lag`` must
-stay below 1.0 (``k_cut_lag`` below 0.25). At the reset value of 2^-6 the
-reference moves towards more voltage with a time constant of 64 ticks.
-
+cut, by ``k_cut_lag`` of the distance per tick, a time constant of 32 ticks
+at the reset value of 2^-5. The engine takes one minus the gain in Q1.17,
+so values between 0 and 1 are useful. The reset values of words 33 to 35
+are those of the floating-point loop model (doc/tuning.rst).

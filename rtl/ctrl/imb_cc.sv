@@ -7,6 +7,7 @@ module imb_cc
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  logic             i_start,
+    input  logic             i_apex,
     input  frame_t           i_frame,
     input  logic             i_run,
     input  cc_coef_t         i_coef,
@@ -38,7 +39,8 @@ module imb_cc
   localparam int unsigned GAIN_FRAC = 14;
   localparam coef_t GAIN_ONE = coef_t'(1 << GAIN_FRAC);
   localparam int unsigned SCALE_ONE = 1 << 16;
-  localparam int unsigned PC_W = $clog2(CC_N_STEPS);
+  localparam int unsigned PC_W = $clog2(CC_ENG_STEPS);
+  localparam int unsigned OSR_MIN = 32;
 
   // Read v+dq and v-dq at least three steps after imb_sync writes them
   if (CC_STEP_FF_D < SYNC_STEP_EXPORT_VP + 3 || CC_STEP_FF_Q < SYNC_STEP_EXPORT_VP + 3
@@ -62,42 +64,45 @@ module imb_cc
     $fatal(1, "imb_cc: negative-sequence base written after its valid bit");
   end
 
-  // Read the sequence magnitude and v+dq only after imb_sync exports them
-  if (CC_STEP_VN_MAG < SYNC_STEP_EXPORT_MAG + 3 || CC_STEP_KEEP_VP < SYNC_STEP_EXPORT_VP + 3)
-  begin : g_bad_cut_reads
-    $fatal(1, "imb_cc: cut reads |v-dq| or v+dq before imb_sync exports them");
-  end
-
-  // Keep v+dq of the last tick until the cut of this tick has read it
-  if (CC_STEP_KEEP_VP <= CC_STEP_ADM_LAST) begin : g_bad_keep
-    $fatal(1, "imb_cc: v+dq overwritten before the cut reads it");
-  end
-
   // Time the helper with its own clock counts
   if (CC_ROOT_CLOCKS != OUTER_ROOT_CLOCKS || CC_DIV_CLOCKS != OUTER_DIV_CLOCKS) begin : g_bad_help_clocks
     $fatal(1, "imb_cc: helper clock counts differ from imb_outer_divsqrt");
   end
 
-  // Start each helper operation after its operand and read it while held
-  if (CC_CLOCK_ROOT_V < CC_STEP_RAD_V + 3 || CC_CLOCK_DIV_V < CC_CLOCK_ROOT_V + CC_ROOT_CLOCKS + 1
-      || CC_CLOCK_DIV_V < CC_STEP_VLIM_CUT + 3
-      || CC_STEP_SCALE_FIRST < CC_CLOCK_DIV_V + CC_DIV_CLOCKS + 1
-      || CC_CLOCK_ROOT_NEG < CC_STEP_SCALE_LAST || CC_CLOCK_ROOT_NEG < CC_STEP_RAD_NEG + 3
-      || CC_STEP_ILIM < CC_CLOCK_ROOT_NEG + CC_ROOT_CLOCKS + 1
-      || CC_CLOCK_ROOT_I < CC_STEP_ILIM || CC_CLOCK_ROOT_I < CC_STEP_RAD_I + 3
+  // Start each helper operation after its operand is written and after the
+  // operation before it ends, and read each result while it is held
+  if (CC_CLOCK_DIV_ADM < CC_CUT_STEP_ZSQ + 3
+      || CC_CUT_STEP_ADM < CC_CLOCK_DIV_ADM + CC_DIV_CLOCKS + 1
+      || CC_CLOCK_ROOT_V < CC_CLOCK_DIV_ADM + CC_DIV_CLOCKS + 1
+      || CC_CLOCK_ROOT_V < CC_CUT_STEP_ADM || CC_CLOCK_ROOT_V < CC_CUT_STEP_RAD_V + 3
+      || CC_CLOCK_DIV_V < CC_CLOCK_ROOT_V + CC_ROOT_CLOCKS + 1
+      || CC_CLOCK_DIV_V < CC_CUT_STEP_VLIM_CUT + 3
+      || CC_CUT_STEP_SCALE_FIRST < CC_CLOCK_DIV_V + CC_DIV_CLOCKS + 1
+      || CC_CLOCK_ROOT_NEG < CC_CUT_STEP_SCALE_LAST
+      || CC_CLOCK_ROOT_NEG < CC_CUT_STEP_RAD_NEG + 3
+      || CC_CUT_STEP_ILIM_READ < CC_CLOCK_ROOT_NEG + CC_ROOT_CLOCKS + 1
       || CC_CLOCK_ROOT_I < CC_CLOCK_ROOT_NEG + CC_ROOT_CLOCKS + 1
+      || CC_CLOCK_ROOT_I < CC_CUT_STEP_ILIM_READ || CC_CLOCK_ROOT_I < CC_CUT_STEP_RAD_I + 3
       || CC_CLOCK_DIV_I < CC_CLOCK_ROOT_I + CC_ROOT_CLOCKS + 1
-      || CC_STEP_BOUND_D < CC_CLOCK_DIV_I + CC_DIV_CLOCKS + 1)
+      || CC_CLOCK_DIV_I < CC_CUT_STEP_ILIM + 3
+      || CC_CUT_STEP_BOUND_D < CC_CLOCK_DIV_I + CC_DIV_CLOCKS + 1)
   begin : g_bad_helper
     $fatal(1, "imb_cc: helper operations out of order with their steps");
   end
 
-  // Take the direction of the step after it is written, and the lag flag
-  // after both lag products are written
-  if (CC_STEP_LAG_FIRST < CC_STEP_CROSS + 3 || CC_STEP_LAG_FLAG < CC_STEP_LAG_FIRST + 4
-      || CC_STEP_LAG_FIRST < CC_STEP_SCALE_FIRST)
+  // Take the lag flag and the lag predicate after both lag products are
+  // written, and the lag gain after the voltage flag
+  if (CC_CUT_STEP_LAG_FLAG < CC_CUT_STEP_LAG_LAST + 4
+      || CC_CUT_STEP_FEAS_D < CC_CUT_STEP_LAG_LAST + 1
+      || CC_CUT_STEP_LAG_FIRST < CC_CUT_STEP_VOLT_FLAG + 1)
   begin : g_bad_lag
     $fatal(1, "imb_cc: lag gain or flag taken before its operands are written");
+  end
+
+  // Finish the cut before the earliest frame strobe, 6 R + 16 clocks after
+  // the apex at the smallest OSR
+  if (CC_ENG_STEPS + 4 > 6 * OSR_MIN + 16) begin : g_bad_cut_length
+    $fatal(1, "imb_cc: cut schedule runs into the frame strobe");
   end
 
   // Finish well inside the tick latency
@@ -105,9 +110,10 @@ module imb_cc
     $fatal(1, "imb_cc: schedule of %0d steps overruns the latency limit", CC_N_STEPS);
   end
 
-  // Latch run and the reference source for the whole tick
+  // Latch run for the frame and the reference source for the whole tick
   // run_last_r is run of the tick before, the tick that the modulator
-  // feedback describes.
+  // feedback describes. The reference source is taken at the apex, so the
+  // cut and both controllers of a tick use the same references.
   logic run_r;
   logic run_last_r;
   logic host_ref_r;
@@ -116,11 +122,31 @@ module imb_cc
     if (!i_rst_n) begin
       run_r <= 1'b0;
       run_last_r <= 1'b0;
-      host_ref_r <= 1'b0;
     end else if (i_start) begin
       run_r <= i_run;
       run_last_r <= run_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_ref_r <= 1'b0;
+    end else if (i_apex) begin
       host_ref_r <= i_host_ref;
+    end
+  end
+
+  // Run the cut schedule from the apex and the frame schedule from F
+  logic cut_run_r;
+  logic cut_next;
+
+  assign cut_next = i_apex || (cut_run_r && !i_start);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_run_r <= 1'b0;
+    end else begin
+      cut_run_r <= cut_next;
     end
   end
 
@@ -221,42 +247,62 @@ module imb_cc
     move_b = run_r ? change_b : rest_b;
   end
 
-  // Negate the resistance and the susceptance
-  // Both words are at least -2^17 + 1 in any useful bank, so the saturation
+  // Negate the filter and grid resistance and the grid reactance
+  // Every word is at least -2^17 + 1 in any useful bank, so the saturation
   // only keeps a wrong bank from wrapping.
   coef_t r_ss_b;
-  coef_t b_ss_b;
+  coef_t r_g_b;
+  coef_t x_g_b;
   coef_t r_neg_b;
-  coef_t b_neg_b;
+  coef_t rg_neg_b;
+  coef_t xg_neg_b;
 
-  assign r_ss_b  = coef[CC_K_R_SS][COEF_W-1:0];
-  assign b_ss_b  = coef[CC_K_B_SS][COEF_W-1:0];
-  assign r_neg_b = (r_ss_b == COEF_MIN) ? COEF_MAX : -r_ss_b;
-  assign b_neg_b = (b_ss_b == COEF_MIN) ? COEF_MAX : -b_ss_b;
+  assign r_ss_b   = coef[CC_K_R_SS][COEF_W-1:0];
+  assign r_g_b    = coef[CC_K_R_G][COEF_W-1:0];
+  assign x_g_b    = coef[CC_K_X_G][COEF_W-1:0];
+  assign r_neg_b  = (r_ss_b == COEF_MIN) ? COEF_MAX : -r_ss_b;
+  assign rg_neg_b = (r_g_b == COEF_MIN) ? COEF_MAX : -r_g_b;
+  assign xg_neg_b = (x_g_b == COEF_MIN) ? COEF_MAX : -x_g_b;
 
-  // Run the root and divide helper at its fixed steps
-  // The roots take |v*|, |I-| and |i_f| from their squares, and the divides
-  // give VLIM' / |v*| and (IMAX - |I-|) / |i_f|, each 1.0 when the limit
-  // does not act.
+  // Run the root and divide helper at its fixed cut steps
+  // The first divide gives 2^-8 / |Z|^2, which the cut keeps as the
+  // admittance scale. The roots take |v*|, |I-| and |i_f| from their
+  // squares, and the other divides give VLIM' / |v*| and (IMAX - |I-|) /
+  // |i_f|, each 1.0 when the limit does not act.
   logic                         help_start;
   logic                         help_root;
   q_t                           help_num;
+  q_t                           help_den;
   logic      [OUTER_HELP_W-1:0] help_result;
   logic                         help_busy;
 
   step_idx_t                    pc;
   logic                         busy;
+  logic                         cut_busy;
+
+  assign cut_busy = busy && cut_run_r;
 
   always_comb begin
     help_start = 1'b0;
     help_root  = 1'b1;
     help_num   = regs[CC_R_RAD];
-    if (busy) begin
+    help_den   = Q_W'(help_result);
+    if (cut_busy) begin
       unique case (int'(pc))
-        CC_CLOCK_ROOT_V, CC_CLOCK_ROOT_I: help_start = 1'b1;
+        CC_CLOCK_ROOT_V: help_start = 1'b1;
+        CC_CLOCK_ROOT_I: begin
+          help_start = 1'b1;
+          help_num   = regs[CC_R_RAD_FEAS];
+        end
         CC_CLOCK_ROOT_NEG: begin
           help_start = 1'b1;
           help_num   = regs[CC_R_RAD_NEG];
+        end
+        CC_CLOCK_DIV_ADM: begin
+          help_start = 1'b1;
+          help_root  = 1'b0;
+          help_num   = q_t'(CC_ADM_NUM);
+          help_den   = regs[CC_R_ZSQ];
         end
         CC_CLOCK_DIV_V: begin
           help_start = 1'b1;
@@ -280,7 +326,7 @@ module imb_cc
       .i_start (help_start),
       .i_root  (help_root),
       .i_num   (help_num),
-      .i_den   (Q_W'(help_result)),
+      .i_den   (help_den),
       .o_result(help_result),
       .o_root  (),
       .o_busy  (help_busy)
@@ -295,42 +341,28 @@ module imb_cc
   assign scale_b = coef_t'(help_result[COEF_W-1:0]);
   assign scale_m1_b = scale_b - coef_t'(SCALE_ONE);
 
-  // Choose the gain of the lag
-  // The reference in use moves towards the target by k_cut_lag per tick
-  // where the step needs more voltage, 4 k_cut_lag where the cut deepens and
-  // 2 k_cut_lag on the return after the cut. The engine takes one minus the
-  // gain, which is 0 when neither the cut nor the lag of the last tick acts,
-  // so the target then passes exactly. It is also 0 while the gates are off,
-  // so that the gate enable starts from the cut of the references of that
-  // tick and not from a reference that was in use before the stop.
-  localparam int unsigned LAG_W = COEF_W + 3;
+  // Form one minus the lag gain
+  // The engine takes 0 when neither the cut nor the lag of the last tick
+  // acts, so the target then passes exactly. It is also 0 after a tick with
+  // the gates off, so that the gate enable starts from the cut of the
+  // references of that tick and not from a reference that was in use before
+  // the stop.
+  localparam int unsigned LAG_W = COEF_W + 2;
   localparam int unsigned LAG_ONE = 1 << CC_LAG_FRAC;
 
   coef_t                   lag_word;
   logic                    lag_r;
-  logic                    cross_pos;
-  logic signed [LAG_W-1:0] lag_gain;
   logic signed [LAG_W-1:0] lag_keep;
   coef_t                   keep_lag_b;
 
   assign lag_word = coef[CC_K_CUT_LAG][COEF_W-1:0];
 
   always_comb begin
-    cross_pos = ($signed(regs[CC_R_CROSS]) > 0);
-    if (!volt_cut_r) begin
-      lag_gain = LAG_W'(lag_word) <<< 1;
-    end else if (cross_pos) begin
-      lag_gain = LAG_W'(lag_word);
-    end else begin
-      lag_gain = LAG_W'(lag_word) <<< 2;
-    end
-    lag_keep = LAG_W'(LAG_ONE) - lag_gain;
+    lag_keep = LAG_W'(LAG_ONE) - LAG_W'(lag_word);
     if (!run_r || !(volt_cut_r || lag_r)) begin
       keep_lag_b = '0;
     end else if (lag_keep > LAG_W'(COEF_MAX)) begin
       keep_lag_b = COEF_MAX;
-    end else if (lag_keep < LAG_W'(COEF_MIN)) begin
-      keep_lag_b = COEF_MIN;
     end else begin
       keep_lag_b = lag_keep[COEF_W-1:0];
     end
@@ -351,7 +383,7 @@ module imb_cc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lag_r <= 1'b0;
-    end else if (busy && pc == step_idx_t'(CC_STEP_LAG_FLAG)) begin
+    end else if (cut_busy && pc == step_idx_t'(CC_CUT_STEP_LAG_FLAG)) begin
       lag_r <= volt_cut_r || lag_far;
     end
   end
@@ -415,7 +447,8 @@ module imb_cc
     a_ext[CC_A_VLIM] = i_vlim;
     a_ext[CC_A_IMAX] = i_imax;
     a_ext[CC_A_HELP] = Q_W'(help_result);
-    a_ext[CC_A_VN_MAG] = i_sync_exp.vn_mag;
+    a_ext[CC_A_VN_SHARE] = i_mod_exp.vn_share;
+    a_ext[CC_A_DAMP_SHARE] = i_mod_exp.damp_share;
     b_ext[CC_B_MANT] = coef_t'(i_frame.norm.mant);
     b_ext[CC_B_COS] = i_sync_exp.cos_cur;
     b_ext[CC_B_SIN] = i_sync_exp.sin_cur;
@@ -425,10 +458,11 @@ module imb_cc
     b_ext[CC_B_MOVE] = move_b;
     b_ext[CC_B_SIN_NEG] = sin_neg_b;
     b_ext[CC_B_R_NEG] = r_neg_b;
-    b_ext[CC_B_B_NEG] = b_neg_b;
+    b_ext[CC_B_XG_NEG] = xg_neg_b;
     b_ext[CC_B_SCALE] = scale_b;
     b_ext[CC_B_SCALE_M1] = scale_m1_b;
     b_ext[CC_B_KEEP_LAG] = keep_lag_b;
+    b_ext[CC_B_RG_NEG] = rg_neg_b;
   end
 
   // Build the limit pairs
@@ -445,6 +479,10 @@ module imb_cc
     lim_hi[CC_LIM_OUT] = coef[CC_K_OUT_MAX];
     lim_lo[CC_LIM_OUT] = ~coef[CC_K_OUT_MAX];
     lim_hi[CC_LIM_POS] = Q_MAX;
+    lim_lo[CC_LIM_LINK] = ~Q_MAX;
+    lim_hi[CC_LIM_LINK] = i_vlim;
+    lim_lo[CC_LIM_DAMP] = i_mod_exp.damp_share;
+    lim_hi[CC_LIM_DAMP] = Q_MAX;
   end
 
   // Form the integrator conditions
@@ -469,16 +507,22 @@ module imb_cc
     cond[CC_C_INT_QP] = run_r && !(sat_seen && push_qp);
     cond[CC_C_INT_DN] = run_r && !backstop_seen && !(sat_seen && push_dn);
     cond[CC_C_INT_QN] = run_r && !backstop_seen && !(sat_seen && push_qn);
+    cond[CC_C_TICKED] = k_ff_seen_r;
+    cond[CC_C_STOPPED] = k_ff_seen_r && !run_r;
+    cond[CC_C_LAGGING] = volt_cut_r || lag_far;
   end
 
-  // Look up the step
-
+  // Look up the step in the table of the running schedule
   step_idx_t pc_nxt;
   step_t     step;
 
   always_comb begin
     step = STEP_NOP;
-    if (pc_nxt < step_idx_t'(CC_N_STEPS)) begin
+    if (cut_next) begin
+      if (pc_nxt < step_idx_t'(CC_CUT_N_STEPS)) begin
+        step = CC_CUT_TABLE[pc_nxt[PC_W-1:0]];
+      end
+    end else if (pc_nxt < step_idx_t'(CC_N_STEPS)) begin
       step = CC_TABLE[pc_nxt[PC_W-1:0]];
     end
   end
@@ -487,9 +531,14 @@ module imb_cc
   logic             wb;
   logic [IDX_W-1:0] wb_idx;
   q_t               wb_data;
+  logic             eng_start;
+  logic             eng_done;
+
+  assign eng_start = i_start || i_apex;
+  assign o_done = eng_done && !cut_run_r;
 
   imb_eng #(
-      .N_STEPS  (CC_N_STEPS),
+      .N_STEPS  (CC_ENG_STEPS),
       .N_A_EXT  (CC_N_A_EXT),
       .N_B_EXT  (CC_N_B_EXT),
       .N_COEF   (CC_N_COEF),
@@ -498,7 +547,7 @@ module imb_cc
   ) u_eng (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_start    (i_start),
+      .i_start    (eng_start),
       .o_pc       (pc),
       .o_pc_nxt   (pc_nxt),
       .i_step     (step),
@@ -515,7 +564,7 @@ module imb_cc
       .o_wb_idx   (wb_idx),
       .o_wb_data  (wb_data),
       .o_busy     (busy),
-      .o_done     (o_done)
+      .o_done     (eng_done)
   );
 
   imb_eng_check #(
@@ -524,28 +573,50 @@ module imb_cc
       .TABLE  (CC_TABLE)
   ) u_check ();
 
+  imb_eng_check #(
+      .N_STEPS(CC_CUT_N_STEPS),
+      .N_REGS (CC_N_REGS),
+      .TABLE  (CC_CUT_TABLE)
+  ) u_check_cut ();
+
   // Set the valid bits at the export steps
   logic damp_valid_r;
   logic vref_p_valid_r;
   logic vref_n_valid_r;
   logic cut_valid_r;
+  logic anchor_valid_r;
+  logic cut_wb_cut;
+  logic cut_wb_anchor;
+
+  assign cut_wb_cut = cut_busy && wb && pc == step_idx_t'(CC_CUT_STEP_EXPORT_CUT + 2);
+  assign cut_wb_anchor = cut_busy && wb && pc == step_idx_t'(CC_CUT_STEP_EXPORT_ANCHOR + 2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       damp_valid_r   <= 1'b0;
       vref_p_valid_r <= 1'b0;
       vref_n_valid_r <= 1'b0;
-      cut_valid_r    <= 1'b0;
     end else if (i_start) begin
       damp_valid_r   <= 1'b0;
       vref_p_valid_r <= 1'b0;
       vref_n_valid_r <= 1'b0;
-      cut_valid_r    <= 1'b0;
-    end else if (wb) begin
+    end else if (wb && !cut_run_r) begin
       damp_valid_r   <= damp_valid_r || (wb_idx == IDX_W'(CC_R_DAMP_BETA));
       vref_p_valid_r <= vref_p_valid_r || (wb_idx == IDX_W'(CC_R_VREF_PQ));
       vref_n_valid_r <= vref_n_valid_r || (wb_idx == IDX_W'(CC_R_VREF_NQ));
-      cut_valid_r    <= cut_valid_r || (wb_idx == IDX_W'(CC_R_CUT_Q));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_valid_r    <= 1'b0;
+      anchor_valid_r <= 1'b0;
+    end else if (i_apex) begin
+      cut_valid_r    <= 1'b0;
+      anchor_valid_r <= 1'b0;
+    end else begin
+      cut_valid_r    <= cut_valid_r || cut_wb_cut;
+      anchor_valid_r <= anchor_valid_r || cut_wb_anchor;
     end
   end
 
@@ -559,12 +630,12 @@ module imb_cc
     if (!i_rst_n) begin
       volt_cut_r <= 1'b0;
       cut_ilim_r <= 1'b0;
-    end else if (i_start) begin
+    end else if (i_apex) begin
       volt_cut_r <= 1'b0;
       cut_ilim_r <= 1'b0;
-    end else if (busy && pc == step_idx_t'(CC_STEP_SCALE_FIRST)) begin
+    end else if (cut_busy && pc == step_idx_t'(CC_CUT_STEP_VOLT_FLAG)) begin
       volt_cut_r <= (int'(help_result) < int'(SCALE_ONE));
-    end else if (busy && pc == step_idx_t'(CC_STEP_BOUND_D)) begin
+    end else if (cut_busy && pc == step_idx_t'(CC_CUT_STEP_BOUND_D)) begin
       cut_ilim_r <= volt_cut_r && (int'(help_result) < int'(SCALE_ONE));
     end
   end
@@ -596,6 +667,10 @@ module imb_cc
     o_exp.cut_q_act = (regs[CC_R_CUT_Q] != '0);
     o_exp.cut_ilim = cut_ilim_r;
     o_exp.cut_valid = cut_valid_r;
+    o_exp.cut_tick = i_outer_exp.ref_tick;
+    o_exp.anchor_d = regs[CC_R_ANCHOR_D];
+    o_exp.anchor_q = regs[CC_R_ANCHOR_Q];
+    o_exp.anchor_valid = anchor_valid_r;
   end
 
   always_comb begin
@@ -607,18 +682,32 @@ module imb_cc
 `ifndef SYNTHESIS
   // Mark the read stage of the steps that take other units' results
   function automatic bit at_step(int unsigned first, int unsigned last);
-    return busy && int'(pc) >= first && int'(pc) <= last;
+    return busy && !cut_run_r && int'(pc) >= first && int'(pc) <= last;
   endfunction
 
+  function automatic step_t running_step();
+    if (!busy) begin
+      return STEP_NOP;
+    end else if (cut_run_r) begin
+      return (int'(pc) < int'(CC_CUT_N_STEPS)) ? CC_CUT_TABLE[pc[PC_W-1:0]] : STEP_NOP;
+    end
+    return (int'(pc) < int'(CC_N_STEPS)) ? CC_TABLE[pc[PC_W-1:0]] : STEP_NOP;
+  endfunction
+
+  // Only the operand fields of the step are compared.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bit reads_a(int unsigned index);
-    return busy && int'(pc) < int'(CC_N_STEPS) && CC_TABLE[pc[PC_W-1:0]].mac
-        && CC_TABLE[pc[PC_W-1:0]].a_src == A_EXT && int'(CC_TABLE[pc[PC_W-1:0]].a_idx) == index;
+    step_t now;
+    now = running_step();
+    return now.mac && now.a_src == A_EXT && int'(now.a_idx) == index;
   endfunction
 
   function automatic bit reads_b(int unsigned index);
-    return busy && int'(pc) < int'(CC_N_STEPS) && CC_TABLE[pc[PC_W-1:0]].mac
-        && CC_TABLE[pc[PC_W-1:0]].b_src == B_EXT && int'(CC_TABLE[pc[PC_W-1:0]].b_idx) == index;
+    step_t now;
+    now = running_step();
+    return now.mac && now.b_src == B_EXT && int'(now.b_idx) == index;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic read_trig;
   logic read_omega;
@@ -629,7 +718,7 @@ module imb_cc
   logic read_limit;
   logic read_outer;
   logic read_vlim;
-  logic read_vn_mag;
+  logic read_before;
 
   always_comb begin
     read_trig = reads_a(CC_A_SIN) || reads_b(CC_B_COS) || reads_b(CC_B_SIN) ||
@@ -646,7 +735,19 @@ module imb_cc
     read_outer = !host_ref_r && (reads_a(CC_A_REF_PD) || reads_a(CC_A_REF_PQ) ||
                                  reads_a(CC_A_REF_ND) || reads_a(CC_A_REF_NQ));
     read_vlim = reads_a(CC_A_VLIM);
-    read_vn_mag = reads_a(CC_A_VN_MAG);
+    // The cut reads v+dq and VLIM of the tick before, which are valid once a
+    // tick has run since reset.
+    read_before = cut_run_r && !k_ff_seen_r;
+  end
+
+  // Keep the step of each write-back, because the read stage is idle when
+  // the last steps write
+  step_idx_t read_d1;
+  step_idx_t wb_step;
+
+  always_ff @(posedge i_clk) begin
+    read_d1 <= pc;
+    wb_step <= read_d1;
   end
 
   // Check cross-unit reads in the read stage of each step
@@ -659,8 +760,9 @@ module imb_cc
   else $error("imb_cc: decoupling at step %0d without valid omega", pc);
 
   a_vp_dq_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vp |-> i_sync_exp.vp_dq_valid)
-  else $error("imb_cc: feedforward at step %0d without valid v+dq", pc);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_vp && !read_before |-> i_sync_exp.vp_dq_valid)
+  else $error("imb_cc: v+dq read at step %0d while not valid", pc);
 
   a_vn_dq_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vn |-> i_sync_exp.vn_dq_valid)
@@ -675,27 +777,88 @@ module imb_cc
   else $error("imb_cc: modulator limit read at step %0d while not valid", pc);
 
   a_vlim_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vlim |-> i_vlim_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_vlim && !read_before |-> i_vlim_valid)
   else $error("imb_cc: linear range read at step %0d while not valid", pc);
-
-  a_vn_mag_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vn_mag |-> i_sync_exp.mag_valid)
-  else $error("imb_cc: |v-dq| read at step %0d while not valid", pc);
 
   // The helper is idle whenever an operation starts
   a_help_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) help_start |-> !help_busy)
   else $error("imb_cc: helper started at step %0d while busy", pc);
 
-  // The cut is exported by its own step only
+  // The cut and the frame schedule never overlap
+  a_frame_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy)
+  else $error("imb_cc: frame strobe while the cut or the last frame is running");
+
+  a_apex_after_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apex |-> !busy)
+  else $error("imb_cc: apex while the frame schedule is running");
+
+  // The cut and the anchor are exported by their own steps only
   a_cut_export_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && wb_idx == IDX_W'(CC_R_CUT_Q) |-> pc == step_idx_t'(CC_STEP_EXPORT_CUT + 2))
-  else $error("imb_cc: cut written off its export step");
+    wb && (wb_idx == IDX_W'(CC_R_CUT_Q) || wb_idx == IDX_W'(CC_R_CUT_D)) |-> cut_run_r)
+  else $error("imb_cc: cut written off the cut schedule");
+
+  a_anchor_export_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb && (wb_idx == IDX_W'(CC_R_ANCHOR_D) || wb_idx == IDX_W'(CC_R_ANCHOR_Q)) |-> cut_run_r
+    && !anchor_valid_r)
+  else $error("imb_cc: anchor written while valid or off the cut schedule");
 
   a_outer_ref_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_outer |-> i_outer_exp.ref_cur_valid)
   else $error("imb_cc: outer reference read at step %0d while not valid", pc);
+
+  // Keep the feasible limit of each cut and the shares it was built from
+  // VLIM' of a cut may exceed the VLIM+ that imb_mod then applies only by
+  // the rise of the negative-sequence share and of the damping share from
+  // the tick before the cut to the tick after it, and by the fall of the
+  // link from the hold to the VLIM of the tick after it.
+  longint vlim_cut_seen;
+  longint hold_seen;
+  longint vn_seen;
+  longint damp_seen;
+  bit     vlim_armed;
+  bit     vlim_kept;
+  longint vlim_allowed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vlim_armed <= 1'b0;
+      vlim_kept  <= 1'b0;
+    end else begin
+      if (cut_busy && wb && pc == step_idx_t'(CC_CUT_STEP_VLIM_CUT + 2)) begin
+        vlim_cut_seen <= longint'($signed(wb_data));
+        hold_seen <= longint'($signed(regs[CC_R_LINK_HOLD]));
+        vn_seen <= longint'($signed(i_mod_exp.vn_share));
+        damp_seen <= longint'($signed(i_mod_exp.damp_share));
+        vlim_kept <= k_ff_seen_r;
+      end
+      if (i_apex) begin
+        vlim_armed <= 1'b0;
+      end else if (i_start) begin
+        vlim_armed <= vlim_kept;
+      end
+    end
+  end
+
+  function automatic longint rise(longint later, longint earlier);
+    return (later > earlier) ? later - earlier : 0;
+  endfunction
+
+  always_comb begin
+    vlim_allowed = longint'($signed(i_mod_exp.vlim_pos)) +
+        rise(longint'($signed(i_mod_exp.vn_share)), vn_seen) +
+        rise(longint'($signed(i_mod_exp.damp_share)), damp_seen) +
+        rise(hold_seen, longint'($signed(i_vlim)));
+  end
+
+  a_vlim_cut_reachable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apex && vlim_armed |-> vlim_cut_seen <= vlim_allowed)
+  else $error("imb_cc: VLIM' %0d above the allowance %0d", vlim_cut_seen, vlim_allowed);
 
   // Outputs stay inside the output clamp
   a_vref_clamped :
@@ -707,38 +870,43 @@ module imb_cc
 
   a_vbase_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && (pc == step_idx_t'(CC_STEP_VBASE_ND + 2) || pc == step_idx_t'(CC_STEP_EXPORT_VBASE_N + 2))
+    wb && !cut_run_r
+    && (pc == step_idx_t'(CC_STEP_VBASE_ND + 2) || pc == step_idx_t'(CC_STEP_EXPORT_VBASE_N + 2))
     |-> wb_data <= coef[CC_K_OUT_MAX] && wb_data >= ~coef[CC_K_OUT_MAX])
   else $error("imb_cc: negative-sequence base outside the output clamp");
 
   // Export registers are written by their export steps only
   a_damp_export_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && wb_idx == IDX_W'(CC_R_DAMP_BETA) |-> pc == step_idx_t'(CC_STEP_EXPORT_DAMP + 2))
+    wb && wb_idx == IDX_W'(CC_R_DAMP_BETA)
+    |-> !cut_run_r && pc == step_idx_t'(CC_STEP_EXPORT_DAMP + 2))
   else $error("imb_cc: damping written off its export step");
 
   a_vref_p_export_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && wb_idx == IDX_W'(CC_R_VREF_PQ) |-> pc == step_idx_t'(CC_STEP_EXPORT_VREF_P + 2))
+    wb && wb_idx == IDX_W'(CC_R_VREF_PQ)
+    |-> !cut_run_r && wb_step == step_idx_t'(CC_STEP_EXPORT_VREF_P))
   else $error("imb_cc: vref+ written off its export step");
 
   a_vref_n_export_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && wb_idx == IDX_W'(CC_R_VREF_NQ) |-> pc == step_idx_t'(CC_STEP_EXPORT_VREF_N + 2))
+    wb && wb_idx == IDX_W'(CC_R_VREF_NQ)
+    |-> !cut_run_r && pc == step_idx_t'(CC_STEP_EXPORT_VREF_N + 2))
   else $error("imb_cc: vref- written off its export step");
 
   // Integration steps never write while stopped
   a_no_integration_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb && (pc == step_idx_t'(CC_STEP_INT_DP + 2) || pc == step_idx_t'(CC_STEP_INT_QP + 2)
-           || pc == step_idx_t'(CC_STEP_INT_DN + 2) || pc == step_idx_t'(CC_STEP_INT_QN + 2))
+    wb && !cut_run_r
+    && (pc == step_idx_t'(CC_STEP_INT_DP + 2) || pc == step_idx_t'(CC_STEP_INT_QP + 2)
+        || pc == step_idx_t'(CC_STEP_INT_DN + 2) || pc == step_idx_t'(CC_STEP_INT_QN + 2))
     |-> run_r)
   else $error("imb_cc: integrator step %0d written with run low", pc - 2);
 
   // The negative frame holds after the radial backstop
   a_negative_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    backstop_seen && (pc == step_idx_t'(CC_STEP_INT_DN + 2)
+    backstop_seen && !cut_run_r && (pc == step_idx_t'(CC_STEP_INT_DN + 2)
                       || pc == step_idx_t'(CC_STEP_INT_QN + 2)) |-> !wb)
   else $error("imb_cc: negative integrator written after the radial backstop");
 `endif

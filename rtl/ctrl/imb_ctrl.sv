@@ -98,6 +98,7 @@ module imb_ctrl
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (i_start),
+      .i_apex      (i_apex),
       .i_frame     (i_frame),
       .i_run       (i_run),
       .i_coef      (i_cc_coef),

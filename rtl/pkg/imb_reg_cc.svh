@@ -4,11 +4,11 @@ localparam int unsigned CC_BANK_WORDS = 36;
 
 typedef struct packed {
   logic [31:0] k_cut_lag;
-  logic [31:0] k_vn_lpf;
-  logic [31:0] v_damp;
+  logic [31:0] vlim_rise;
+  logic [31:0] k_damp_fall;
   logic [31:0] v_margin;
-  logic [31:0] b_ss;
-  logic [31:0] g_ss;
+  logic [31:0] x_g;
+  logic [31:0] r_g;
   logic [31:0] r_ss;
   logic [31:0] c_f;
   logic [31:0] k_track;
@@ -43,12 +43,12 @@ typedef struct packed {
 
 // Reset values, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
-  32'h0000_0800,
-  32'h0000_0200,
-  32'h0000_51EC,
+  32'h0000_1000,
+  32'h0000_0100,
+  32'h0000_2000,
   32'h0000_3958,
-  32'h0003_8DDF,
-  32'h0000_0414,
+  32'h0000_0000,
+  32'h0000_0000,
   32'h0000_0052,
   32'h0000_3333,
   32'h0000_0010,
@@ -84,8 +84,8 @@ localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
 // Write masks, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_WMASK = {
   32'h0003_FFFF,
-  32'h0003_FFFF,
   32'hFFFF_FFFF,
+  32'h0003_FFFF,
   32'hFFFF_FFFF,
   32'h0003_FFFF,
   32'h0003_FFFF,

@@ -118,7 +118,7 @@ class Unit:
 class CcUnit(Unit):
     name = "cc"
     carried = ("run_r", "run_last_r", "host_ref_r", "k_ff_last", "k_ff_seen", "help_ops",
-               "volt_cut", "cut_ilim", "cut_valid", "lag")
+               "volt_cut", "cut_ilim", "cut_valid", "anchor_valid", "lag")
 
     # bank words of the host references id+, iq+, id-, iq-
     HOST_REF_WORDS = (19, 20, 23, 24)
@@ -126,28 +126,37 @@ class CcUnit(Unit):
     OUT_MAX_WORD = 18
     K_FF_WORD = 15
     R_SS_WORD = 29
-    B_SS_WORD = 31
+    R_G_WORD = 30
+    X_G_WORD = 31
     CUT_LAG_WORD = 35
     GAIN_ONE = 1 << 14
     SCALE_ONE = 1 << 16
 
-    # exported cut, the step against v* and the lag products, from doc/cc.rst
+    # exported cut and anchor, the step against v* and the lag products, and
+    # the link hold that resets open, from doc/cc.rst
     CUT_D, CUT_Q = 45, 46
+    ANCHOR_D, ANCHOR_Q = 42, 43
+    LINK_HOLD = 44
     FILT_ID_N, FILT_IQ_N = 39, 40
-    CROSS = 25
-    LAG_D, LAG_Q = 19, 20
+    LAG_D, LAG_Q = 25, 26
     LAG_SPAN = 1 << 20
     LAG_ONE = 1 << 17
+    Q_MAX = (1 << 31) - 1
 
     # IMAX of the outer bank
     OUTER_IMAX_WORD = 6
 
     def __init__(self, ctrl, exact=False):
-        super().__init__(ctrl, tables.cc_table(), [0] * ctrl.reg_counts["cc"], exact)
+        reset = [0] * ctrl.reg_counts["cc"]
+        reset[self.LINK_HOLD] = self.Q_MAX
+        super().__init__(ctrl, tables.cc_table(), reset, exact)
+        self.cut_engine = Engine(tables.cc_cut_table(), reset, name="cc cut", exact=exact)
         self.reg_names = tables.cc_names()
+        self.reg_names.update(tables.cc_cut_names())
         self.help_steps = tables.cc_helper()
         self.help_clocks = tables.helper_clocks()
-        self.cut_steps = tables.cc_cut_steps(tables.cc_table(), self.help_steps)
+        self.cut_steps = tables.cc_cut_steps(tables.cc_cut_table(), self.help_steps)
+        self.in_cut = False
 
     def reset(self):
         super().reset()
@@ -159,16 +168,62 @@ class CcUnit(Unit):
         self.volt_cut = 0
         self.cut_ilim = 0
         self.cut_valid = 0
+        self.anchor_valid = 0
         self.lag = 0
 
     def start(self, inputs):
         self.run_last_r = self.run_r
         super().start(inputs)
+
+    # cut schedule from the apex, before the frame of the tick
+    def cut(self, inputs):
+        """Run the cut schedule of the apex that starts the tick of these inputs."""
+        self.bank = list(inputs.banks[self.name])
         self.host_ref_r = outer_mode(inputs.outer_cfg) & 1
-        self.help_ops = self.help_ops[-1:]
+        self.help_ops = [(0, self.help_value(1 << 30))]
         self.volt_cut = 0
         self.cut_ilim = 0
         self.cut_valid = 0
+        self.anchor_valid = 0
+        main, eng = self.engine, self.cut_engine
+        eng.regs, eng.acc, eng.flags = main.regs, main.acc, main.flags
+        self.in_cut = True
+        for clock in range(eng.done_clock() + 1):
+            eng.clock(clock, self)
+            self.cut_side(clock)
+            eng.commit_clock()
+        self.in_cut = False
+        main.acc, main.flags = eng.acc, eng.flags
+
+    def cut_side(self, clock):
+        # start the helper in the read clock of its steps
+        for operation, step, operand, den in self.help_steps:
+            if clock == step + 1:
+                if den is None:
+                    self.help_start(clock, operation, self.regs[operand])
+                else:
+                    self.help_start(clock, operation, operand, self.regs[den])
+
+        # flag the voltage cut and the current limit winning over it
+        if clock == self.cut_steps["scale"] + 1:
+            self.volt_cut = int(self.help_value(clock) < self.SCALE_ONE)
+        if clock == self.cut_steps["bound"] + 1:
+            self.cut_ilim = int(self.volt_cut and self.help_value(clock) < self.SCALE_ONE)
+
+        # keep the lag acting while the reference in use is off its target
+        if clock == self.cut_steps["lag_flag"] + 1:
+            self.lag = self.lagging()
+
+        # valid bits of the cut and the anchor, the clock after their steps write
+        if clock == self.cut_steps["export"] + 3:
+            self.cut_valid = 1
+        if clock == self.cut_steps["anchor"] + 3:
+            self.anchor_valid = 1
+
+    def lagging(self):
+        """The voltage cut acts or a lag product is above 2^-7 pu."""
+        far = any(abs(self.regs[index]) > self.LAG_SPAN for index in (self.LAG_D, self.LAG_Q))
+        return int(bool(self.volt_cut) or far)
 
     # root and divide helper
     def help_value(self, clock):
@@ -176,25 +231,22 @@ class CcUnit(Unit):
         done = [value for due, value in self.help_ops if due <= clock]
         return done[-1] if done else 0
 
-    def help_start(self, clock, operation, numerator):
+    def help_start(self, clock, operation, numerator, denominator=None):
         length = self.help_clocks[operation]
         if operation == "root":
             value = helper_root(numerator, self.exact)
         else:
-            value = helper_divide(max(numerator, 0), self.help_value(clock), self.exact)
+            if denominator is None:
+                denominator = self.help_value(clock)
+            value = helper_divide(max(numerator, 0), denominator, self.exact)
         self.help_ops.append((clock + 1 + length, value))
 
     def keep_lag_b(self):
-        """B_EXT 12: one minus the lag gain in Q1.17, 0 when the gates are off or neither the cut
-        nor the lag acts."""
+        """B_EXT 12: one minus the lag gain in Q1.17, 0 when the gates were off in the last tick
+        or neither the cut nor the lag acts."""
         if not self.run_r or not (self.volt_cut or self.lag):
             return 0
-        gain = to_signed(self.coef(self.CUT_LAG_WORD), 18)
-        if not self.volt_cut:
-            gain *= 2
-        elif not self.regs[self.CROSS] > 0:
-            gain *= 4
-        keep = self.LAG_ONE - gain
+        keep = self.LAG_ONE - to_signed(self.coef(self.CUT_LAG_WORD), 18)
         return keep if self.exact else sat(keep, 18)
 
     def scale_b(self, number):
@@ -207,6 +259,10 @@ class CcUnit(Unit):
         cut_d, cut_q = regs[self.CUT_D], regs[self.CUT_Q]
         return cut_d, cut_q, int(cut_d != 0), int(cut_q != 0), self.cut_ilim, self.cut_valid
 
+    def anchor_exports(self):
+        """anchor_d, anchor_q and anchor_valid as imb_cc shows them."""
+        return self.regs[self.ANCHOR_D], self.regs[self.ANCHOR_Q], self.anchor_valid
+
     def neg_filtered(self):
         """id_n_filt and iq_n_filt as imb_cc shows them."""
         return self.regs[self.FILT_ID_N], self.regs[self.FILT_IQ_N]
@@ -216,6 +272,9 @@ class CcUnit(Unit):
 
     def _sat18(self, value):
         return value if self.exact else sat(value, 18)
+
+    def _neg_word(self, word):
+        return self._sat18(-to_signed(self.coef(word), 18))
 
     def keep_b(self):
         """B_EXT 5: 1.0 in Q3.14 while running, else 0."""
@@ -234,26 +293,6 @@ class CcUnit(Unit):
         if clock + 1 == self.engine.done_clock():
             self.k_ff_last = self.k_ff()
             self.k_ff_seen = 1
-
-        # start the helper in the read clock of its steps
-        for operation, step, register in self.help_steps:
-            if clock == step + 1:
-                self.help_start(clock, operation, self.regs[register])
-
-        # flag the voltage cut and the current limit winning over it
-        if clock == self.cut_steps["scale"] + 1:
-            self.volt_cut = int(self.help_value(clock) < self.SCALE_ONE)
-        if clock == self.cut_steps["bound"] + 1:
-            self.cut_ilim = int(self.volt_cut and self.help_value(clock) < self.SCALE_ONE)
-
-        # keep the lag acting while the reference in use is off its target
-        if clock == self.cut_steps["lag_flag"] + 1:
-            far = any(abs(self.regs[index]) > self.LAG_SPAN for index in (self.LAG_D, self.LAG_Q))
-            self.lag = int(self.volt_cut or far)
-
-        # valid bit of the cut, the clock after its export step writes
-        if clock == self.cut_steps["export"] + 3:
-            self.cut_valid = 1
 
     def feedback(self):
         """dv_d, dv_q, compare backstop and radial backstop, taken after a running tick only."""
@@ -293,8 +332,8 @@ class CcUnit(Unit):
             return to_signed(self.ctrl.outer.coef(self.OUTER_IMAX_WORD), 32)
         if index == 23:
             return self.help_value(number + 1)
-        if index == 24:
-            return sync.vn_mag()
+        if index in (24, 25):
+            return getattr(self.ctrl.mod, ("vn_share", "damp_share")[index - 24], 0)
         return 0
 
     def omega_b(self):
@@ -319,15 +358,18 @@ class CcUnit(Unit):
             return self.move_b()
         if index == 7:
             return -sync.sin_cur
-        if index in (8, 9):
-            word = to_signed(self.coef(self.R_SS_WORD if index == 8 else self.B_SS_WORD), 18)
-            return -word if self.exact else sat(-word, 18)
+        if index == 8:
+            return self._neg_word(self.R_SS_WORD)
+        if index == 9:
+            return self._neg_word(self.X_G_WORD)
         if index == 10:
             return self.scale_b(number)
         if index == 11:
             return self.scale_b(number) - self.SCALE_ONE
         if index == 12:
             return self.keep_lag_b()
+        if index == 13:
+            return self._neg_word(self.R_G_WORD)
         return 0
 
     def limit(self, pair):
@@ -336,6 +378,10 @@ class CcUnit(Unit):
             return ~high, high
         if pair == 3:
             return 0, 0x7FFFFFFF
+        if pair == 4:
+            return -self.Q_MAX - 1, self.ctrl.mod.regs[ModUnit.VLIM]
+        if pair == 5:
+            return getattr(self.ctrl.mod, "damp_share", 0), self.Q_MAX
         return 0, 0
 
     def cond(self, index, number):
@@ -349,6 +395,12 @@ class CcUnit(Unit):
             if index >= 3:
                 held = held or backstop
             return int(self.run_r and not held)
+        if index == 5:
+            return self.k_ff_seen
+        if index == 6:
+            return int(self.k_ff_seen and not self.run_r)
+        if index == 7:
+            return self.lagging()
         return 0
 
     def error_output_signs(self):
@@ -1119,6 +1171,7 @@ class CtrlModel:
     def run_tick(self, inputs):
         """One tick from F to the apex that ends it."""
         out = TickOutputs()
+        self.cc.cut(inputs)
         for unit in self.unit_list:
             unit.start(inputs)
         out.outer_exp = self.outer.exports()

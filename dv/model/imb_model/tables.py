@@ -81,8 +81,21 @@ def cc_names(path=DOC / "cc.rst"):
     return _cc_parse(path)[1]
 
 
+def cc_cut_table(path=DOC / "cc.rst"):
+    """The imb_cc cut schedule, which runs from the apex."""
+    return _cc_parse(path, "Cut step", r"cut table of (\d+)\s+steps")[0]
+
+
+def cc_cut_names(path=DOC / "cc.rst"):
+    return _cc_parse(path, "Cut step", r"cut table of (\d+)\s+steps")[1]
+
+
 def cc_helper(path=DOC / "cc.rst"):
-    """Helper operations of imb_cc as (operation, start step, operand register), in order."""
+    """Helper operations of imb_cc as (operation, start step, operand register, denominator).
+
+    The denominator is None for a divide by the root before it, and for the
+    divide by a register the numerator is the constant given as N = 2^K.
+    """
     header, rows = find_table(path, "Start step", ("Operation", "Operand"))
     col = {name: header.index(name) for name in header}
     ops = []
@@ -91,33 +104,42 @@ def cc_helper(path=DOC / "cc.rst"):
         operation = cells[col["Operation"]]
         if operation not in ("root", "divide"):
             raise TableError(f"{context}: bad operation {operation!r}")
-        match = re.match(r"[RN] = r(\d+)", cells[col["Operand"]])
-        if not match:
-            raise TableError(f"{context}: bad operand {cells[col['Operand']]!r}")
-        ops.append((operation, _int(cells[col["Start step"]], context), int(match.group(1))))
+        operand = cells[col["Operand"]]
+        match = re.match(r"([RN]) = r(\d+)", operand)
+        den = re.match(r"D = r(\d+), N = 2\^(\d+)", operand)
+        if match:
+            ops.append((operation, _int(cells[col["Start step"]], context), int(match.group(2)),
+                        None))
+        elif den and operation == "divide":
+            ops.append((operation, _int(cells[col["Start step"]], context),
+                        1 << int(den.group(2)), int(den.group(1))))
+        else:
+            raise TableError(f"{context}: bad operand {operand!r}")
     return ops
 
 
 def cc_cut_steps(table, helper):
-    """Steps of imb_cc that the side logic of the cut keys on, found in the schedule.
+    """Steps of the imb_cc cut that the side logic keys on, found in the cut schedule.
 
-    scale: first read of the voltage-limit divide (B_EXT 10), bound: first
-    read of it after the last root, export: the step that writes cut q (r46),
-    lag_flag: four steps after the last read of the lag gain (B_EXT 12), once
-    both lag products are written.
+    scale: the first read of the voltage quotient minus one (B_EXT 11),
+    bound: the first read of the quotient (B_EXT 10) after the last root,
+    export: the step that writes cut q (r46), anchor: the last step that
+    writes anchor d (r42), lag_flag: four steps after the last read of the
+    lag gain (B_EXT 12), once both lag products are written.
     """
-    reads = [n for n, step in enumerate(table)
-             if step.get("mac") and step.get("b_src") == "B_EXT" and step.get("b_idx") == 10]
-    last_root = max(step for operation, step, _ in helper if operation == "root")
-    writes = [n for n, step in enumerate(table) if step.get("wb") and step.get("wb_idx") == 46]
-    if not reads or not writes:
-        raise TableError("cc schedule: no scale read or no write of the cut")
-    lags = [n for n, step in enumerate(table)
-            if step.get("mac") and step.get("b_src") == "B_EXT" and step.get("b_idx") == 12]
-    if not lags:
-        raise TableError("cc schedule: no lag step")
-    return {"scale": reads[0], "bound": min(n for n in reads if n > last_root),
-            "export": writes[-1], "lag_flag": lags[-1] + 4}
+    def reads(index):
+        return [n for n, step in enumerate(table)
+                if step.get("mac") and step.get("b_src") == "B_EXT" and step.get("b_idx") == index]
+
+    def writes(register):
+        return [n for n, step in enumerate(table)
+                if step.get("wb") and step.get("wb_idx") == register]
+
+    last_root = max(step for operation, step, _, _ in helper if operation == "root")
+    if not reads(11) or not writes(46) or not writes(42) or not reads(12):
+        raise TableError("cc cut schedule: no scale read, lag step, cut or anchor write")
+    return {"scale": reads(11)[0], "bound": min(n for n in reads(10) if n > last_root),
+            "export": writes(46)[-1], "anchor": writes(42)[-1], "lag_flag": reads(12)[-1] + 4}
 
 
 def sync_table(path=DOC / "sync.rst"):
@@ -138,15 +160,15 @@ def outer_names(path=DOC / "outer.rst"):
     return _cc_parse(path)[1]
 
 
-def _cc_parse(path):
-    header, rows = find_table(path, "Step", ("Op", "A", "B", "Shift", "Dest", "Clamp",
-                                             "Predicate", "Flag"))
+def _cc_parse(path, first="Step", count=r"table of (\d+) steps"):
+    header, rows = find_table(path, first, ("Op", "A", "B", "Shift", "Dest", "Clamp",
+                                            "Predicate", "Flag"))
     col = {name: header.index(name) for name in header}
     table = {}
     names = {}
     for cells in rows:
-        context = f"{path.name} step {cells[col['Step']]}"
-        numbers = _steps(cells[col["Step"]], context)
+        context = f"{path.name} step {cells[col[first]]}"
+        numbers = _steps(cells[col[first]], context)
         op = cells[col["Op"]]
         for number in numbers:
             if number in table:
@@ -189,7 +211,7 @@ def _cc_parse(path):
                 step["flag_mode"] = "FL_SIGN" if match.group(1) == "sign" else "FL_CLAMP"
                 step["flag_idx"] = int(match.group(2))
             table[number] = step
-    return _dense(table, path), names
+    return _dense(table, path, count), names
 
 
 def step_count(path, pattern):
@@ -199,8 +221,8 @@ def step_count(path, pattern):
     return int(match.group(1))
 
 
-def _dense(table, path):
-    count = step_count(path, r"table of (\d+) steps")
+def _dense(table, path, pattern=r"table of (\d+) steps"):
+    count = step_count(path, pattern)
     missing = [n for n in range(count) if n not in table]
     if missing or max(table) >= count:
         raise TableError(f"{path}: {count} steps, rows missing {missing[:8]}, last {max(table)}")

@@ -27,10 +27,9 @@ def side_clocks(model, unit):
         _, writes = engine.mac_clocks()
         return owned | results | {clock + 1 for clock in writes} | {engine.n_steps + 2}
 
-    # cc: helper starts, cut flags and the k_ff copy at done
+    # cc: the k_ff copy at done, because the cut runs before F on its own clock
     if unit is model.cc:
-        steps = [step for _, step, _ in unit.help_steps] + list(unit.cut_steps.values())
-        return {step + offset for step in steps for offset in (1, 2, 3)} | {engine.n_steps + 2}
+        return {engine.n_steps + 2}
 
     # mod: CORDIC slots, root starts, floor source, shadow request and the limit exports
     if unit is model.mod:

@@ -7,6 +7,7 @@ module tb_cc;
 
   localparam int unsigned WATCHDOG_CLOCKS = 6_000_000;
   localparam int unsigned TICK_CLOCKS = 200;
+  localparam int unsigned APEX_TO_FRAME = 6 * 32 + 16;
   localparam int unsigned SYNC_EXPORT_CLOCK = 60;
   localparam int unsigned VAB_EXPORT_CLOCK = 45;
   localparam int unsigned RUN_TOGGLE_CLOCK = 80;
@@ -25,6 +26,7 @@ module tb_cc;
   logic               clk;
   logic               rst_n;
   logic               start;
+  logic               apex;
   logic               run;
   logic               host_ref;
   q_t                 vlim_word;
@@ -45,6 +47,7 @@ module tb_cc;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_start    (start),
+      .i_apex     (apex),
       .i_frame    (frame),
       .i_run      (run),
       .i_coef     (coef),
@@ -150,11 +153,11 @@ module tb_cc;
   real k_track;
   real c_f;
   real r_ss;
-  real g_ss;
-  real b_ss;
+  real r_g;
+  real x_g;
   real v_margin;
-  real v_damp;
-  real k_vn_lpf;
+  real k_damp_fall;
+  real vlim_rise;
   real k_cut_lag;
 
   task automatic default_bank();
@@ -180,11 +183,11 @@ module tb_cc;
     k_track = 0.5;
     c_f = 0.05;
     r_ss = coef_value(CC_BANK_RESET[CC_K_R_SS], 14);
-    g_ss = coef_value(CC_BANK_RESET[CC_K_G_SS], 12);
-    b_ss = coef_value(CC_BANK_RESET[CC_K_B_SS], 12);
+    r_g = coef_value(CC_BANK_RESET[CC_K_R_G], 14);
+    x_g = coef_value(CC_BANK_RESET[CC_K_X_G], 14);
     v_margin = to_real(q_t'(CC_BANK_RESET[CC_K_V_MARGIN]));
-    v_damp = to_real(q_t'(CC_BANK_RESET[CC_K_V_DAMP]));
-    k_vn_lpf = coef_value(CC_BANK_RESET[CC_K_VN_LPF], 17);
+    k_damp_fall = coef_value(CC_BANK_RESET[CC_K_DAMP_FALL], 17);
+    vlim_rise = to_real(q_t'(CC_BANK_RESET[CC_K_VLIM_RISE]));
     k_cut_lag = coef_value(CC_BANK_RESET[CC_K_CUT_LAG], 17);
   endtask
 
@@ -214,11 +217,11 @@ module tb_cc;
     words[CC_K_TRACK] = coef_word(k_track, 14);
     words[CC_K_C_F] = coef_word(c_f, 18);
     words[CC_K_R_SS] = coef_word(r_ss, 14);
-    words[CC_K_G_SS] = coef_word(g_ss, 12);
-    words[CC_K_B_SS] = coef_word(b_ss, 12);
+    words[CC_K_R_G] = coef_word(r_g, 14);
+    words[CC_K_X_G] = coef_word(x_g, 14);
     words[CC_K_V_MARGIN] = q_word(v_margin);
-    words[CC_K_V_DAMP] = q_word(v_damp);
-    words[CC_K_VN_LPF] = coef_word(k_vn_lpf, 17);
+    words[CC_K_DAMP_FALL] = coef_word(k_damp_fall, 17);
+    words[CC_K_VLIM_RISE] = q_word(vlim_rise);
     words[CC_K_CUT_LAG] = coef_word(k_cut_lag, 17);
     kp = coef_value(words[CC_K_KP], 14);
     ki_ts = coef_value(words[CC_K_KI_TS], 18);
@@ -238,11 +241,11 @@ module tb_cc;
     k_track = coef_value(words[CC_K_TRACK], 14);
     c_f = coef_value(words[CC_K_C_F], 18);
     r_ss = coef_value(words[CC_K_R_SS], 14);
-    g_ss = coef_value(words[CC_K_G_SS], 12);
-    b_ss = coef_value(words[CC_K_B_SS], 12);
+    r_g = coef_value(words[CC_K_R_G], 14);
+    x_g = coef_value(words[CC_K_X_G], 14);
     v_margin = to_real(q_t'(words[CC_K_V_MARGIN]));
-    v_damp = to_real(q_t'(words[CC_K_V_DAMP]));
-    k_vn_lpf = coef_value(words[CC_K_VN_LPF], 17);
+    k_damp_fall = coef_value(words[CC_K_DAMP_FALL], 17);
+    vlim_rise = to_real(q_t'(words[CC_K_VLIM_RISE]));
     k_cut_lag = coef_value(words[CC_K_CUT_LAG], 17);
     coef = cc_coef_t'(words);
   endtask
@@ -290,14 +293,19 @@ module tb_cc;
   real sin_used;
   real cos_used;
 
-  // Modulator feedback of the previous tick
+  // Modulator feedback of the previous tick, and the shares of the tick
   real dv_d;
   real dv_q;
   bit  backstop;
   bit  sat;
+  real vn_share;
+  real damp_share;
 
   task automatic set_mod();
     mod_exp = '0;
+    mod_exp.vn_share = q_t'(q_word(vn_share));
+    mod_exp.damp_share = q_t'(q_word(damp_share));
+    mod_exp.vlim_pos = q_t'(q_word(max_real(0.0, vlim - vn_share - damp_share)));
     mod_exp.dv_d_cur = q_t'(q_word(dv_d));
     mod_exp.dv_q_cur = q_t'(q_word(dv_q));
     mod_exp.backstop_cur = backstop;
@@ -396,16 +404,26 @@ module tb_cc;
   real vlim;
   real imax;
   real model_vp_last[2];
-  real model_vn_filt;
+  real model_hold;
+  bit  model_hold_open;
+  real model_damp_filt;
+  real model_vlim_cut;
   real model_cut[2];
   real model_used[2];
+  real model_anchor[2];
   bit  model_lag;
   bit  model_volt_cut;
   bit  model_cur_cut;
   real model_cut_edge;
 
-  task automatic model_cut_tick(input real ref_axis[4]);
-    real limit;
+  // Run at the apex, before the frame, on the values of the tick before
+  task automatic model_cut_apex(input real ref_axis[4]);
+    real link;
+    real src_d;
+    real src_q;
+    real z_r;
+    real z_x;
+    real z_sq;
     real star_d;
     real star_q;
     real size;
@@ -417,41 +435,68 @@ module tb_cc;
     real current_limit;
     real step_d;
     real step_q;
-    real step_cross;
-    real gain;
-    limit = max_real(0.0, to_real(vlim_word) - model_vn_filt - v_damp - v_margin);
-    star_d = model_vp_last[0] + r_ss * ref_axis[0] - x_dec * ref_axis[1];
-    star_q = model_vp_last[1] + r_ss * ref_axis[1] + x_dec * ref_axis[0];
+    real share_n;
+    real share_d;
+
+    // Link hold, damping filter and the feasible limit
+    link = to_real(vlim_word);
+    share_n = to_real(mod_exp.vn_share);
+    share_d = to_real(mod_exp.damp_share);
+    if (model_k_ff_seen) begin
+      if (!model_run_last) begin
+        model_hold = link;
+        model_damp_filt = 0.0;
+      end else begin
+        model_hold = model_hold_open ? link : model_hold + vlim_rise;
+        if (model_hold > link) model_hold = link;
+        model_damp_filt = model_damp_filt + k_damp_fall * (share_d - model_damp_filt);
+        if (model_damp_filt < share_d) model_damp_filt = share_d;
+      end
+      model_hold_open = 1'b0;
+    end
+    model_vlim_cut = model_hold_open ? 1.0e6 :
+        max_real(0.0, model_hold - share_n - model_damp_filt - v_margin);
+
+    // Source voltage and the steady-state voltage of the references
+    z_r = r_ss + r_g;
+    z_x = x_dec + x_g;
+    z_sq = z_r * z_r + z_x * z_x;
+    src_d = model_vp_last[0] - r_g * model_f[0] + x_g * model_f[1];
+    src_q = model_vp_last[1] - r_g * model_f[1] - x_g * model_f[0];
+    star_d = src_d + z_r * ref_axis[0] - z_x * ref_axis[1];
+    star_q = src_q + z_r * ref_axis[1] + z_x * ref_axis[0];
     size = $sqrt(star_d * star_d + star_q * star_q);
     feas_d = ref_axis[0];
     feas_q = ref_axis[1];
-    model_volt_cut = size > limit;
-    model_cut_edge = abs_real(size - limit);
+    model_volt_cut = size > model_vlim_cut;
+    model_cut_edge = abs_real(size - model_vlim_cut);
     if (model_volt_cut) begin
-      scale = limit / size;
-      diff_d = scale * star_d - model_vp_last[0];
-      diff_q = scale * star_q - model_vp_last[1];
-      feas_d = g_ss * diff_d - b_ss * diff_q;
-      feas_q = g_ss * diff_q + b_ss * diff_d;
+      scale = model_vlim_cut / size;
+      diff_d = scale * star_d - src_d;
+      diff_q = scale * star_q - src_q;
+      feas_d = (z_r * diff_d + z_x * diff_q) / z_sq;
+      feas_q = (z_r * diff_q - z_x * diff_d) / z_sq;
     end
 
     // Lag of the reference in use towards the target
-    if (model_volt_cut || model_lag) begin
+    if (model_run_last && (model_volt_cut || model_lag)) begin
       step_d = feas_d - model_used[0];
       step_q = feas_q - model_used[1];
-      step_cross = step_d * star_q - step_q * star_d;
-      if (!model_volt_cut) gain = 2.0 * k_cut_lag;
-      else if (step_cross > 0.0) gain = k_cut_lag;
-      else gain = 4.0 * k_cut_lag;
-      if (model_volt_cut && abs_real(step_cross) < 1.0e-3) model_cut_edge = 0.0;
-      feas_d = model_used[0] + gain * step_d;
-      feas_q = model_used[1] + gain * step_q;
-      model_lag = model_volt_cut || abs_real((1.0 - gain) * step_d) > 1.0 / 128.0
-          || abs_real((1.0 - gain) * step_q) > 1.0 / 128.0;
+      model_lag = model_volt_cut || abs_real((1.0 - k_cut_lag) * step_d) > 1.0 / 128.0
+          || abs_real((1.0 - k_cut_lag) * step_q) > 1.0 / 128.0;
+      if (abs_real(abs_real((1.0 - k_cut_lag) * step_d) - 1.0 / 128.0) < 2.0e-4
+          || abs_real(abs_real((1.0 - k_cut_lag) * step_q) - 1.0 / 128.0) < 2.0e-4) begin
+        model_cut_edge = 0.0;
+      end
+      if (model_lag) begin
+        feas_d = model_used[0] + k_cut_lag * step_d;
+        feas_q = model_used[1] + k_cut_lag * step_q;
+      end
     end else begin
-      model_lag = 1'b0;
+      model_lag = model_volt_cut;
     end
-    current_limit = max_real(0.0, to_real(imax_word) - $sqrt(ref_axis[2] * ref_axis[2] + ref_axis[3] * ref_axis[3]));
+    current_limit = max_real(0.0, to_real(imax_word)
+                             - $sqrt(ref_axis[2] * ref_axis[2] + ref_axis[3] * ref_axis[3]));
     size = $sqrt(feas_d * feas_d + feas_q * feas_q);
     model_cur_cut = size > current_limit;
     model_cut_edge = (abs_real(size - current_limit) < model_cut_edge) ?
@@ -463,6 +508,8 @@ module tb_cc;
     model_cut[0] = feas_d - ref_axis[0];
     model_cut[1] = feas_q - ref_axis[1];
     model_used = '{feas_d, feas_q};
+    model_anchor[0] = src_d + z_r * feas_d - z_x * feas_q;
+    model_anchor[1] = src_q + z_r * feas_q + z_x * feas_d;
   endtask
 
   task automatic model_reset();
@@ -473,9 +520,17 @@ module tb_cc;
     model_k_ff_seen = 1'b0;
     model_k_ff_last = 0.0;
     model_vp_last = '{0.0, 0.0};
-    model_vn_filt = 0.0;
+    // The cut reads what imb_sync and imb_mod show after their own reset
+    sync_exp = '0;
+    mod_exp = '0;
+    vlim_word = '0;
+    vlim_valid = 1'b0;
+    model_hold = 0.0;
+    model_hold_open = 1'b1;
+    model_damp_filt = 0.0;
     model_cut = '{0.0, 0.0};
     model_used = '{0.0, 0.0};
+    model_anchor = '{0.0, 0.0};
     model_lag = 1'b0;
   endtask
 
@@ -521,9 +576,8 @@ module tb_cc;
     // negative proportional term
     if (host_tick) ref_axis = '{id_ref, iq_ref, id_n_ref, iq_n_ref};
     else ref_axis = '{outer_pd, outer_pq, outer_nd, outer_nq};
-    model_cut_tick(ref_axis);
-    ref_axis[0] = ref_axis[0] + model_cut[0];
-    ref_axis[1] = ref_axis[1] + model_cut[1];
+    ref_axis[0] = model_used[0];
+    ref_axis[1] = model_used[1];
     for (int axis = 0; axis < 4; axis++) model_e[axis] = ref_axis[axis] - model_i[axis];
     error_filtered_d = ref_axis[2] - model_f[2];
     error_filtered_q = ref_axis[3] - model_f[3];
@@ -569,9 +623,8 @@ module tb_cc;
       model_f[axis] = k_lpf_keep * model_f[axis] + k_lpf * model_i[axis];
     end
 
-    // State of the cut for the next tick
+    // v+dq as exported, for the cut of the next tick
     model_vp_last = '{to_real(q_t'(q_word(vp_d))), to_real(q_t'(q_word(vp_q)))};
-    model_vn_filt = model_vn_filt + k_vn_lpf * (to_real(sync_exp.vn_mag) - model_vn_filt);
   endtask
 
   // Tick log for the bit-exact replay
@@ -598,8 +651,19 @@ module tb_cc;
             outer_exp.id_n_ref, outer_exp.iq_n_ref);
     $fwrite(log_fd, "V %08h %08h %08h %08h\n", sequences[0], sequences[1], sequences[2],
             sequences[3]);
-    $fwrite(log_fd, "C %08h %08h %08h\n", vlim_word, imax_word,
-            q_word($sqrt(vn_d * vn_d + vn_q * vn_q)));
+  endtask
+
+  // Inputs of the cut, logged at the apex with the bank
+  task automatic log_apex(input bit host_tick);
+    $fwrite(log_fd, "A %0d %08h %08h %08h %08h %08h %08h %08h %08h %08h %08h\n", host_tick,
+            sync_exp.vp_d, sync_exp.vp_q, vlim_word, imax_word, mod_exp.vn_share,
+            mod_exp.damp_share, outer_exp.id_p_ref, outer_exp.iq_p_ref, outer_exp.id_n_ref,
+            outer_exp.iq_n_ref);
+    $fwrite(log_fd, "P");
+    for (int word = 0; word < int'(CC_BANK_WORDS); word++) begin
+      $fwrite(log_fd, " %08h", coef[32*word+:32]);
+    end
+    $fwrite(log_fd, "\n");
   endtask
 
   task automatic log_result();
@@ -614,6 +678,7 @@ module tb_cc;
   int damp_clock;
   int idq_clock;
   int cut_clock;
+  int anchor_clock;
   int done_clock;
   bit toggle_run;
   bit toggle_host;
@@ -626,29 +691,57 @@ module tb_cc;
   task automatic do_tick(input bit run_tick);
     int n;
     bit host_tick;
+    real ref_axis[4];
     q_t [3:0] sequences;
+
+    // Apex: the cut runs on the values that the tick before left
+    host_tick = host_ref;
+    imax_word = q_t'(q_word(imax));
+    if (host_tick) ref_axis = '{id_ref, iq_ref, id_n_ref, iq_n_ref};
+    else ref_axis = '{outer_pd, outer_pq, outer_nd, outer_nq};
+    log_apex(host_tick);
+    apex = 1'b1;
+    @(negedge clk);
+    apex = 1'b0;
+    if (cc_exp.cut_valid || cc_exp.anchor_valid) fail("cut valid bits not cleared at the apex");
+    n = 0;
+    cut_clock = -1;
+    anchor_clock = -1;
+    while (n < int'(APEX_TO_FRAME) - 1) begin
+      @(negedge clk);
+      n++;
+      if (cc_exp.cut_valid && cut_clock < 0) cut_clock = n;
+      if (cc_exp.anchor_valid && anchor_clock < 0) anchor_clock = n;
+      if (done) fail("o_done raised by the cut");
+    end
+    if (cut_clock != int'(CC_CUT_STEP_EXPORT_CUT) + 3) begin
+      fail($sformatf("cut_valid at clock %0d after the apex", cut_clock));
+    end
+    if (anchor_clock != int'(CC_CUT_STEP_EXPORT_ANCHOR) + 3) begin
+      fail($sformatf("anchor_valid at clock %0d after the apex", anchor_clock));
+    end
+    model_cut_apex(ref_axis);
+
+    // Frame
     build_frame();
     set_sync();
     set_mod();
     run = run_tick;
-    host_tick = host_ref;
     vlim_word = q_t'(q_word(vlim));
-    imax_word = q_t'(q_word(imax));
     vlim_valid = 1'b0;
     log_inputs(run_tick, host_tick);
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
-    if (cc_exp.vref_p_valid || cc_exp.vref_n_valid || cc_exp.damp_valid || cc_exp.idq_valid
-        || cc_exp.cut_valid) begin
+    if (cc_exp.vref_p_valid || cc_exp.vref_n_valid || cc_exp.damp_valid || cc_exp.idq_valid) begin
       fail("export valid bits not cleared at the frame strobe");
     end
+    if (!cc_exp.cut_valid || !cc_exp.anchor_valid) fail("cut not valid through the frame");
     n = 0;
     vref_p_clock = -1;
     vref_n_clock = -1;
     damp_clock = -1;
     idq_clock = -1;
-    cut_clock = -1;
     done_clock = -1;
     while (done_clock < 0 && n < 400) begin
       @(negedge clk);
@@ -660,8 +753,6 @@ module tb_cc;
         sync_exp.vn_q = q_t'(q_word(vn_q));
         sync_exp.vp_dq_valid = 1'b1;
         sync_exp.vn_dq_valid = 1'b1;
-        sync_exp.vn_mag = q_t'(q_word($sqrt(vn_d * vn_d + vn_q * vn_q)));
-        sync_exp.mag_valid = 1'b1;
       end
       if (n == int'(VLIM_CLOCK)) vlim_valid = 1'b1;
       if (n == int'(VAB_EXPORT_CLOCK)) begin
@@ -686,7 +777,6 @@ module tb_cc;
         base_at_valid = '{cc_exp.vbase_nd, cc_exp.vbase_nq};
       end
       if (cc_exp.idq_valid && idq_clock < 0) idq_clock = n;
-      if (cc_exp.cut_valid && cut_clock < 0) cut_clock = n;
       if (done) done_clock = n;
     end
 
@@ -700,9 +790,6 @@ module tb_cc;
     if (idq_clock != vref_p_clock) fail($sformatf("idq_valid at clock %0d", idq_clock));
     if (vref_n_clock != int'(CC_STEP_EXPORT_VREF_N) + 3) begin
       fail($sformatf("vref_n_valid at clock %0d", vref_n_clock));
-    end
-    if (cut_clock != int'(CC_STEP_EXPORT_CUT) + 3) begin
-      fail($sformatf("cut_valid at clock %0d", cut_clock));
     end
     if (done_clock != int'(CC_N_STEPS) + 2) fail($sformatf("done at clock %0d", done_clock));
     if (base_at_valid[0] != cc_exp.vbase_nd || base_at_valid[1] != cc_exp.vbase_nq) begin
@@ -748,6 +835,9 @@ module tb_cc;
     check_close({where, " base q-"}, to_real(cc_exp.vbase_nq), model_base[1], TOL);
     check_close({where, " cut d"}, to_real(cc_exp.cut_d), model_cut[0], CUT_TOL);
     check_close({where, " cut q"}, to_real(cc_exp.cut_q), model_cut[1], CUT_TOL);
+    check_close({where, " anchor d"}, to_real(cc_exp.anchor_d), model_anchor[0], CUT_TOL);
+    check_close({where, " anchor q"}, to_real(cc_exp.anchor_q), model_anchor[1], CUT_TOL);
+    if (cc_exp.cut_tick != outer_exp.ref_tick) fail({where, " cut_tick differs from ref_tick"});
     if (cc_exp.cut_d_act != (cc_exp.cut_d != '0) || cc_exp.cut_q_act != (cc_exp.cut_q != '0)) begin
       fail({where, " cut flags differ from the cut"});
     end
@@ -914,6 +1004,7 @@ module tb_cc;
   task automatic reset_all(input int length);
     rst_n = 1'b0;
     start = 1'b0;
+    apex = 1'b0;
     repeat (length) @(negedge clk);
     rst_n = 1'b1;
     model_reset();
@@ -924,7 +1015,7 @@ module tb_cc;
     if (regs != CC_REG_RESET) fail("register file differs from CC_REG_RESET");
     if (flags != '0) fail("flags set after reset");
     if (cc_exp.vref_p_valid || cc_exp.vref_n_valid || cc_exp.damp_valid || cc_exp.idq_valid
-        || cc_exp.cut_valid) begin
+        || cc_exp.cut_valid || cc_exp.anchor_valid) begin
       fail("export valid after reset");
     end
     if (cc_exp.cut_d != '0 || cc_exp.cut_q != '0 || cc_exp.cut_d_act || cc_exp.cut_q_act
@@ -1664,8 +1755,65 @@ module tb_cc;
     if (seen_none == 0 || seen_voltage == 0 || seen_current == 0 || seen_ilim == 0) begin
       fail("a case of the cut was not reached");
     end
-    check_close("filtered |v-dq|", to_real(regs[CC_R_VN_FILT]), model_vn_filt, TOL);
-    check_close("v+ d kept", to_real(regs[CC_R_VPD_LAST]), model_vp_last[0], 1.0e-6);
+    check_close("link hold", to_real(regs[CC_R_LINK_HOLD]), model_hold, TOL);
+    check_close("damping filter", to_real(regs[CC_R_DAMP_HOLD]), model_damp_filt, TOL);
+
+    $display("cc: grid impedance committed alone, shares of imb_mod, a stop and the hold");
+    vlim = 1.04;
+    imax = 1.5;
+    id_ref = 0.7;
+    iq_ref = -0.6;
+    id_n_ref = 0.0;
+    iq_n_ref = 0.0;
+    build_bank();
+    seen_voltage = 0;
+    for (int k = 0; k < 3; k++) begin
+      do_tick(1'b0);
+      turn();
+    end
+    check_close("link hold after a stop", to_real(regs[CC_R_LINK_HOLD]), to_real(vlim_word), 0.0);
+    for (int k = 0; k < 6; k++) begin
+      do_tick(1'b1);
+      turn();
+      if (model_volt_cut) seen_voltage++;
+    end
+    r_g = 0.02;
+    x_g = 0.3;
+    build_bank();
+    do_tick(1'b1);
+    turn();
+    if (model_volt_cut) seen_voltage++;
+    $display("cc: first tick after the commit of Z_g, cut (%f, %f), law (%f, %f)",
+             to_real(cc_exp.cut_d), to_real(cc_exp.cut_q), model_cut[0], model_cut[1]);
+    vn_share = 0.1;
+    damp_share = 0.06;
+    for (int k = 0; k < 8; k++) begin
+      do_tick(1'b1);
+      turn();
+      if (model_volt_cut) seen_voltage++;
+    end
+    damp_share = 0.0;
+    vlim = 0.98;
+    for (int k = 0; k < 12; k++) begin
+      do_tick(1'b1);
+      turn();
+      if (model_volt_cut) seen_voltage++;
+    end
+    check_close("damping filter falling", to_real(regs[CC_R_DAMP_HOLD]), model_damp_filt, TOL);
+    if (model_damp_filt < 0.01) fail("damping filter fell at once");
+    check_close("link hold falling", to_real(regs[CC_R_LINK_HOLD]), 0.98, TOL);
+    vlim = 1.04;
+    for (int k = 0; k < 4; k++) begin
+      do_tick(1'b1);
+      turn();
+    end
+    check_close("link hold rising", to_real(regs[CC_R_LINK_HOLD]), model_hold, TOL);
+    if (model_hold > 0.98 + 4.0 * vlim_rise + 1.0e-6) fail("link hold rose faster than its slope");
+    if (seen_voltage == 0) fail("no voltage cut with the grid impedance");
+    r_g = 0.0;
+    x_g = 0.0;
+    vn_share = 0.0;
+    build_bank();
   endtask
 
   // Dump the compiled table for the document check
@@ -1673,10 +1821,16 @@ module tb_cc;
     int table_fd;
     table_fd = $fopen("cc_table.log", "w");
     for (int k = 0; k < int'(CC_N_STEPS); k++) $fwrite(table_fd, "S %0d %016h\n", k, CC_TABLE[k]);
+    for (int k = 0; k < int'(CC_CUT_N_STEPS); k++) begin
+      $fwrite(table_fd, "U %0d %016h\n", k, CC_CUT_TABLE[k]);
+    end
     for (int word = 0; word < int'(CC_BANK_WORDS); word++) begin
       $fwrite(table_fd, "K %0d %08h %08h\n", word, CC_BANK_RESET[word], CC_BANK_WMASK[word]);
     end
     $fwrite(table_fd, "N %0d\n", CC_N_REGS);
+    for (int r = 0; r < int'(CC_N_REGS); r++) begin
+      $fwrite(table_fd, "Z %0d %08h\n", r, CC_REG_RESET[r]);
+    end
     $fclose(table_fd);
   endtask
 
@@ -1809,6 +1963,9 @@ module tb_cc;
     toggle_host = 1'b0;
     reset_in_tick = 1'b0;
     check_model = 1'b1;
+    apex = 1'b0;
+    vn_share = 0.0;
+    damp_share = 0.0;
     run = 1'b0;
     host_ref = 1'b1;
     frame = '0;

@@ -32,27 +32,32 @@ K_INT_MAX = 17
 K_OUT_MAX = 18
 K_REFS = (19, 20, 23, 24)
 K_R_SS = 29
-K_B_SS = 31
+K_R_G = 30
+K_X_G = 31
 K_CUT_LAG = 35
 
-# helper operations as (start step, operation, operand register), the
-# root and divide clock counts, and the registers and steps of the cut
-HELPER = ((12, "root", 25), (39, "divide", 25), (61, "root", 26), (99, "root", 25),
-          (126, "divide", 26))
+# helper operations of the cut as (start step, operation, operand register,
+# denominator register), the root and divide clock counts, and the registers
+# and steps of the cut. The admittance divide takes 2^18 over r8.
+HELPER = ((9, "divide", None, 8), (26, "root", 11, None), (53, "divide", 11, None),
+          (73, "root", 16, None), (100, "root", 11, None), (127, "divide", 6, None))
+ADM_NUM = 1 << 18
 HELPER_CLOCKS = {"root": 26, "divide": 16}
 SCALE_ONE = 1 << 16
 LAG_ONE = 1 << 17
 LAG_SPAN = 1 << 20
-STEP_SCALE = 58
-STEP_LAG = (81, 82)
-STEP_LAG_FLAG = 86
-R_CROSS = 25
-R_LAG = (19, 20)
+STEP_VOLT = 71
+STEP_LAG_FLAG = 84
+R_LAG = (25, 26)
+Q_MAX = (1 << 31) - 1
 
 # condition numbers of the side logic, with the error and output flags of
 # the axis that each integrator condition compares
 C_RUN = 0
 C_AXES = {1: (0, 2), 2: (1, 3), 3: (4, 6), 4: (5, 7)}
+C_TICKED = 5
+C_STOPPED = 6
+C_LAGGING = 7
 
 failures = 0
 
@@ -120,12 +125,12 @@ def operand_kind(text):
     return "imm", int(match.group(4))
 
 
-def doc_schedule(text):
-    """The schedule of doc/cc.rst as engine step dictionaries."""
+def doc_schedule(text, label):
+    """A schedule of doc/cc.rst as engine step dictionaries."""
     a_sources = {"reg": 0, "ext": 1, "bank": 2, "one": 3, "breg": None}
     b_sources = {"imm": 0, "bank": 1, "breg": 2, "ext": 3, "reg": None, "one": None}
     steps = {}
-    for cells in simple_table(text, "cc-schedule"):
+    for cells in simple_table(text, label):
         number, operation, a_text, b_text, shift, dest, clamp, predicate, flag = cells[:9]
         first, _, last = number.partition("-")
         numbers = range(int(first), int(last or first) + 1)
@@ -189,6 +194,7 @@ class SideState:
         self.k_ff_seen = 0
         self.help = 0
         self.lag = 0
+        self.apex = None
 
 
 class TickEnv:
@@ -232,67 +238,18 @@ class TickEnv:
             keep = GAIN_ONE
             move = engine.sat(state.k_ff_last - k_ff, COEF_W) if state.k_ff_seen else 0
         state.k_ff_last, state.k_ff_seen = k_ff, 1
-        r_neg = engine.sat(-signed(self.bank[K_R_SS], COEF_W), COEF_W)
-        b_neg = engine.sat(-signed(self.bank[K_B_SS], COEF_W), COEF_W)
-        self.b_words = [mant, cos_cur, sin_cur, omega_b, omega_neg, keep, move, -sin_cur, r_neg,
-                        b_neg]
-        vlim, imax, vn_mag = pending["cut"]
-        self.a_words += [signed(vlim, Q_W), signed(imax, Q_W), 0, signed(vn_mag, Q_W)]
+        self.b_words = [mant, cos_cur, sin_cur, omega_b, omega_neg, keep, move, -sin_cur]
         self.sat = sat
         self.backstop = backstop
-        self.help_ops = [(0, state.help)]
-        self.state = state
-        self.volt_cut = False
-        self.lag_before = state.lag
-
-    # root and divide helper: an operation started at step P reads its
-    # operand as the register file holds it after step P - 3 and is read by
-    # steps P + N + 1 and later. The voltage flag is the first quotient
-    # below 1.0, and the lag flag is taken once both lag products are written.
-    def hook(self, number, eng):
-        if number == STEP_SCALE:
-            self.volt_cut = self.help(STEP_SCALE) < SCALE_ONE
-        if number == STEP_LAG_FLAG - 3:
-            far = any(abs(signed(eng.regs[index], Q_W)) > LAG_SPAN for index in R_LAG)
-            self.state.lag = int(self.volt_cut or far)
-        for start, operation, register in HELPER:
-            if number == start - 3:
-                operand = eng.regs[register] & 0xFFFFFFFF
-                if operation == "root":
-                    value = 0 if operand >> 31 else math.isqrt(operand << 20)
-                else:
-                    divisor = self.help(start)
-                    value = SCALE_ONE if operand >= divisor else (operand << 16) // divisor
-                self.help_ops.append((start + HELPER_CLOCKS[operation] + 1, value))
-
-    def help(self, number):
-        return [value for ready, value in self.help_ops if ready <= number][-1]
 
     def coef(self, index):
         return self.bank[index]
 
     def a_ext(self, index, number):
-        if index == 23:
-            return self.help(number)
-        return self.a_words[index]
-
-    def keep_lag(self):
-        """One minus the lag gain, 0 when neither the cut nor the lag of the last tick acts."""
-        if not (self.volt_cut or self.lag_before):
-            return 0
-        gain = signed(self.bank[K_CUT_LAG], COEF_W)
-        if not self.volt_cut:
-            gain *= 2
-        elif not signed(self.eng.regs[R_CROSS], Q_W) > 0:
-            gain *= 4
-        return engine.sat(LAG_ONE - gain, COEF_W)
+        return self.a_words[index] if index < len(self.a_words) else 0
 
     def b_ext(self, index, number):
-        if index in (10, 11):
-            return (self.help(number) & 0x3FFFF) - (SCALE_ONE if index == 11 else 0)
-        if index == 12:
-            return self.keep_lag()
-        return self.b_words[index]
+        return self.b_words[index] if index < len(self.b_words) else 0
 
     def shift_ext(self, number):
         return self.shift
@@ -321,9 +278,111 @@ class TickEnv:
         return 0
 
 
-def replay(path, table, n_regs):
-    """Run every complete tick of a log through the engine model."""
-    eng = engine.Engine(table, [0] * n_regs, name="cc")
+class CutEnv:
+    """Engine inputs and side logic of the cut at the apex, as doc/cc.rst gives them.
+
+    The run state, the reference in use and the lag flag are those that the
+    tick before left.
+    """
+
+    def __init__(self, eng, apex, bank, state):
+        self.eng = eng
+        self.bank = bank
+        self.state = state
+        host, vp_d, vp_q, vlim, imax, vn_share, damp_share, *outer = apex
+        if host:
+            refs = [signed(self.bank[word], Q_W) for word in K_REFS]
+        else:
+            refs = [signed(word, Q_W) for word in outer]
+        self.a_words = {6: vp_d, 7: vp_q, 21: vlim, 22: imax, 24: vn_share, 25: damp_share}
+        self.a_words = {index: signed(word, Q_W) for index, word in self.a_words.items()}
+        self.a_words.update({11 + axis: refs[axis] for axis in range(4)})
+        self.vlim = self.a_words[21]
+        self.damp_share = self.a_words[25]
+        self.negated = {8: K_R_SS, 9: K_X_G, 13: K_R_G}
+        self.help_ops = [(0, state.help)]
+        self.volt_cut = False
+        self.lag_before = state.lag
+
+    # root and divide helper: an operation started at step P reads its
+    # operand as the register file holds it after step P - 3 and is read by
+    # steps P + N + 1 and later. The voltage flag is the quotient read by
+    # the first target step, and the lag flag is taken once both lag
+    # products are written.
+    def hook(self, number, eng):
+        if number == STEP_VOLT:
+            self.volt_cut = self.help(STEP_VOLT) < SCALE_ONE
+        if number == STEP_LAG_FLAG - 3:
+            self.state.lag = int(self.lagging())
+        for start, operation, register, den in HELPER:
+            if number == start - 3:
+                if operation == "root":
+                    operand = eng.regs[register] & 0xFFFFFFFF
+                    value = 0 if operand >> 31 else math.isqrt(operand << 20)
+                else:
+                    operand = ADM_NUM if den is not None else eng.regs[register] & 0xFFFFFFFF
+                    divisor = (eng.regs[den] & 0xFFFFFFFF) if den is not None else self.help(start)
+                    value = SCALE_ONE if operand >= divisor else (operand << 16) // divisor
+                self.help_ops.append((start + HELPER_CLOCKS[operation] + 1, value))
+
+    def help(self, number):
+        return [value for ready, value in self.help_ops if ready <= number][-1]
+
+    def lagging(self):
+        far = any(abs(signed(self.eng.regs[index], Q_W)) > LAG_SPAN for index in R_LAG)
+        return self.volt_cut or far
+
+    def coef(self, index):
+        return self.bank[index]
+
+    def a_ext(self, index, number):
+        if index == 23:
+            return self.help(number)
+        return self.a_words.get(index, 0)
+
+    def keep_lag(self):
+        """One minus the lag gain, 0 after a stopped tick or when neither the cut nor the lag of
+        the last cut acts."""
+        if not self.state.run_r or not (self.volt_cut or self.lag_before):
+            return 0
+        return engine.sat(LAG_ONE - signed(self.bank[K_CUT_LAG], COEF_W), COEF_W)
+
+    def b_ext(self, index, number):
+        if index in (10, 11):
+            return (self.help(number) & 0x3FFFF) - (SCALE_ONE if index == 11 else 0)
+        if index == 12:
+            return self.keep_lag()
+        if index in self.negated:
+            return engine.sat(-signed(self.bank[self.negated[index]], COEF_W), COEF_W)
+        return 0
+
+    def shift_ext(self, number):
+        return 0
+
+    def limit(self, pair):
+        if pair == 3:
+            return 0, 0x7FFFFFFF
+        if pair == 4:
+            return -Q_MAX - 1, self.vlim
+        if pair == 5:
+            return self.damp_share, Q_MAX
+        return 0, 0
+
+    def cond(self, index, number):
+        if index == C_TICKED:
+            return self.state.k_ff_seen
+        if index == C_STOPPED:
+            return int(self.state.k_ff_seen and not self.state.run_r)
+        if index == C_LAGGING:
+            return int(self.lagging())
+        return 0
+
+
+def replay(path, table, cut_table, reset):
+    """Run every complete tick of a log through the engine model, the cut at each apex."""
+    n_regs = len(reset)
+    eng = engine.Engine(table, reset, name="cc")
+    cut = engine.Engine(cut_table, reset, name="cc cut")
     state = SideState()
     ticks = 0
     pending = {}
@@ -336,6 +395,15 @@ def replay(path, table, n_regs):
             eng.reset()
             state = SideState()
             pending = {}
+        elif kind == "A":
+            state.apex = [int(fields[1])] + [int(word, 16) for word in fields[2:12]]
+        elif kind == "P":
+            bank = [int(word, 16) for word in fields[1:]]
+            env = CutEnv(cut, state.apex, bank, state)
+            cut.regs, cut.acc, cut.flags = eng.regs, eng.acc, eng.flags
+            cut.run(env, env.hook)
+            eng.acc, eng.flags = cut.acc, cut.flags
+            state.help = env.help(len(cut_table))
         elif kind == "T":
             pending = {"run": int(fields[2]), "host": int(fields[3])}
         elif kind == "F":
@@ -349,12 +417,9 @@ def replay(path, table, n_regs):
             pending["outer"] = [int(word, 16) for word in fields[1:5]]
         elif kind == "V":
             pending["sequences"] = [int(word, 16) for word in fields[1:5]]
-        elif kind == "C":
-            pending["cut"] = [int(word, 16) for word in fields[1:4]]
         elif kind == "R":
             env = TickEnv(eng, pending, state)
-            eng.run(env, env.hook)
-            state.help = env.help(len(table))
+            eng.run(env)
             seen = [int(word, 16) for word in fields[1:1 + n_regs]]
             seen_flags = int(fields[1 + n_regs], 16)
             expected = eng.reg_words()
@@ -378,22 +443,27 @@ def main():
     cc_doc = (ROOT / "doc" / "cc.rst").read_text()
     regs_doc = (ROOT / "doc" / "regs_cc.rst").read_text()
 
-    print("cc: schedule in doc/cc.rst against the compiled table")
-    table = doc_schedule(cc_doc)
     dump = (build / "run1" / "cc_table.log").read_text().splitlines()
-    compiled = [decode_step(int(line.split()[2], 16)) for line in dump if line.startswith("S ")]
-    if len(compiled) != len(table):
-        fail(f"table has {len(compiled)} steps, document {len(table)}")
-    for number, (seen, expected) in enumerate(zip(compiled, table)):
-        for name, _ in STEP_LAYOUT:
-            if seen[name] != expected[name]:
-                fail(f"step {number} field {name}: table {seen[name]} document {expected[name]}")
-
-    print("cc: three-step rule on the documented schedule")
-    try:
-        engine.check_table(table)
-    except engine.ScheduleError as error:
-        fail(str(error))
+    tables = {}
+    for kind, label, name in (("S", "cc-schedule", "frame"), ("U", "cc-cut-schedule", "cut")):
+        print(f"cc: {name} schedule in doc/cc.rst against the compiled table")
+        table = doc_schedule(cc_doc, label)
+        compiled = [decode_step(int(line.split()[2], 16)) for line in dump
+                    if line.startswith(kind + " ")]
+        if len(compiled) != len(table):
+            fail(f"{name} table has {len(compiled)} steps, document {len(table)}")
+        for number, (seen, expected) in enumerate(zip(compiled, table)):
+            for field, _ in STEP_LAYOUT:
+                if seen[field] != expected[field]:
+                    fail(f"{name} step {number} field {field}: table {seen[field]} "
+                         f"document {expected[field]}")
+        print(f"cc: three-step rule on the documented {name} schedule")
+        try:
+            engine.check_table(table)
+        except engine.ScheduleError as error:
+            fail(str(error))
+        tables[name] = table
+    table, cut_table = tables["frame"], tables["cut"]
 
     print("cc: bank in doc/regs_cc.rst against CC_BANK_RESET and CC_BANK_WMASK")
     bank = doc_bank(regs_doc)
@@ -408,17 +478,22 @@ def main():
 
     n_regs = [int(line.split()[1]) for line in dump if line.startswith("N ")][0]
     used = max(max(step.get("wb_idx", 0), step.get("a_idx", 0) if step["a_src"] == 0 else 0,
-                   step["b_idx"] if step["b_src"] == 2 else 0) for step in table if step["mac"])
+                   step["b_idx"] if step["b_src"] == 2 else 0)
+               for step in table + cut_table if step["mac"])
     print(f"cc: register file of {n_regs} entries, highest register used r{used}")
     if n_regs != used + 1:
-        fail(f"CC_N_REGS is {n_regs}, the schedule uses up to r{used}")
+        fail(f"CC_N_REGS is {n_regs}, the schedules use up to r{used}")
+    reset = [int(line.split()[2], 16) for line in dump if line.startswith("Z ")]
+    expected_reset = [0x7FFFFFFF if index == 44 else 0 for index in range(n_regs)]
+    if reset != expected_reset:
+        fail("CC_REG_RESET differs from the reset values of doc/cc.rst")
 
     total = 0
     logs = sorted(build.glob("run*/cc_ticks.log"))
     if not logs:
         fail("no tick logs")
     for path in logs:
-        ticks = replay(path, table, n_regs)
+        ticks = replay(path, table, cut_table, expected_reset)
         print(f"cc: {path.parent.name} replayed {ticks} ticks bit for bit")
         if ticks == 0:
             fail(f"{path.parent.name}: no complete tick")

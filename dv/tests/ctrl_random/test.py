@@ -130,21 +130,20 @@ def coef_real(word, fraction):
 class CutCheck:
     """The feasible-reference cut of imb_cc against the law in floating point.
 
-    The law is computed from the values that the tick used: the references,
-    v+dq and the filtered |v-dq| that the previous tick left in r42 to r44,
-    VLIM of imb_mod and the banks, and the lag starts from the reference in
-    use that the previous tick left in r47 and r48. The voltage cut takes the form
-    s i* + (s - 1) Y v+ with Y = g_ss + j b_ss of the bank, which is the radial
-    cut (s v* - v+) / Z when the bank holds Y = 1 / Z, and the random banks do
-    not always. The integer cut may differ from it by the rounding of the
-    squares (13 fractional bits per factor) and of the two quotients (16
-    fractional bits) times the size of the vectors, about 7e-4 pu with the
-    reset bank, so the bound is 1e-3 pu. The flags are compared only where
-    every limit is more than 2e-3 pu from its decision. Ticks in which a
-    vector of the cut reaches 15 pu, beyond which the Q5.27 scratch format
-    saturates, and ticks in which the lag step and v* are so close to
-    parallel (cross product below 1e-3 pu^2) that the rounding may choose
-    the other gain, are counted and left out.
+    The cut runs at the apex on what the previous tick left: v+dq of imb_sync,
+    the filtered positive-sequence current (r37, r38), VLIM (r6 of imb_mod)
+    and the shares of imb_mod, the link hold and the damping filter (r44,
+    r49), the reference in use (r47, r48), the lag flag and the run state,
+    with the banks and references of this tick. The voltage cut is the radial
+    cut (s v* - v_s) / Z with Z = r_ss + r_g + j (x_dec + x_g) of the bank.
+    The integer cut may differ from it by the rounding of the squares (13
+    fractional bits per factor) and of the quotients (16 fractional bits)
+    times the size of the vectors, so the bound is 1e-3 pu. The flags are
+    compared only where every limit is more than 2e-3 pu from its decision.
+    Ticks in which a vector of the cut reaches 15 pu, beyond which the Q5.27
+    scratch format saturates, ticks whose impedance is below 1/16 pu, where
+    the admittance quotient saturates, and ticks whose lag residual lies
+    within 1e-3 pu of its threshold are counted and left out.
     """
 
     def __init__(self):
@@ -161,46 +160,57 @@ class CutCheck:
         self.lag_before = 0
 
     def law(self, tick, model, out):
-        before = self.before
+        before, sync, mod = self.before, self.sync_before, self.mod_before
         bank = tick.banks["cc"]
         refs = [value / float(1 << 20) for value in tick_refs(tick, model, out)]
-        vpd, vpq, vn_f = (q_real(before[index]) for index in (42, 43, 44))
-        vlim = q_real(out.regs["mod"][6])
-        imax = q_real(tick.banks["outer"][6])
-        r_ss, x_dec = coef_real(bank[29], 14), coef_real(bank[14], 14)
-        g_ss, b_ss = coef_real(bank[30], 12), coef_real(bank[31], 12)
-        limit = max(0.0, vlim - vn_f - q_real(bank[33]) - q_real(bank[32]))
-        vsd = vpd + r_ss * refs[0] - x_dec * refs[1]
-        vsq = vpq + r_ss * refs[1] + x_dec * refs[0]
-        magnitude = math.hypot(vsd, vsq)
-        fd, fq = refs[0], refs[1]
+        vlim = q_real(mod[6])
+        share_n, share_d = (value / float(1 << 20) for value in self.shares_before)
+        hold, damp = q_real(before[44]), q_real(before[49])
+        if self.run_before:
+            hold = min(vlim, hold + q_real(bank[34]))
+            damp = max(share_d, damp + coef_real(bank[33], 17) * (share_d - damp))
+        else:
+            hold, damp = vlim, 0.0
+        limit = max(0.0, hold - share_n - damp - q_real(bank[32]))
+        z_g = complex(coef_real(bank[30], 14), coef_real(bank[31], 14))
+        z = complex(coef_real(bank[29], 14), coef_real(bank[14], 14)) + z_g
+        source = complex(q_real(sync[27]), q_real(sync[28])) \
+            - z_g * complex(q_real(before[37]), q_real(before[38]))
+        star = source + z * complex(refs[0], refs[1])
+        magnitude = abs(star)
+        target = complex(refs[0], refs[1])
         voltage = magnitude > limit
         if voltage:
-            scale = limit / magnitude
-            ad, aq = g_ss * vpd - b_ss * vpq, g_ss * vpq + b_ss * vpd
-            fd, fq = scale * refs[0] + (scale - 1) * ad, scale * refs[1] + (scale - 1) * aq
-        cross_edge = float("inf")
-        target_size = math.hypot(fd, fq)
+            target = (limit / magnitude * star - source) / z
+        lag_edge = float("inf")
         step_size = 0.0
-        if tick.run and (voltage or self.lag_before):
-            used_d, used_q = q_real(before[47]), q_real(before[48])
-            step_d, step_q = fd - used_d, fq - used_q
-            cross = step_d * vsq - step_q * vsd
-            lag_gain = coef_real(bank[35], 17)
-            gain = lag_gain * (2 if not voltage else 1 if cross > 0 else 4)
-            if voltage:
-                cross_edge = abs(cross)
-            step_size = math.hypot(step_d, step_q)
-            fd, fq = used_d + gain * step_d, used_q + gain * step_q
-        current_limit = max(0.0, imax - math.hypot(refs[2], refs[3]))
-        size = math.hypot(fd, fq)
+        if self.run_before and (voltage or self.lag_before):
+            used = complex(q_real(before[47]), q_real(before[48]))
+            gain = coef_real(bank[35], 17)
+            step = target - used
+            rest = max(abs(step.real), abs(step.imag)) * (1 - gain)
+            lag_edge = abs(rest - 2.0**-7)
+            step_size = abs(step)
+            if voltage or rest > 2.0**-7:
+                target = used + gain * step
+        current_limit = max(0.0, q_real(tick.banks["outer"][6]) - math.hypot(refs[2], refs[3]))
+        size = abs(target)
         current = size > current_limit
         if current:
-            fd, fq = fd * current_limit / size, fq * current_limit / size
-        edge = min(abs(magnitude - limit), abs(size - current_limit), cross_edge)
-        in_range = (max(magnitude, size, target_size, step_size, *map(abs, refs)) < RANGE
-                    and cross_edge > CROSS_EDGE)
-        return fd - refs[0], fq - refs[1], voltage, current, edge, in_range
+            target = target * current_limit / size
+        edge = min(abs(magnitude - limit), abs(size - current_limit))
+        in_range = (max(magnitude, size, abs(source), step_size, *map(abs, refs)) < RANGE
+                    and abs(z) >= 1 / 16 and lag_edge > CROSS_EDGE)
+        return target.real - refs[0], target.imag - refs[1], voltage, current, edge, in_range
+
+    def keep(self, tick, model, out):
+        self.before = out.regs["cc"]
+        self.sync_before = out.regs["sync"]
+        self.mod_before = out.regs["mod"]
+        self.shares_before = tuple(int(getattr(model.mod, name, 0)) for name in
+                                   ("vn_share", "damp_share"))
+        self.run_before = tick.run
+        self.lag_before = model.cc.lag
 
     def __call__(self, tick, model, out):
         if self.before is not None:
@@ -208,8 +218,7 @@ class CutCheck:
             seen = model.cc.cut_exports()
             if not in_range:
                 self.outside += 1
-                self.before = out.regs["cc"]
-                self.lag_before = model.cc.lag
+                self.keep(tick, model, out)
                 return
             error = max(abs(cut_d - seen[0] / float(1 << 20)), abs(cut_q - seen[1] / float(1 << 20)))
             self.ticks += 1
@@ -227,8 +236,7 @@ class CutCheck:
             if acted:
                 counts["cut on host references" if model.cc.host_ref_r
                        else "cut on outer references"] += 1
-        self.before = out.regs["cc"]
-        self.lag_before = model.cc.lag
+        self.keep(tick, model, out)
 
 
 def feasible_view(tick, model, out):
@@ -358,7 +366,8 @@ for name, count in cc_check.events.items():
 # the cut against the law in floating point
 print(f"cut of imb_cc against the law over {cut_check.ticks} ticks (bound {CUT_BOUND:g} pu):")
 print(f"  largest difference {cut_check.worst:.2e} pu ({cut_check.where}), "
-      f"{cut_check.outside} ticks beyond {RANGE:g} pu or with a parallel lag step left out")
+      f"{cut_check.outside} ticks beyond {RANGE:g} pu, below the impedance floor or at the "
+      "lag threshold left out")
 if cut_check.ticks == 0 or cut_check.worst > CUT_BOUND:
     failures += 1
 for fault in cut_check.flag_faults[:10]:
