@@ -145,18 +145,18 @@ an operation in flight during the reset is abandoned with no result.
      - ``CORDIC_ROT``
      - sin and cos of the modulation angle for the next tick
    * - 7
-     - F+305
+     - F+292
      - mod
      - ``CORDIC_VEC``
      - magnitude and angle of the total voltage vector
    * - 8
-     - F+333
+     - F+320
      - mod
      - ``CORDIC_ROT``
      - VLIM rotated to the angle of the total (radial backstop)
 
-The result of the last slot is valid at F+359, so a tick must last at least
-360 clocks from F.
+The result of the last slot is valid at F+346, so a tick must last at least
+347 clocks from F.
 
 Internal formats
 ----------------

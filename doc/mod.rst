@@ -10,9 +10,16 @@ neutral-point offset and a clamp that keeps every phase inside its own
 half-link. Every step runs on the unit's own engine (see the engine
 specification) on every tick, and conditions act only through predicated
 write-back. The unit adds a little side logic: the CORDIC requests, a min-max
-selector, the limit pairs, the conditions, the shadow request, the side
-logic of the vector limit with its square root (``imb_mod_limit``), and the
-applied limit that goes back to imb_cc.
+selector, the limit pairs, the conditions, the shadow request, the
+shift-subtract root and divide of the vector limit (``imb_mod_limit``), and
+the applied limit that goes back to imb_cc.
+
+The vector limit moves a positive-sequence request that lies outside its
+share of the linear range towards the anchor of imb_cc, the steady-state
+converter voltage of the current reference in use. The limited vector is
+then the point where the segment from the anchor to the request crosses the
+share, so the limit and the feasible-reference cut of imb_cc work on one
+operating point.
 
 All voltages are per unit of the nominal peak phase voltage in Q12.20. A
 phase voltage is measured from the neutral point, so phase x can reach Vp
@@ -21,15 +28,17 @@ with its leg in P and -Vn with its leg in N.
 Tick timing
 -----------
 
-The schedule has 414 steps, and step k is read in clock F+1+k. The shadow
-request is raised in clock F+410, the write-back clock of step 407. Steps 408
-to 413 only finish the differences that go back to imb_cc, and ``o_done``
-follows in clock F+417. The shadow load comes one clock after the request,
-at F+411, which leaves 69 clocks to the 480 of the requirements, and
-elaboration stops if a change to the table moves the shadow request past
-F+440. The latency is set by the three square roots of the vector limit in
-series, followed by the CORDIC slots that measure and rotate the total
-vector.
+The schedule has 401 steps, and step k is read in clock F+1+k. The shadow
+request is raised in clock F+397, the write-back clock of step 394. Steps 395
+to 400 only finish the differences that go back to imb_cc, and ``o_done``
+follows in clock F+404. The shadow load comes one clock after the request,
+at F+398. The requirements allow 480 clocks and the specification keeps a
+margin of 5 % on them, so the shadow load must come by F+456, which leaves
+58 clocks. Elaboration stops if a change to the table moves the shadow
+request past F+455. The latency
+is set by the chain of the vector limit (anchor magnitude, scale, segment
+root and quotient) and by the CORDIC slot of imb_sync at F+264, which holds
+the CORDIC until the total vector can be measured at F+292.
 
 .. list-table::
    :header-rows: 1
@@ -42,20 +51,35 @@ vector.
      - CORDIC requests for the reciprocals of Vp and Vn
    * - 156
      - CORDIC vectoring of the negative-sequence base vector
-   * - 182 to 193
-     - VLIM+ and the radicand of the reserve bound
-   * - 196, 232 and 268
-     - square roots for the reserve bound, the q bound and the d bound, 26 clocks each
-   * - 223 to 306
-     - floor of d, q and d limited, inverse Park of both sequences and the damping term
-   * - 305 and 333
+   * - 166 and 167
+     - anchor of imb_cc read, its square formed
+   * - 173
+     - root of the squared anchor, 26 clocks
+   * - 182 to 194
+     - VLIM+, the two shares, and the constant term c of the segment
+   * - 200
+     - divide of VLIM+ by the anchor magnitude, 16 clocks
+   * - 216 to 231
+     - segment, its squared length, b and the discriminant
+   * - 231
+     - root of the discriminant, 26 clocks
+   * - 262
+     - divide for the point on the segment, 16 clocks
+   * - 279 to 293
+     - limited positive vector, differences for imb_cc, total vector
+   * - 292 and 320
      - CORDIC vectoring of the total, then rotation of VLIM to its angle
-   * - 359 to 409
+   * - 318 to 396
      - radial backstop, inverse Clarke, zero sequence, duties and compare values
-   * - 410
+   * - 397
      - shadow request and compare saturation
-   * - 417
+   * - 404
      - ``o_done``, applied limit and flags written to the next copy for imb_cc
+
+If the anchor of imb_cc comes later than F+166, steps 165 to 292 and every
+step and slot after them must move by the same number of clocks, and the
+shadow load moves with them. The latency limit above is reached with an
+anchor read at F+224.
 
 Ports
 -----
@@ -94,11 +118,11 @@ Ports
    * - ``i_sync_exp``
      - in
      - ``sync_exp_t``
-     - ``sin_mod_cur``, ``cos_mod_cur``, the positive-sequence grid voltage ``vp_d`` and their valid bits
+     - ``sin_mod_cur``, ``cos_mod_cur`` and their valid bit
    * - ``i_cc_exp``
      - in
      - ``cc_exp_t``
-     - voltage references of both sequences, negative-sequence base vector, damping term and valid bits
+     - voltage references of both sequences, negative-sequence base vector, damping term, anchor and valid bits
    * - ``o_cordic_req``, ``o_cordic_mode``, ``o_cordic_x``, ``o_cordic_y``, ``o_cordic_z``
      - out
      - CORDIC request
@@ -110,7 +134,7 @@ Ports
    * - ``o_exp``
      - out
      - ``mod_exp_t``
-     - applied limit for imb_cc, tick-crossing
+     - applied limit for imb_cc, tick-crossing, and the shares of VLIM (see `Shares of the linear range`_)
    * - ``o_vlim``, ``o_vlim_valid``
      - out
      - ``q_t``, logic
@@ -136,8 +160,8 @@ Ports
 Engine inputs
 -------------
 
-The unit feeds its engine with ``N_A_EXT`` = 22, ``N_B_EXT`` = 9 and
-``N_COEF`` = 7, the frame shift as ``i_shift_ext``, and a reset value of zero
+The unit feeds its engine with ``N_A_EXT`` = 20, ``N_B_EXT`` = 11 and
+``N_COEF`` = 6, the frame shift as ``i_shift_ext``, and a reset value of zero
 for every register. Raw words are sign-extended to 32 bits.
 
 .. list-table::
@@ -167,21 +191,12 @@ for every register. Raw words are sign-extended to 32 bits.
    * - ``DAMP_BOUND``
      - A 16
      - bound of the damping magnitude (see `Vector limit`_)
-   * - ``Q_RES``
-     - A 17
-     - reserved import q (see `Vector limit`_)
-   * - ``FLOOR``
-     - A 18
-     - floor of d (see `Vector limit`_)
-   * - ``ROOT``
+   * - ``ANCHOR_D``, ``ANCHOR_Q``
+     - A 17, 18
+     - ``anchor_d`` and ``anchor_q`` from imb_cc
+   * - ``RESULT``
      - A 19
-     - result of the square root, at most ``max(r15, 0)``
-   * - ``Q_MAG``
-     - A 20
-     - ``min(|vref_pq|, ROOT)``
-   * - ``D_BOUND``
-     - A 21
-     - ``max(ROOT, max(r19, 0))``
+     - result of the helper, a root in Q12.20 or a quotient of at most 65536, zero-extended
    * - ``MANT``
      - B 0
      - normalisation mantissa of the frame
@@ -194,9 +209,15 @@ for every register. Raw words are sign-extended to 32 bits.
    * - ``SIGN_A``, ``SIGN_B``, ``SIGN_C``
      - B 5, 6, 7
      - +1 when r21, r22 or r23 is negative, otherwise -1
-   * - ``SUM``
+   * - ``QUOT``
      - B 8
-     - r17 rounded down to Q3.15 (``r17 >> 5``, saturated to 18 bits)
+     - bits 17:0 of ``RESULT``, the quotient in Q1.16
+   * - ``QUOT_LESS_ONE``
+     - B 9
+     - bits 17:0 of ``RESULT`` minus 65536, in 18 bits
+   * - ``SIGN_NB``
+     - B 10
+     - -1 when r24 is negative, otherwise +1
 
 .. list-table::
    :header-rows: 1
@@ -216,14 +237,11 @@ for every register. Raw words are sign-extended to 32 bits.
    * - 4 ``CMP``
      - 0
      - latched half period
-   * - 5 ``D``
-     - -r17 (``-D_MAX``)
-     - r17 (``D_MAX``)
-   * - 6 ``Q``
-     - -r18 (``-Q_MAX``)
-     - r18 (``Q_MAX``)
+   * - 5 ``UNIT``
+     - 0x0010_0000 (1.0)
+     - 0x7FFF_FFFF
 
-Pairs 7 to 15 are zero. The conditions are ``run`` (0) and the sign bits of
+Pairs 6 to 15 are zero. The conditions are ``run`` (0) and the sign bits of
 r27, r28 and r29 (1 to 3). Conditions 4 to 7 are zero. Because the limit
 pairs and conditions come straight from the register file, a step sees the
 value that a step at least one earlier wrote.
@@ -236,22 +254,22 @@ value that a step at least one earlier wrote.
      - Written by
    * - 0
      - ``BACKSTOP``
-     - clamp of the total magnitude at step 330, which writes no register
+     - clamp of the total magnitude at step 317, which writes no register
    * - 1
      - ``SENS_NEG``
-     - sign of the sensitivity at step 384
+     - sign of the sensitivity at step 371
    * - 2
      - ``ZERO``
-     - clamp of the zero sequence at step 389
+     - clamp of the zero sequence at step 376
    * - 3, 4, 5
      - ``SAT_A``, ``SAT_B``, ``SAT_C``
-     - clamps of the compare values at steps 404 to 406
+     - clamps of the compare values at steps 391 to 393
    * - 6
-     - ``D_CLAMP``
-     - clamp of the positive d at step 295
+     - ``LIMIT``
+     - quotient of the segment below 1.0 at step 282, which writes no register
    * - 7
-     - ``Q_CLAMP``
-     - clamp of the positive q at step 263
+     - ``SCALED``
+     - quotient of the anchor scale below 1.0 at step 225, which writes no register
 
 In the schedule, predicate ``BACKSTOP`` writes when flag 0 is set,
 ``SENS_NEG`` when flag 1 is set and ``SENS_POS`` when it is clear.
@@ -262,8 +280,10 @@ Registers
 ---------
 
 The scratch values of the limit live in registers that the tail of the
-schedule writes later in the tick, so a register can carry two names. The
-second name is the value left at the end of the tick.
+schedule writes later in the tick, so a register can carry several names.
+The last name is the value left at the end of the tick. Values marked Q3.28
+carry 28 fractional bits and saturate at 8 pu, so that ``B_REG`` reads them
+in Q3.14.
 
 .. list-table::
    :header-rows: 1
@@ -291,56 +311,56 @@ second name is the value left at the end of the tick.
      - (2 - 2^-13) / Vp and -(2 - 2^-13) / Vn in Q3.28, saturated to 32 bits
    * - r11, r12
      - ``ALPHA_REST``, ``BETA_REST``, then ``DELTA_ALPHA``, ``DELTA_BETA``
-     - total without the positive d, then the rotated VLIM minus the total
+     - negative sequence and damping term, then the rotated VLIM minus the total
    * - r13, r14
      - ``VALPHA``, ``VBETA``
      - total vector, replaced by the radial backstop when flag 0 is set; r13 is also phase a
    * - r15
      - ``VLIM_POS``
      - VLIM+, the share of the positive sequence, at least 0
-   * - r16
-     - ``RAD``, then ``VB``
-     - difference and radicand of each root, then phase b
-   * - r17
-     - ``SUM``, ``D_MAX``, then ``VC``
-     - sum of each radicand, then the bound of d, then phase c
+   * - r16, r17
+     - ``ANCHOR_D``, ``ANCHOR_Q``, then ``VB``, ``VC``
+     - -256 v_a, then -256 s v_a (both Q3.28), then phases b and c
    * - r18
-     - ``Q_MAX``, then ``V0_MM``
-     - bound of q, then the min-max zero sequence
+     - ``RAD``, ``DISC``, then ``V0_MM``
+     - ``|v_a|^2``, then the discriminant (both Q12.20), then the min-max zero sequence
    * - r19
-     - ``FLOOR``, then ``Z_HI``
-     - floor of d, then Vp - max
+     - ``VLIM_FINE``, ``ALPHA_TOT``, then ``Z_HI``
+     - 256 VLIM+ (Q3.28), then the total alpha before the backstop, then Vp - max
    * - r20
-     - ``D_LIM``, then ``Z_LO``
-     - limited positive d, then -Vn - min
-   * - r21
-     - ``Q_LIM``, then ``LEVEL_A``
-     - limited positive q, then phase a with the min-max zero sequence
-   * - r22, r23
-     - ``ALPHA_TOT``, ``BETA_TOT``, then ``LEVEL_B``, ``LEVEL_C``
-     - total vector before the backstop, then phases b and c with the min-max zero sequence
+     - ``C``, ``BETA_TOT``, then ``Z_LO``
+     - c (Q3.28), then the total beta before the backstop, then -Vn - min
+   * - r21, r22
+     - ``SEG_D``, ``SEG_Q``, then ``LEVEL_A``, ``LEVEL_B``, then ``DUTY_A``, ``DUTY_B``
+     - segment from the scaled anchor to the request (Q3.28), then phases a and b with the min-max zero sequence, then their duties
+   * - r23
+     - ``SEG_SQ``, then ``LEVEL_C``, then ``DUTY_C``
+     - ``|d|^2`` (Q12.20), then phase c with the min-max zero sequence, then its duty
    * - r24
-     - ``NP_SENS``
-     - neutral-point current sensitivity in raw-word units
+     - ``NB``, then ``NP_SENS``, then ``CMP_A``
+     - -b (Q3.28), then the neutral-point current sensitivity in raw-word units, then the compare value of phase a
    * - r25
-     - ``NP``
-     - selected neutral-point offset
+     - ``W``, then ``NP``, then ``CMP_B``
+     - root of the discriminant plus ``|b|``, then the selected neutral-point offset, then the compare value of phase b
    * - r26
-     - ``V0``
-     - clamped total zero sequence
-   * - r27 to r29
-     - ``PHASE_A`` to ``PHASE_C``
-     - phase voltages applied
-   * - r30 to r32
-     - ``DUTY_A`` to ``DUTY_C``
-     - duty of the active half-link
-   * - r33 to r35
-     - ``CMP_A`` to ``CMP_C``
-     - compare values in clocks
+     - ``D_LIM``, then ``V0``, then ``CMP_C``
+     - limited positive d, then the clamped total zero sequence, then the compare value of phase c
+   * - r27
+     - ``Q_LIM``, then ``PHASE_A``
+     - limited positive q, then phase a applied
+   * - r28, r29
+     - ``PHASE_B``, ``PHASE_C``
+     - phases b and c applied
+   * - r30
+     - ``VN_SHARE``
+     - ``|vbase_n|``, the negative-sequence share, held to the same step of the next tick
+   * - r31
+     - ``DAMP_SHARE``
+     - ``DAMP_BOUND``, the damping share, held to the same step of the next tick
 
-The register file has 36 entries (``MOD_N_REGS``), one more than the highest
+The register file has 32 entries (``MOD_N_REGS``), one more than the highest
 register of the schedule, so the logged ``u_mod.u_eng.o_reg`` holds r0 to
-r35.
+r31.
 
 Schedule
 --------
@@ -350,116 +370,123 @@ starts the accumulator or adds to it, ``ext`` names an engine input from the
 tables above, ``bank`` a word of the coefficient bank and ``reg`` a
 ``B_REG`` operand. An immediate is the 18-bit B operand.
 
-====  =====  =================  ===============  =====  ==================  =====  =========  ========
-Step  Acc    A                  B                Shift  Destination         Clamp  Predicate  Flag
-====  =====  =================  ===============  =====  ==================  =====  =========  ========
-0     start  ext RAW_VP         ext MANT         frame  r0 NORM_VP
-1     add    bank OFS_VP        -65536           16     r2 VP
-2     start  ext RAW_VN         ext MANT         frame  r1 NORM_VN
-3     add    bank OFS_VN        -65536           16     r3 VN
-4     start  r2 VP              bank GAIN_VP     14     r2 VP
-6     start  r3 VN              bank GAIN_VN     14     r3 VN
-7     start  r2 VP              65536            16
-9     add    r3 VN              -65536           16     r4 VDIFF
-10    start  r3 VN              65536            16
-11    add    r2 VP              -65536           16     r5 VDIFF_NEG
-12    start  r2 VP              bank K_LIM       17
-13    add    r3 VN              bank K_LIM       17     r6 VLIM             POS
-14    start  r4 VDIFF           bank K_NP        14     r7 NP_POS
-15    start  r5 VDIFF_NEG       bank K_NP        14     r8 NP_NEG
-40    start  ext CORDIC_Z       256              0      r9 RECIP_P
-68    start  ext CORDIC_Z       256              0      r10 RECIP_N
-181   start  ext CORDIC_X       -65536           16
-182   add    ext DAMP_BOUND     -65536           16
-183   add    r6 VLIM            65536            16     r15 VLIM_POS        POS
-186   start  r15 VLIM_POS       65536            16
-187   add    ext Q_RES          -65536           16     r16 RAD
-188   start  r15 VLIM_POS       65536            16
-189   add    ext Q_RES          65536            16     r17 SUM
-192   start  r16 RAD            ext SUM          15     r16 RAD
-222   start  r15 VLIM_POS       65536            16
-223   add    ext FLOOR          -65536           16     r16 RAD
-224   start  r15 VLIM_POS       65536            16
-225   add    ext FLOOR          65536            16     r17 SUM
-226   start  ext FLOOR          65536            16     r19 FLOOR
-228   start  r16 RAD            ext SUM          15     r16 RAD
-258   start  r15 VLIM_POS       65536            16
-259   add    ext Q_MAG          -65536           16     r16 RAD
-260   start  r15 VLIM_POS       65536            16
-261   add    ext Q_MAG          65536            16     r17 SUM
-262   start  ext ROOT           65536            16     r18 Q_MAX
-263   start  ext VREF_PQ        65536            16     r21 Q_LIM           Q                 Q_CLAMP
-264   start  r16 RAD            ext SUM          15     r16 RAD
-266   start  r21 Q_LIM          65536            16
-267   add    ext VREF_PQ        -65536           16     r5 DV_Q
-268   start  r21 Q_LIM          ext SIN_NEG      16
-269   add    ext VREF_ND        ext COS          16
-270   add    ext VREF_NQ        ext SIN          16
-271   add    ext DAMP_ALPHA     65536            16     r11 ALPHA_REST
-272   start  r21 Q_LIM          ext COS          16
-273   add    ext VREF_ND        ext SIN_NEG      16
-274   add    ext VREF_NQ        ext COS          16
-275   add    ext DAMP_BETA      65536            16     r12 BETA_REST
-294   start  ext D_BOUND        65536            16     r17 D_MAX
-295   start  ext VREF_PD        65536            16     r20 D_LIM           D                 D_CLAMP
-298   start  r11 ALPHA_REST     65536            16
-299   add    r20 D_LIM          ext COS          16     r13 VALPHA
-300   start  r12 BETA_REST      65536            16
-301   add    r20 D_LIM          ext SIN          16     r14 VBETA
-302   start  r20 D_LIM          65536            16
-303   add    ext VREF_PD        -65536           16     r4 DV_D
-304   start  r13 VALPHA         65536            16     r22 ALPHA_TOT
-305   start  r14 VBETA          65536            16     r23 BETA_TOT
-330   start  ext CORDIC_X       65536            16                         VEC               BACKSTOP
-358   start  ext CORDIC_X       65536            16     r13 VALPHA                 BACKSTOP
-359   add    r22 ALPHA_TOT      -65536           16     r11 DELTA_ALPHA
-360   start  ext CORDIC_Y       65536            16     r14 VBETA                  BACKSTOP
-361   add    r23 BETA_TOT       -65536           16     r12 DELTA_BETA
-362   start  r13 VALPHA         -65536           17
-363   add    r14 VBETA          113512           17     r16 VB
-364   start  r13 VALPHA         -65536           17
-365   add    r14 VBETA          -113512          17     r17 VC
-368   start  ext MAX            -65536           17
-369   add    ext MIN            -65536           17     r18 V0_MM
-370   start  r2 VP              65536            16
-371   add    ext MAX            -65536           16     r19 Z_HI
-372   start  r3 VN              -65536           16
-373   add    ext MIN            -65536           16     r20 Z_LO
-374   start  r13 VALPHA         65536            16
-375   add    r18 V0_MM          65536            16     r21 LEVEL_A
-376   start  r16 VB             65536            16
-377   add    r18 V0_MM          65536            16     r22 LEVEL_B
-378   start  r17 VC             65536            16
-379   add    r18 V0_MM          65536            16     r23 LEVEL_C
-382   start  ext RAW_ICA        ext SIGN_A       0
-383   add    ext RAW_ICB        ext SIGN_B       0
-384   add    ext RAW_ICC        ext SIGN_C       0      r24 NP_SENS                           SENS
-385   start  r7 NP_POS          65536            16     r25 NP                     SENS_NEG
-386   start  r8 NP_NEG          65536            16     r25 NP                     SENS_POS
-387   start  r18 V0_MM          65536            16
-389   add    r25 NP             65536            16     r26 V0              ZERO              ZERO
-392   start  r13 VALPHA         65536            16
-393   add    r26 V0             65536            16     r27 PHASE_A
-394   start  r16 VB             65536            16
-395   add    r26 V0             65536            16     r28 PHASE_B
-396   start  r17 VC             65536            16
-397   add    r26 V0             65536            16     r29 PHASE_C
-398   start  r27 PHASE_A        reg r9 RECIP_P   15     r30 DUTY_A                 UPPER_A
-399   start  r27 PHASE_A        reg r10 RECIP_N  15     r30 DUTY_A                 LOWER_A
-400   start  r28 PHASE_B        reg r9 RECIP_P   15     r31 DUTY_B                 UPPER_B
-401   start  r28 PHASE_B        reg r10 RECIP_N  15     r31 DUTY_B                 LOWER_B
-402   start  r29 PHASE_C        reg r9 RECIP_P   15     r32 DUTY_C                 UPPER_C
-403   start  r29 PHASE_C        reg r10 RECIP_N  15     r32 DUTY_C                 LOWER_C
-404   start  r30 DUTY_A         ext T_HALF       20     r33 CMP_A           CMP               SAT_A
-405   start  r31 DUTY_B         ext T_HALF       20     r34 CMP_B           CMP               SAT_B
-406   start  r32 DUTY_C         ext T_HALF       20     r35 CMP_C           CMP               SAT_C
-408   start  r4 DV_D            65536            16
-409   add    r11 DELTA_ALPHA    ext COS          16
-410   add    r12 DELTA_BETA     ext SIN          16     r4 DV_D                    BACKSTOP
-411   start  r5 DV_Q            65536            16
-412   add    r11 DELTA_ALPHA    ext SIN_NEG      16
-413   add    r12 DELTA_BETA     ext COS          16     r5 DV_Q                    BACKSTOP
-====  =====  =================  ===============  =====  ==================  =====  =========  ========
+====  =====  ===============  =================  =====  ===============  =====  =========  ========
+Step  Acc    A                B                  Shift  Destination      Clamp  Predicate  Flag
+====  =====  ===============  =================  =====  ===============  =====  =========  ========
+0     start  ext RAW_VP       ext MANT           frame  r0 NORM_VP
+1     add    bank OFS_VP      -65536             16     r2 VP
+2     start  ext RAW_VN       ext MANT           frame  r1 NORM_VN
+3     add    bank OFS_VN      -65536             16     r3 VN
+4     start  r2 VP            bank GAIN_VP       14     r2 VP
+6     start  r3 VN            bank GAIN_VN       14     r3 VN
+7     start  r2 VP            65536              16
+9     add    r3 VN            -65536             16     r4 VDIFF
+10    start  r3 VN            65536              16
+11    add    r2 VP            -65536             16     r5 VDIFF_NEG
+12    start  r2 VP            bank K_LIM         17
+13    add    r3 VN            bank K_LIM         17     r6 VLIM          POS
+14    start  r4 VDIFF         bank K_NP          14     r7 NP_POS
+15    start  r5 VDIFF_NEG     bank K_NP          14     r8 NP_NEG
+40    start  ext CORDIC_Z     256                0      r9 RECIP_P
+68    start  ext CORDIC_Z     256                0      r10 RECIP_N
+165   start  ext ANCHOR_D     -65536             8      r16 ANCHOR_D
+166   start  ext ANCHOR_Q     -65536             8      r17 ANCHOR_Q
+168   start  r16 ANCHOR_D     reg r16 ANCHOR_D   22
+169   add    r17 ANCHOR_Q     reg r17 ANCHOR_Q   22     r18 RAD
+181   start  ext CORDIC_X     -65536             16
+182   add    ext DAMP_BOUND   -65536             16
+183   add    r6 VLIM          65536              16     r15 VLIM_POS     POS
+184   start  ext CORDIC_X     65536              16     r30 VN_SHARE
+185   start  ext DAMP_BOUND   65536              16     r31 DAMP_SHARE
+186   start  r15 VLIM_POS     65536              8      r19 VLIM_FINE
+189   start  r15 VLIM_POS     reg r19 VLIM_FINE  6
+190   add    r18 RAD          -65536             8      r20 C            POS
+191   start  ext VREF_ND      ext COS            16
+192   add    ext VREF_NQ      ext SIN            16
+193   add    ext DAMP_ALPHA   65536              16     r11 ALPHA_REST
+194   start  ext VREF_ND      ext SIN_NEG        16
+195   add    ext VREF_NQ      ext COS            16
+196   add    ext DAMP_BETA    65536              16     r12 BETA_REST
+215   start  ext VREF_PD      65536              8
+216   add    r16 ANCHOR_D     ext QUOT           16     r21 SEG_D
+217   start  ext VREF_PQ      65536              8
+218   add    r17 ANCHOR_Q     ext QUOT           16     r22 SEG_Q
+219   start  r16 ANCHOR_D     ext QUOT           16     r16 ANCHOR_D
+220   start  r17 ANCHOR_Q     ext QUOT           16     r17 ANCHOR_Q
+221   start  r21 SEG_D        reg r21 SEG_D      22
+222   add    r22 SEG_Q        reg r22 SEG_Q      22     r23 SEG_SQ
+223   start  r21 SEG_D        reg r16 ANCHOR_D   14
+224   add    r22 SEG_Q        reg r17 ANCHOR_Q   14     r24 NB
+225   start  ext RESULT       16                 0                       UNIT              SCALED
+226   start  r23 SEG_SQ       reg r20 C          14
+227   add    r24 NB           reg r24 NB         22     r18 DISC
+257   start  ext RESULT       65536              16
+258   add    r24 NB           ext SIGN_NB        8      r25 W
+278   start  ext VREF_PD      65536              16
+279   add    r21 SEG_D        ext QUOT_LESS_ONE  24     r26 D_LIM
+280   start  ext VREF_PQ      65536              16
+281   add    r22 SEG_Q        ext QUOT_LESS_ONE  24     r27 Q_LIM
+282   start  ext RESULT       16                 0                       UNIT              LIMIT
+283   start  r11 ALPHA_REST   65536              16
+284   add    r26 D_LIM        ext COS            16
+285   add    r27 Q_LIM        ext SIN_NEG        16     r13 VALPHA
+286   start  r12 BETA_REST    65536              16
+287   add    r26 D_LIM        ext SIN            16
+288   add    r27 Q_LIM        ext COS            16     r14 VBETA
+289   start  r21 SEG_D        ext QUOT_LESS_ONE  24     r4 DV_D
+290   start  r22 SEG_Q        ext QUOT_LESS_ONE  24     r5 DV_Q
+291   start  r13 VALPHA       65536              16     r19 ALPHA_TOT
+292   start  r14 VBETA        65536              16     r20 BETA_TOT
+317   start  ext CORDIC_X     65536              16                      VEC               BACKSTOP
+345   start  ext CORDIC_X     65536              16     r13 VALPHA              BACKSTOP
+346   add    r19 ALPHA_TOT    -65536             16     r11 DELTA_ALPHA
+347   start  ext CORDIC_Y     65536              16     r14 VBETA               BACKSTOP
+348   add    r20 BETA_TOT     -65536             16     r12 DELTA_BETA
+349   start  r13 VALPHA       -65536             17
+350   add    r14 VBETA        113512             17     r16 VB
+351   start  r13 VALPHA       -65536             17
+352   add    r14 VBETA        -113512            17     r17 VC
+355   start  ext MAX          -65536             17
+356   add    ext MIN          -65536             17     r18 V0_MM
+357   start  r2 VP            65536              16
+358   add    ext MAX          -65536             16     r19 Z_HI
+359   start  r3 VN            -65536             16
+360   add    ext MIN          -65536             16     r20 Z_LO
+361   start  r13 VALPHA       65536              16
+362   add    r18 V0_MM        65536              16     r21 LEVEL_A
+363   start  r16 VB           65536              16
+364   add    r18 V0_MM        65536              16     r22 LEVEL_B
+365   start  r17 VC           65536              16
+366   add    r18 V0_MM        65536              16     r23 LEVEL_C
+369   start  ext RAW_ICA      ext SIGN_A         0
+370   add    ext RAW_ICB      ext SIGN_B         0
+371   add    ext RAW_ICC      ext SIGN_C         0      r24 NP_SENS                        SENS
+372   start  r7 NP_POS        65536              16     r25 NP                  SENS_NEG
+373   start  r8 NP_NEG        65536              16     r25 NP                  SENS_POS
+374   start  r18 V0_MM        65536              16
+376   add    r25 NP           65536              16     r26 V0           ZERO              ZERO
+379   start  r13 VALPHA       65536              16
+380   add    r26 V0           65536              16     r27 PHASE_A
+381   start  r16 VB           65536              16
+382   add    r26 V0           65536              16     r28 PHASE_B
+383   start  r17 VC           65536              16
+384   add    r26 V0           65536              16     r29 PHASE_C
+385   start  r27 PHASE_A      reg r9 RECIP_P     15     r21 DUTY_A              UPPER_A
+386   start  r27 PHASE_A      reg r10 RECIP_N    15     r21 DUTY_A              LOWER_A
+387   start  r28 PHASE_B      reg r9 RECIP_P     15     r22 DUTY_B              UPPER_B
+388   start  r28 PHASE_B      reg r10 RECIP_N    15     r22 DUTY_B              LOWER_B
+389   start  r29 PHASE_C      reg r9 RECIP_P     15     r23 DUTY_C              UPPER_C
+390   start  r29 PHASE_C      reg r10 RECIP_N    15     r23 DUTY_C              LOWER_C
+391   start  r21 DUTY_A       ext T_HALF         20     r24 CMP_A        CMP               SAT_A
+392   start  r22 DUTY_B       ext T_HALF         20     r25 CMP_B        CMP               SAT_B
+393   start  r23 DUTY_C       ext T_HALF         20     r26 CMP_C        CMP               SAT_C
+395   start  r4 DV_D          65536              16
+396   add    r11 DELTA_ALPHA  ext COS            16
+397   add    r12 DELTA_BETA   ext SIN            16     r4 DV_D                 BACKSTOP
+398   start  r5 DV_Q          65536              16
+399   add    r11 DELTA_ALPHA  ext SIN_NEG        16
+400   add    r12 DELTA_BETA   ext COS            16     r5 DV_Q                 BACKSTOP
+====  =====  ===============  =================  =====  ===============  =====  =========  ========
 
 The calibration, the three sums and the inverse Clarke are the usual
 equations, with ``va`` equal to alpha (amplitude-invariant Clarke). The
@@ -502,30 +529,30 @@ the current table the requests are:
      - ``vbase_nd``
      - ``vbase_nq``
      - 0
-     - step 181
-   * - F+305
+     - steps 181 and 184
+   * - F+292
      - ``CORDIC_VEC``
      - r13
      - r14
      - 0
-     - step 330 and the next request
-   * - F+333
+     - step 317 and the next request
+   * - F+320
      - ``CORDIC_ROT``
      - r6
      - 0
      - ``i_cordic_z``
-     - steps 358 and 360
+     - steps 345 and 347
 
 Every result is read while the CORDIC still holds it, that is after its
 valid clock and before the next slot's result. Elaboration stops when a slot
 row moves so that this no longer holds, when a request would read a register
 before its write, when the cc exports (``CC_STEP_EXPORT_VREF_P``,
-``CC_STEP_EXPORT_VREF_N``, ``CC_STEP_EXPORT_DAMP``) or the grid voltage of
-imb_sync (``SYNC_STEP_EXPORT_VP``) move to less than three steps before their
-reads, when the negative-sequence bases of imb_cc are written after F+152
-(``CC_STEP_EXPORT_VBASE_N`` + 4 above 156), when the roots below no longer meet their steps, or when a step
-outside the named ``MOD_STEP_`` steps reads a CORDIC result, a root, a value
-formed from a root or a cc export.
+``CC_STEP_EXPORT_VREF_N``, ``CC_STEP_EXPORT_DAMP``) move to less than three
+steps before their reads, when the negative-sequence bases of imb_cc are
+written after F+152 (``CC_STEP_EXPORT_VBASE_N`` + 4 above 156), when the
+helper operations below no longer meet their steps, or when a step outside
+the named ``MOD_STEP_`` steps reads a CORDIC result, a helper result or a cc
+export.
 
 The dividend 2 - 2^-13 instead of 2 places a phase at exactly its half-link
 at 1 - 2^-14 of the carrier. The rounding of the reciprocal and of ``B_REG``
@@ -537,10 +564,13 @@ Vector limit
 
 The linear range ``VLIM`` (r6) is shared in a fixed order. The negative
 sequence and the damping term are served first, and the positive sequence
-gets the rest, VLIM+. A positive request outside VLIM+ keeps d up to the grid
-voltage first, then q, then the rest of d, except that a q which charges the
-link keeps up to a reserve. A radial limit of the total vector stays as a
-backstop.
+gets the rest, VLIM+. A positive request p = (``vref_pd``, ``vref_pq``)
+outside VLIM+ is moved along the segment from the anchor v_a = (``anchor_d``,
+``anchor_q``) of imb_cc to the point where the segment crosses VLIM+. An
+anchor outside VLIM+, which only a transient gives, is first scaled
+radially onto it. A request inside VLIM+ passes unchanged, and a radial
+limit of the total vector stays as a backstop. The segment and the scaling
+use the positive vector alone.
 
 #. The negative-sequence share is the magnitude of the base vector
    (``vbase_nd``, ``vbase_nq``), which imb_cc exports as its negative-sequence
@@ -554,129 +584,149 @@ backstop.
    ``a = |damp_alpha|`` and ``b = |damp_beta|``, saturated to 0x7FFF_FFFF
    (the magnitude of 0x8000_0000 counts as 0x7FFF_FFFF). The bound is never
    below the true magnitude and at most 11.8 % above it.
-#. ``VLIM+ = max(0, VLIM - |vbase_n| - DAMP_BOUND)`` (r15, step 183).
-#. The reserved import is ``Q_RES = min(-vref_pq, RESERVE, VLIM+)`` when
-   ``vref_pq`` is negative and ``RESERVE`` is zero or positive, and 0
-   otherwise. A negative q voltage drives a negative id+, which charges the
-   link, because the currents are positive from the converter into the grid
-   and the d axis lies on the grid voltage (``v = vg + j omega L i``).
-#. The reserve bound is ``KEEP = root((VLIM+ - Q_RES) * SUM)`` with
-   ``SUM = VLIM+ + Q_RES`` when ``Q_RES`` is not zero, and exactly VLIM+ when
-   it is. The first root forms it.
-#. The floor of d is ``FLOOR = min(max(vref_pd, 0), max(vp_d, 0), KEEP)``,
-   where ``vp_d`` is the positive-sequence d voltage of imb_sync, the grid
-   voltage. Step 226 keeps it in r19.
-#. The bound of q is ``Q_MAX = root((VLIM+ - FLOOR) * SUM)`` with
-   ``SUM = VLIM+ + FLOOR`` (second root, step 262). Step 263 clamps
-   ``vref_pq`` to ``[-Q_MAX, Q_MAX]`` into ``Q_LIM`` and sets flag 7 when it
-   clamps.
-#. The bound of d is ``D_MAX = max(root((VLIM+ - Q_MAG) * SUM), FLOOR)`` with
-   ``Q_MAG = |Q_LIM|`` and ``SUM = VLIM+ + Q_MAG`` (third root, step 294).
-   Step 295 clamps ``vref_pd`` to ``[-D_MAX, D_MAX]`` into ``D_LIM`` and sets
-   flag 6 when it clamps.
-#. The inverse Park of (``D_LIM``, ``Q_LIM``), the negative sequence
-   (``vref_nd``, ``vref_nq``, with its proportional term) and the damping
-   term are added into the total (r13, r14), which is kept in r22 and r23.
-#. The CORDIC measures the total at F+305. Step 330 clamps its magnitude to
+#. ``VLIM+ = max(0, VLIM - |vbase_n| - DAMP_BOUND)`` (r15, step 183). Steps
+   184 and 185 keep the two shares in r30 and r31.
+#. Steps 165 and 166 copy -256 v_a into r16 and r17 (Q3.28), and steps 168
+   and 169 form ``RAD = |v_a|^2`` in Q12.20. The helper takes its root,
+   ``|v_a|``, from F+173.
+#. ``c = max(0, VLIM+^2 - |v_a|^2)`` in Q3.28 (r20, steps 186 to 190), with
+   VLIM+^2 taken as r15 times ``B_REG`` of ``VLIM_FINE`` = 256 VLIM+.
+#. The helper divides VLIM+ by ``|v_a|`` from F+200. The quotient s is 1.0
+   when the anchor lies inside VLIM+, and the scaled anchor is v_s = s v_a.
+   Step 225 sets flag 7 when s is below 1.0.
+#. Steps 215 to 220 form the segment ``d = p - v_s`` in r21 and r22
+   (Q3.28), and replace r16 and r17 by -256 v_s.
+#. Steps 221 to 227 form ``SEG_SQ = |d|^2`` (Q12.20), ``NB = -b`` with
+   ``b = v_s . d`` (Q3.28) and ``DISC = |d|^2 c + b^2`` (Q12.20). The helper
+   takes the root of ``DISC`` from F+231, and steps 257 and 258 form
+   ``W = root + |b|``.
+#. The helper divides from F+262. The quotient is ``t = c / W`` when b is
+   positive (r24 negative) and ``t = W / |d|^2`` otherwise, at most 1.0.
+#. Steps 278 to 281 form ``D_LIM = vref_pd + (t - 1) d_d`` and
+   ``Q_LIM = vref_pq + (t - 1) d_q``. Step 282 sets flag 6 when t is below
+   1.0.
+#. Steps 283 to 288 add (``D_LIM``, ``Q_LIM``) through the inverse Park to
+   the negative sequence and the damping term of r11 and r12, which steps
+   191 to 196 formed.
+#. The CORDIC measures the total at F+292. Step 317 clamps its magnitude to
    ``VLIM`` and sets flag 0 when it is above. The CORDIC rotates (``VLIM``,
-   0) to the angle of the total at F+333, and steps 358 and 360 write that
+   0) to the angle of the total at F+320, and steps 345 and 347 write that
    vector over r13 and r14 when flag 0 is set.
 
-Because ``FLOOR^2 + Q_LIM^2`` never exceeds ``VLIM+^2``, d never falls below
-its floor when it asks for more, and the ``max`` with ``FLOOR`` in step 294
-keeps that true through the rounding of the roots. A request inside VLIM+
-meets bounds that are never below it, so it passes unchanged, except that a
-request within about 2^-16 pu of VLIM+ can lose a few LSBs to the rounding
-below. For example, with VLIM+ = 1.0 pu, a grid voltage of 0.97 pu and
-``RESERVE`` = 0.3 pu:
+The point on the segment solves ``|v_s + t d|^2 = VLIM+^2``, that is
+``|d|^2 t^2 + 2 b t - c = 0``, whose larger root is
+``t = (sqrt(b^2 + |d|^2 c) - b) / |d|^2 = c / (b + sqrt(b^2 + |d|^2 c))``.
+The unit takes the first form for a b of zero or below and the second for a
+positive b, so the quotient never comes from a difference of two nearly
+equal terms. c is formed from the anchor before its scaling. An anchor
+inside VLIM+ keeps s = 1.0 exactly, so v_s = v_a, and an anchor outside has
+``VLIM+^2 - |v_a|^2`` negative, so c = 0, which is the value of a scaled
+anchor on the circle. With c = 0 the quotient is 0 for a positive b (the
+request lies outward of the anchor) and ``2 |b| / |d|^2`` otherwise. A
+request inside VLIM+ gives t of 1.0 or more, so the quotient saturates at
+1.0, ``QUOT_LESS_ONE`` is 0 and the request passes exactly. With a zero
+anchor the limit is the radial scaling of the request onto VLIM+.
+
+For example, with VLIM+ = 1.0 pu:
 
 .. list-table::
    :header-rows: 1
 
-   * - Request (d, q)
-     - FLOOR
+   * - Anchor
+     - Request (d, q)
+     - s
+     - t
      - Applied (d, q)
-     - Reason
-   * - (0.90, 0.30)
-     - 0.90
+   * - (0.95, 0.10)
      - (0.90, 0.30)
-     - inside VLIM+
-   * - (0.90, 0.80)
-     - 0.90
-     - (0.90, 0.436)
-     - q cut, d kept up to the grid voltage
-   * - (1.10, 0.20)
-     - 0.97
-     - (0.980, 0.20)
-     - q kept, the rest of d cut
-   * - (1.10, 0.60)
-     - 0.97
-     - (0.97, 0.243)
-     - q cut, d cut to the grid voltage
-   * - (1.10, -0.60)
-     - 0.954
-     - (0.954, -0.30)
-     - import reserve kept, d cut
-   * - (-1.20, 0.50)
+     - 1.0
+     - 1.0
+     - (0.900, 0.300), inside VLIM+
+   * - (0.95, 0.10)
+     - (1.20, 0.50)
+     - 1.0
+     - 0.149
+     - (0.987, 0.160)
+   * - (0.95, 0.10)
+     - (1.10, -0.60)
+     - 1.0
+     - 0.295
+     - (0.994, -0.107)
+   * - (0.95, 0.10)
+     - (-1.20, 0.50)
+     - 1.0
+     - 0.859
+     - (-0.896, 0.443)
+   * - (1.10, 0.30)
+     - (1.20, 0.50)
+     - 0.877
      - 0
-     - (-0.866, 0.50)
-     - q kept, d cut
+     - (0.965, 0.263), the scaled anchor
+   * - (1.10, 0.30)
+     - (0.30, 1.20)
+     - 0.877
+     - 0.598
+     - (0.567, 0.824)
+   * - (1.10, 0.30)
+     - (0.50, 0.20)
+     - 0.877
+     - 1.0
+     - (0.500, 0.200), inside VLIM+
+   * - (0, 0)
+     - (1.20, 0.90)
+     - 1.0
+     - 0.667
+     - (0.800, 0.600), radial
 
-The radicand of each root is formed as a difference times a sum. The
-difference is the full-precision A operand, and the sum is rounded down to
-Q3.15 (``SUM``), so a radicand is never more than half an LSB above its
-exact value, and the engine rounds the product at shift 15. The sum
-saturates at 4 - 2^-15, which a VLIM+ below 2 pu never reaches.
+The factors of the products are ``B_REG`` reads of Q3.28 words, so they
+carry 14 fractional bits. The applied vector of a request at up to 2 pu
+from the scaled anchor is then within about 2e-4 pu of the exact point,
+except near a tangent of the segment to the circle, where the crossing
+itself is ill-conditioned and the error lies along the circle. The anchor,
+VLIM+, the segment and b saturate at 8 pu in their Q3.28 words. A request
+or an anchor beyond that keeps the point on the segment of the saturated
+words, and the radial backstop still bounds the total vector.
 
-``RESERVE`` is bank word 6 (doc/regs_mod.rst). Its reset value of 0.3 pu
-lets the DC-link loop draw the whole current limit through the filter
-reactance of 0.14 pu (``x_dec``) while it lowers the floor of d by at most
-4.6 % at VLIM+ = 1 pu. A reserve of 0 gives a plain d priority up to the
-grid voltage.
-
-The root is a shift-subtract square root in ``imb_mod_limit``. It returns
-``floor(sqrt(R * 2^20))`` for the radicand R (a Q12.20 word), or 0 when R
-is negative, so the root of a Q12.20 radicand is a Q12.20 magnitude. It
-brings down one bit pair of R followed by 20 zero bits per clock. Each root
-takes 26 clocks, and its result is readable from 27 clocks after its start
-until the next start. The ``ROOT`` input of the engine is that result,
-limited to ``max(r15, 0)``, because the rounding of the radicand can carry a
-root a few LSBs above a small VLIM+. ``FLOOR``, ``Q_MAG`` and ``D_BOUND``
-are formed from the same limited result. Every radicand is r16, and each
-root starts in the clock after the step that writes it. To keep the
-comparisons short in front of the engine, ``imb_mod_limit`` registers
-``DAMP_BOUND``, ``Q_RES``, ``|vref_pq|`` and the smaller of
-``max(vref_pd, 0)`` and ``max(vp_d, 0)`` one clock ahead. Their inputs hold
-still from the exports of imb_cc and imb_sync (and from step 183 for VLIM+)
-to the end of the tick, so the registered values equal those of the read
-clock.
+The helper (``imb_mod_limit``) is one shift-subtract unit that either takes
+a root or divides, one result bit per clock. The root returns
+``floor(sqrt(R * 2^20))`` for the radicand R (a Q12.20 word), or 0 when R is
+negative, so the root of a Q12.20 radicand is a Q12.20 magnitude. Each root
+takes 26 clocks, bringing down one bit pair of R followed by 20 zero bits
+per clock. The divide limits its numerator N and divisor D to
+[0, 2^27 - 1] (a negative one counts as 0) and returns
+``floor(N * 2^16 / D)`` when N is below D and 65536 (1.0) when N is at least
+D, 0 over 0 included. Each divide takes 16 clocks. A result is
+readable from one clock after the last bit (27 clocks after the start of a
+root, 17 after that of a divide) until the next start, as ``RESULT`` and,
+for a quotient, ``QUOT`` and ``QUOT_LESS_ONE``. Each operation takes its
+operands in its start clock.
 
 .. list-table::
    :header-rows: 1
 
-   * - Root
+   * - Operation
      - Start
-     - Radicand
-     - First read
-   * - ``ROOT_1``
-     - F+196
-     - r16 RAD
-     - step 222
-   * - ``ROOT_2``
-     - F+232
-     - r16 RAD
-     - step 258
-   * - ``ROOT_3``
-     - F+268
-     - r16 RAD
-     - step 294
+     - Operands
+     - Result read by
+   * - ``ROOT_ANCHOR``
+     - F+173
+     - R = r18 (``RAD``)
+     - the divisor of ``DIV_SCALE``
+   * - ``DIV_SCALE``
+     - F+200
+     - N = r15 (``VLIM_POS``), D = the root ``|v_a|``
+     - steps 216 to 225
+   * - ``ROOT_SEG``
+     - F+231
+     - R = r18 (``DISC``)
+     - step 257
+   * - ``DIV_SEG``
+     - F+262
+     - N = r20 >> 8 (c in Q12.20, arithmetic shift) and D = r25 (``W``) when r24 is negative, otherwise N = r25 and D = r23 (``SEG_SQ``)
+     - steps 279 to 290
 
-The unit also keeps where the floor came from, in the read clock of step 226
-(F+227): from the reserve when ``Q_RES`` is not zero and ``KEEP`` is below
-both other terms, otherwise from the grid when ``max(vp_d, 0)`` is below
-``max(vref_pd, 0)``, and otherwise from d. The outcomes of the limit, and
-the cover properties at the end of imb_mod that count them in the tick in
-which the applied limit is written, are:
+The outcomes of the limit, and the cover properties at the end of imb_mod
+that count them in the tick in which the applied limit is written, are:
 
 .. list-table::
    :header-rows: 1
@@ -686,21 +736,17 @@ which the applied limit is written, are:
      - Applied positive d and q
      - Cover
    * - No limit
-     - flags 0, 3 to 7 clear and VLIM+ above 0
+     - flags 0, 3 to 6 clear and VLIM+ above 0
      - ``vref_pd``, ``vref_pq``
      - ``c_lim_none``
-   * - q cut
-     - flag 7 set, floor not from the reserve, VLIM+ above 0
-     - d down to its floor, q cut to ``sqrt(VLIM+^2 - FLOOR^2)``
-     - ``c_lim_q_cut``
-   * - Reserve kept
-     - floor from the reserve, VLIM+ above 0
-     - d cut to ``KEEP``, q down to ``-Q_RES``
-     - ``c_lim_reserve``
-   * - d cut at the end
-     - flag 6 set, flag 7 clear, floor not from the reserve, VLIM+ above 0
-     - d cut to ``sqrt(VLIM+^2 - q^2)``, ``vref_pq``
-     - ``c_lim_d_cut``
+   * - Segment
+     - flag 6 set, flag 7 clear, VLIM+ above 0
+     - the crossing of the segment from v_a with VLIM+
+     - ``c_lim_segment``
+   * - Segment from the scaled anchor
+     - flags 6 and 7 set, VLIM+ above 0
+     - the crossing of the segment from v_s with VLIM+
+     - ``c_lim_scaled``
    * - VLIM+ zero
      - r15 = 0
      - 0, 0
@@ -714,8 +760,8 @@ which the applied limit is written, are:
      - compare values saturated
      - ``c_lim_cmp``
 
-A further cover, ``c_lim_floor_grid``, counts ticks in which q is cut and
-the floor came from the grid voltage.
+A further cover, ``c_lim_scaled_inside``, counts ticks in which the anchor
+was scaled and the request passed inside VLIM+.
 
 The radial backstop acts when the negative sequence with its proportional
 term and the damping term leave less than the positive vector needs, that is
@@ -750,13 +796,13 @@ above it and ``Z_LO`` otherwise.
 Compare values
 ~~~~~~~~~~~~~~
 
-A phase that is zero or positive is divided by Vp (step 398, 400 or 402)
-and a negative phase by Vn with the sign removed (step 399, 401 or 403). The
+A phase that is zero or positive is divided by Vp (step 385, 387 or 389)
+and a negative phase by Vn with the sign removed (step 386, 388 or 390). The
 duty is multiplied by T_HALF and rounded to clocks, and the clamp to
 ``[0, T_HALF]`` sets the flag of that phase when it saturates. The shadow set
 of the request is:
 
-* ``cmp[p]`` = bits 15:0 of r33, r34 or r35 (phase a, b, c),
+* ``cmp[p]`` = bits 15:0 of r24, r25 or r26 (phase a, b, c),
 * ``upper[p]`` set when r27, r28 or r29 is zero or positive.
 
 ``o_cmp_sat`` is asserted in the clock of ``o_shadow_req`` when flag 3, 4 or
@@ -768,9 +814,11 @@ Limit fed back to imb_cc
 imb_cc runs its anti-windup against the voltage that was applied, so the unit
 tells it, in the positive frame, how the request of the previous tick was
 changed. Without the radial backstop the differences are exact:
-``DV_D = D_LIM - vref_pd`` (step 303) and ``DV_Q = Q_LIM - vref_pq`` (step
-267). When flag 0 is set, steps 408 to 413 add the change of the total
-vector by the backstop, ``DELTA = (r13, r14) - (r22, r23)`` after step 360,
+``DV_D = (t - 1) d_d`` (step 289) and ``DV_Q = (t - 1) d_q`` (step 290) are
+the same rounded products that steps 279 and 281 add to the request, so
+``DV_D = D_LIM - vref_pd`` and ``DV_Q = Q_LIM - vref_pq`` bit for bit. When
+flag 0 is set, steps 395 to 400 add the change of the total vector by the
+backstop, ``DELTA = (r13, r14) - (r19, r20)`` after step 347,
 projected on the positive frame with the modulation angle:
 ``DV_D += DELTA_ALPHA cos + DELTA_BETA sin`` and
 ``DV_Q += -DELTA_ALPHA sin + DELTA_BETA cos``. In a backstop tick the
@@ -787,7 +835,7 @@ the damping term. The negative-sequence integrators of imb_cc use
 
    * - Field
      - Type
-     - Next copy, written at F+417 of tick k
+     - Next copy, written at F+404 of tick k
      - Reset
    * - ``dv_d_cur``
      - ``q_t``, Q12.20
@@ -803,7 +851,7 @@ the damping term. The negative-sequence integrators of imb_cc use
      - 0
    * - ``limit_cur``
      - logic
-     - any of flags 0, 6 and 7 (vector limit) or of flags 3 to 5
+     - any of flags 0 and 6 (vector limit) or of flags 3 to 5
      - 0
    * - ``sat_cur``
      - logic
@@ -818,7 +866,7 @@ The next copy moves to the current copy at F of tick k+1, so imb_cc reads the
 limit of tick k during the whole of tick k+1. After reset the current copy is
 the open limit (both differences 0, every flag clear) and valid, and the next
 copy counts as written, so the first tick reads a valid open limit. If a
-frame strobe comes before F+417 of the tick, ``limit_cur_valid`` is clear for
+frame strobe comes before F+404 of the tick, ``limit_cur_valid`` is clear for
 the following tick and an assertion fails. T_HALF is at least 512 clocks, so
 this does not happen in operation.
 
@@ -831,6 +879,38 @@ nothing. For example, with Vp = 1.05, Vn = 0.95, a 1.0 pu vector (inside the
 limit of 1.155) and ``K_NP`` = 3.5, the offset of 0.35 pu is clamped on every
 tick while the differences stay 0 and the flags stay clear.
 
+Shares of the linear range
+--------------------------
+
+imb_cc builds the feasible limit of its next tick from the shares that the
+vector limit of this tick took from VLIM. ``o_exp`` carries them straight
+from the register file, so each field is written once in the tick and holds
+until the same step of the next tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Register
+     - Written at step
+     - Valid from
+   * - ``vlim_pos``
+     - r15 (``VLIM_POS``)
+     - 183
+     - F+187
+   * - ``vn_share``
+     - r30 (``VN_SHARE``), the CORDIC magnitude of the base vector
+     - 184
+     - F+188
+   * - ``damp_share``
+     - r31 (``DAMP_SHARE``), ``DAMP_BOUND``
+     - 185
+     - F+189
+
+A read before F+187 of a tick returns the values of the tick before, and the
+reset value of all three is 0. ``VLIM+ = max(0, VLIM - vn_share -
+damp_share)`` holds bit for bit in every tick.
+
 Cross-unit reads
 ----------------
 
@@ -841,45 +921,48 @@ Cross-unit reads
      - Read at steps
      - Written by
    * - ``vref_pd``, ``vref_pq``
-     - 263, 267, 295, 303, and through ``Q_RES``, ``FLOOR`` and ``Q_MAG`` at 187 to 189, 223 to 226 and 259 to 261
-     - imb_cc, ``CC_STEP_EXPORT_VREF_P`` (85)
+     - 215, 217, 278, 280
+     - imb_cc, ``CC_STEP_EXPORT_VREF_P`` (170)
    * - ``vref_nd``, ``vref_nq``
-     - 269, 270, 273, 274
-     - imb_cc, ``CC_STEP_EXPORT_VREF_N`` (111)
+     - 191, 192, 194, 195
+     - imb_cc, ``CC_STEP_EXPORT_VREF_N`` (132)
    * - ``vbase_nd``, ``vbase_nq``
      - the CORDIC request at F+156
-     - imb_cc, valid with ``vref_n_valid``, before its ``o_done`` at F+121
+     - imb_cc, valid with ``vref_n_valid``, from ``CC_STEP_EXPORT_VBASE_N`` (131)
    * - ``damp_alpha``, ``damp_beta``
-     - 271, 275, and through ``DAMP_BOUND`` at 182
-     - imb_cc, ``CC_STEP_EXPORT_DAMP`` (39)
+     - 193, 196, and through ``DAMP_BOUND`` at 182 and 185
+     - imb_cc, ``CC_STEP_EXPORT_DAMP`` (104)
+   * - ``anchor_d``, ``anchor_q``
+     - 165, 166
+     - imb_cc, valid with ``anchor_valid``
    * - ``sin_mod_cur``, ``cos_mod_cur``
-     - 268 to 301 and 408 to 413
+     - 191 to 288 and 395 to 400
      - imb_sync, in the previous tick
-   * - ``vp_d``
-     - through ``FLOOR`` at 223 to 226
-     - imb_sync, ``SYNC_STEP_EXPORT_VP`` (49)
 
 An assertion checks the valid bit of each of these inputs in the read clock
 of every step that uses it, and another checks that every CORDIC result the
-unit reads belongs to it.
+unit reads belongs to it. Two more check the limited vector at F+286: it
+lies within VLIM+ plus 2^-10 pu whenever flag 6 is set, and it equals the
+request whenever flag 6 is clear.
 
 Reset
 -----
 
-Reset clears the register file, the flags and the accumulator, the latched
-run state and half period, and the clock count, which then stays idle until
-the next F. A reset in the middle of a tick abandons it with no shadow
+Reset clears the register file, the flags and the accumulator, the count
+and result of the helper, the latched run state and half period, and the
+clock count, which then stays idle until the next F. A reset in the middle of a tick abandons it with no shadow
 request.
 
 Verification
 ------------
 
-The unit test (``make test-mod``) drives imb_mod and imb_cordic with 127
+The unit test (``make test-mod``) drives imb_mod and imb_cordic with 126
 directed vectors, once from reset and once more with a reset in the middle
 of a tick before every seventh vector and a frame strobe in the first clock
 after it. The testbench drives the base vector (``vbase_nd``, ``vbase_nq``)
-apart from the negative-sequence reference, and the grid voltage ``vp_d`` of
-imb_sync, for every vector. Every vector is checked in two ways:
+apart from the negative-sequence reference, and its own anchor
+(``anchor_d``, ``anchor_q``) with ``anchor_valid`` set, for every vector.
+Every vector is checked in three ways:
 
 * Against the integer model of this page (``ModUnit`` in the reference
   model): the register file and the flags at the shadow request and at
@@ -888,10 +971,14 @@ imb_sync, for every vector. Every vector is checked in two ways:
 * Against a floating-point model of the equations: compare values within 2
   clocks, the line voltages applied by the compare values within 2.5 clocks
   of the larger half-link of the limited reference, the differences fed back
-  to imb_cc within 2e-4 pu, and the limit, backstop and compare-saturation
-  flags equal to the float ones wherever the float model is more than 1e-4
-  pu from a decision. Each class of vector also names the outcome of the
-  limit and the source of the floor that the float model must show.
+  to imb_cc within 2e-4 pu, the three shares within 1e-4 pu, and the limit,
+  backstop, compare-saturation, ``LIMIT`` and ``SCALED`` flags equal to the
+  float ones wherever the float model is more than 1e-4 pu from a decision.
+  Each class of vector also names the outcome of the limit and the side of
+  VLIM+ on which its anchor lies, which the float model must show.
+* In the testbench: the shares on ``o_exp`` equal r30, r31 and r15 at the
+  end of every tick, and in clock F+186 of the next tick they still hold the
+  values of the tick before (0 after a reset).
 
 The vectors cover the sector boundaries every 30 degrees on a balanced link,
 overmodulation on a sagging and unbalanced link (Vp = 0.80, Vn = 0.70), the
@@ -899,20 +986,23 @@ zero-sequence clamp case above, both sequences with damping inside the
 range, and a ``K_LIM`` of 0.75 that leaves the carrier as the backstop. The
 limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu):
 
-* the floor from d with q cut, exporting and importing, with the total at
-  every 30 degrees,
-* the floor from the grid voltage with q cut and with d cut at the end,
-* the floor from the reserve root, importing within and beyond the reserve,
-* an importing q cut above the reserve because d is its own floor,
-* d at and beyond VLIM+ with no q, and a reserve of 0 or below,
-* a negative d, and a negative grid voltage,
+* exporting and importing requests moved towards an anchor inside VLIM+,
+  with the total at every 30 degrees,
+* requests in every quadrant towards one anchor, the anchors of an importing
+  and of an exporting reference, and an anchor in the third quadrant,
+* a zero anchor, which makes the limit radial,
+* an anchor outside VLIM+ with the request beyond it, beside it and inside
+  VLIM+, and one far outside (3.0, -2.0),
+* requests inside VLIM+, at its edge and equal to the anchor,
 * both sequences and the damping term at the limit, with the base vector
   smaller than the reference,
 * a base vector that leaves no share to the positive sequence, and one well
   below its reference, so that the radial backstop acts.
 
-Every outcome of the limit table and every source of the floor must be
-reached.
+Every outcome of the limit table and both sides of the anchor must be
+reached. The last run of ``make test-mod`` measured a largest difference of
+1.2e-5 pu fed back to imb_cc against the float model, and of 1.2e-6 pu in
+the shares.
 
 The control-datapath harness (``make test-ctrl_random``) compares three runs
 of 1,500 random ticks with the integer model and counts each outcome of the

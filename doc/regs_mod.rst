@@ -51,9 +51,5 @@ as zero.
      - 0x0_4000
      - Q3.14
      - Neutral-point offset per unit of Vp - Vn (1.0)
-   * - 0x18
-     - ``RESERVE``
-     - 31:0
-     - 0x0004_CCCD
-     - Q12.20
-     - Import q that the vector limit keeps before d (0.3 pu). A negative value acts as 0
+
+Words 0x18 and above are not mapped, so an access to them gets PSLVERR.

@@ -1258,7 +1258,7 @@
 #define IMB_CC_COEF_OFS_IGA_RESET                0x00000000u
 
 /* mod coefficient bank */
-#define IMB_MOD_BANK_WORDS                       7u
+#define IMB_MOD_BANK_WORDS                       6u
 #define IMB_MOD_BANK0                            0x700u
 #define IMB_MOD_BANK0_RESET                      0x00000000u
 #define IMB_MOD_BANK0_WMASK                      0xFFFFFFFFu
@@ -1277,9 +1277,6 @@
 #define IMB_MOD_BANK5                            0x714u
 #define IMB_MOD_BANK5_RESET                      0x00004000u
 #define IMB_MOD_BANK5_WMASK                      0x0003FFFFu
-#define IMB_MOD_BANK6                            0x718u
-#define IMB_MOD_BANK6_RESET                      0x0004CCCDu
-#define IMB_MOD_BANK6_WMASK                      0xFFFFFFFFu
 
 /* mod bank words by name */
 #define IMB_MOD_W_OFS_VP                         0x700u
@@ -1288,14 +1285,8 @@
 #define IMB_MOD_W_GAIN_VN                        0x70Cu
 #define IMB_MOD_W_K_LIM                          0x710u
 #define IMB_MOD_W_K_NP                           0x714u
-#define IMB_MOD_W_RESERVE                        0x718u
 
 /* mod bank fields */
-#define IMB_MOD_COEF_RESERVE_ADDR                0x718u
-#define IMB_MOD_COEF_RESERVE_SHIFT               0u
-#define IMB_MOD_COEF_RESERVE_WIDTH               32u
-#define IMB_MOD_COEF_RESERVE_MASK                0xFFFFFFFFu
-#define IMB_MOD_COEF_RESERVE_RESET               0x0004CCCDu
 #define IMB_MOD_COEF_K_NP_ADDR                   0x714u
 #define IMB_MOD_COEF_K_NP_SHIFT                  0u
 #define IMB_MOD_COEF_K_NP_WIDTH                  32u

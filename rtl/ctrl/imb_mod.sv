@@ -43,10 +43,11 @@ module imb_mod
 
   localparam int unsigned CLOCK_MAX = (1 << STEP_W) - 1;
   localparam int unsigned SHADOW_CLOCK = MOD_STEP_SHADOW + 3;
-  localparam int unsigned SHADOW_CLOCK_MAX = 440;
+  localparam int unsigned SHADOW_CLOCK_MAX = 455;
   localparam int unsigned EXPORT_CLOCK = MOD_N_STEPS + 3;
   localparam coef_t SIGN_PLUS = 18'sd1;
   localparam coef_t SIGN_MINUS = -18'sd1;
+  localparam coef_t QUOT_ONE = 18'sd65536;
 
   // Find the slot clocks of this unit
   localparam int unsigned CLOCK_RECIP_P = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_P].offset);
@@ -64,65 +65,77 @@ module imb_mod
     return (step + 1 >= first) && (step + 1 < last);
   endfunction
 
-  // Check that every read of a CORDIC result or a cc export sits at a named step
+  // Check that a step reads an operand only where the schedule means it
+  function automatic bit named(int unsigned step, int unsigned first, int unsigned last);
+    return step >= first && step <= last;
+  endfunction
+
+  // Check that every read of a CORDIC result, a helper result or a cc export
+  // sits at a named step
   function automatic bit reads_at_named_steps();
     int unsigned index;
+    bit anchor;
+    bit request;
+    bit segment;
+    bit negative;
     for (int unsigned k = 0; k < MOD_N_STEPS; k++) begin
       index = int'(MOD_TABLE[k].a_idx);
       if (MOD_TABLE[k].mac && MOD_TABLE[k].a_src == A_EXT) begin
         if ((index == MOD_A_CORDIC_X || index == MOD_A_CORDIC_Y || index == MOD_A_CORDIC_Z)
             && !(k == MOD_STEP_RECIP_P || k == MOD_STEP_RECIP_N || k == MOD_STEP_MAG_NEG
-                 || k == MOD_STEP_MAG || k == MOD_STEP_ROT_X || k == MOD_STEP_ROT_Y)) begin
+                 || k == MOD_STEP_VN_SHARE || k == MOD_STEP_MAG || k == MOD_STEP_ROT_X
+                 || k == MOD_STEP_ROT_Y)) begin
           return 1'b0;
         end
-        if (index == MOD_A_FLOOR && !(k >= MOD_STEP_FLOOR_FIRST && k <= MOD_STEP_FLOOR)) begin
+        if (index == MOD_A_RESULT
+            && !(k == MOD_STEP_SCALED || k == MOD_STEP_ROOT || k == MOD_STEP_LIMIT)) begin
           return 1'b0;
         end
-        if (index == MOD_A_Q_MAG && !(k >= MOD_STEP_Q_MAG_FIRST && k <= MOD_STEP_Q_MAG_LAST)) begin
+        anchor = (index == MOD_A_ANCHOR_D || index == MOD_A_ANCHOR_Q);
+        if (anchor && !named(k, MOD_STEP_ANCHOR_D, MOD_STEP_ANCHOR_Q)) begin
           return 1'b0;
         end
-        if (index == MOD_A_ROOT && k != MOD_STEP_Q_MAX) begin
+        request = (index == MOD_A_VREF_PD || index == MOD_A_VREF_PQ);
+        segment = named(k, MOD_STEP_SEG_FIRST, MOD_STEP_SEG_FIRST + 2);
+        if (request && !segment && !named(k, MOD_STEP_T_FIRST, MOD_STEP_T_FIRST + 2)) begin
           return 1'b0;
         end
-        if (index == MOD_A_D_BOUND && k != MOD_STEP_ROOT_3) begin
+        if (index == MOD_A_DAMP_BOUND && !(k == MOD_STEP_MAG_NEG + 1 || k == MOD_STEP_DAMP_SHARE)) begin
           return 1'b0;
         end
-        if ((index == MOD_A_VREF_PD || index == MOD_A_VREF_PQ)
-            && !(k == MOD_STEP_D_LIM || k == MOD_STEP_DV_D || k == MOD_STEP_Q_LIM
-                 || k == MOD_STEP_DV_Q)) begin
-          return 1'b0;
-        end
-        if (index == MOD_A_Q_RES && !(k >= MOD_STEP_RES_FIRST && k <= MOD_STEP_RES_LAST)) begin
-          return 1'b0;
-        end
-        if (index == MOD_A_DAMP_BOUND && k != MOD_STEP_MAG_NEG + 1) begin
-          return 1'b0;
-        end
-        if ((index == MOD_A_VREF_ND || index == MOD_A_VREF_NQ)
-            && !(k >= MOD_STEP_PARK_N_FIRST && k <= MOD_STEP_PARK_N_LAST)) begin
+        negative = (index == MOD_A_VREF_ND || index == MOD_A_VREF_NQ);
+        if (negative && !named(k, MOD_STEP_PARK_N_FIRST, MOD_STEP_PARK_N_LAST)) begin
           return 1'b0;
         end
         if ((index == MOD_A_DAMP_ALPHA || index == MOD_A_DAMP_BETA)
-            && !(k == MOD_STEP_ALPHA || k == MOD_STEP_BETA_REST)) begin
+            && !(k == MOD_STEP_ALPHA_REST || k == MOD_STEP_BETA_REST)) begin
           return 1'b0;
         end
       end
-      if (MOD_TABLE[k].mac && MOD_TABLE[k].b_src == B_EXT && int'(MOD_TABLE[k].b_idx) == MOD_B_SUM
-          && !(k == MOD_STEP_RAD_1 || k == MOD_STEP_RAD_2 || k == MOD_STEP_RAD_3)) begin
-        return 1'b0;
+      index = int'(MOD_TABLE[k].b_idx);
+      if (MOD_TABLE[k].mac && MOD_TABLE[k].b_src == B_EXT) begin
+        if (index == MOD_B_QUOT && !named(k, MOD_STEP_SCALE_FIRST, MOD_STEP_SCALE_LAST)) begin
+          return 1'b0;
+        end
+        if (index == MOD_B_QUOT_LESS_ONE && !named(k, MOD_STEP_T_FIRST, MOD_STEP_DV_Q)) begin
+          return 1'b0;
+        end
+        if (index == MOD_B_SIGN_NB && k != MOD_STEP_W) begin
+          return 1'b0;
+        end
       end
     end
     return 1'b1;
   endfunction
 
-  // Check the schedule against the slots, the other units and the budget
+  // Check the schedule against the slots, the other units, the helper and the budget
   localparam bit BUDGET_OK = (MOD_STEP_SHADOW == MOD_STEP_CMP_C + 1)
       && (MOD_N_STEPS > MOD_STEP_SHADOW) && (SHADOW_CLOCK <= SHADOW_CLOCK_MAX);
-  localparam bit EXPORTS_OK = (MOD_STEP_RES_FIRST >= CC_STEP_EXPORT_VREF_P + 3)
+  localparam bit EXPORTS_OK = (MOD_STEP_SEG_FIRST >= CC_STEP_EXPORT_VREF_P + 3)
       && (MOD_STEP_PARK_N_FIRST >= CC_STEP_EXPORT_VREF_N + 3)
       && (CLOCK_VEC_NEG >= CC_STEP_EXPORT_VREF_N + 4) && (CLOCK_VEC_NEG >= CC_STEP_EXPORT_VBASE_N + 4)
       && (MOD_STEP_MAG_NEG >= CC_STEP_EXPORT_DAMP + 3)
-      && (MOD_STEP_FLOOR_FIRST >= SYNC_STEP_EXPORT_VP + 3);
+      && (MOD_STEP_ALPHA_REST >= CC_STEP_EXPORT_DAMP + 3);
   localparam bit REQUESTS_OK = (CLOCK_RECIP_P >= MOD_STEP_VP + 4)
       && (CLOCK_RECIP_N >= MOD_STEP_VN + 4) && (CLOCK_VEC >= MOD_STEP_BETA + 4);
   localparam bit SLOTS_OK = (CORDIC_SLOTS[MOD_SLOT_VEC_NEG].owner == OWN_MOD)
@@ -131,29 +144,34 @@ module imb_mod
       && (CORDIC_SLOTS[MOD_SLOT_VEC].mode == CORDIC_VEC)
       && (CORDIC_SLOTS[MOD_SLOT_ROT].owner == OWN_MOD)
       && (CORDIC_SLOTS[MOD_SLOT_ROT].mode == CORDIC_ROT) && (MOD_SLOT_ROT == MOD_SLOT_VEC + 1);
-  localparam bit ROOTS_OK = (MOD_STEP_RES_FIRST >= MOD_STEP_VLIM_POS + 4)
-      && (MOD_STEP_ROOT_1 == MOD_CLOCK_ROOT_1 + MOD_ROOT_CLOCKS)
-      && (MOD_STEP_FLOOR_FIRST >= MOD_STEP_ROOT_1) && (MOD_CLOCK_ROOT_2 >= MOD_STEP_FLOOR + 1)
-      && (MOD_STEP_ROOT_2 == MOD_CLOCK_ROOT_2 + MOD_ROOT_CLOCKS)
-      && (MOD_STEP_Q_MAG_FIRST >= MOD_STEP_ROOT_2) && (MOD_CLOCK_ROOT_3 >= MOD_STEP_Q_MAX + 1)
-      && (MOD_STEP_Q_LIM == MOD_STEP_Q_MAX + 1)
-      && (MOD_STEP_ROOT_3 == MOD_CLOCK_ROOT_3 + MOD_ROOT_CLOCKS)
-      && (MOD_STEP_D_LIM == MOD_STEP_ROOT_3 + 1) && (MOD_STEP_PARK_P_FIRST >= MOD_STEP_D_LIM + 4)
-      && (MOD_STEP_DV_Q >= MOD_STEP_Q_LIM + 3) && (MOD_STEP_PARK_N_FIRST >= MOD_STEP_Q_LIM + 3);
+  localparam bit HELPER_OK = (MOD_CLOCK_ROOT_ANCHOR == MOD_STEP_RAD + 4)
+      && (MOD_STEP_RAD >= MOD_STEP_ANCHOR_Q + 3)
+      && (MOD_CLOCK_DIV_SCALE >= MOD_CLOCK_ROOT_ANCHOR + MOD_ROOT_CLOCKS + 1)
+      && (MOD_CLOCK_DIV_SCALE >= MOD_STEP_VLIM_POS + 4)
+      && (MOD_STEP_C >= MOD_STEP_RAD + 3) && (MOD_STEP_DISC > MOD_STEP_C)
+      && (MOD_STEP_SCALE_FIRST + 1 >= MOD_CLOCK_DIV_SCALE + MOD_DIV_CLOCKS + 1)
+      && (MOD_STEP_SCALED > MOD_STEP_SCALE_LAST) && (MOD_STEP_SCALED + 1 <= MOD_CLOCK_ROOT_SEG)
+      && (MOD_CLOCK_ROOT_SEG == MOD_STEP_DISC + 4)
+      && (MOD_CLOCK_ROOT_SEG >= MOD_CLOCK_DIV_SCALE + MOD_DIV_CLOCKS + 1)
+      && (MOD_STEP_ROOT + 1 >= MOD_CLOCK_ROOT_SEG + MOD_ROOT_CLOCKS + 1)
+      && (MOD_CLOCK_DIV_SEG == MOD_STEP_W + 4) && (MOD_STEP_W == MOD_STEP_ROOT + 1)
+      && (MOD_STEP_T_FIRST + 1 >= MOD_CLOCK_DIV_SEG + MOD_DIV_CLOCKS + 1)
+      && (MOD_STEP_DISC >= MOD_STEP_SCALE_LAST + 3);
   localparam bit RECIP_P_HELD = holds_result(MOD_SLOT_RECIP_P, MOD_STEP_RECIP_P);
   localparam bit RECIP_N_HELD = holds_result(MOD_SLOT_RECIP_N, MOD_STEP_RECIP_N);
   localparam bit MAG_NEG_HELD = holds_result(MOD_SLOT_VEC_NEG, MOD_STEP_MAG_NEG);
+  localparam bit SHARE_HELD = holds_result(MOD_SLOT_VEC_NEG, MOD_STEP_VN_SHARE);
   localparam bit MAG_HELD = holds_result(MOD_SLOT_VEC, MOD_STEP_MAG);
   localparam bit ANGLE_HELD = holds_result(MOD_SLOT_VEC, CLOCK_ROT - 1);
   localparam bit ROT_X_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_X);
   localparam bit ROT_Y_HELD = holds_result(MOD_SLOT_ROT, MOD_STEP_ROT_Y);
   localparam bit READS_NAMED = reads_at_named_steps();
   localparam bit SCHEDULE_OK = READS_NAMED && BUDGET_OK && EXPORTS_OK && REQUESTS_OK && SLOTS_OK
-      && ROOTS_OK && RECIP_P_HELD && RECIP_N_HELD && MAG_NEG_HELD && MAG_HELD && ANGLE_HELD
-      && ROT_X_HELD && ROT_Y_HELD;
+      && HELPER_OK && RECIP_P_HELD && RECIP_N_HELD && MAG_NEG_HELD && SHARE_HELD && MAG_HELD
+      && ANGLE_HELD && ROT_X_HELD && ROT_Y_HELD;
 
   if (!SCHEDULE_OK) begin : g_bad_schedule
-    $fatal(1, "imb_mod: schedule does not fit the slots, the roots, the cc exports or the budget");
+    $fatal(1, "imb_mod: schedule does not fit the slots, the helper, the cc exports or the budget");
   end
 
   // Latch run and the half period for the tick
@@ -184,7 +202,7 @@ module imb_mod
   end
 
   // Show the engine state to the side logic
-  q_t   [MOD_N_REGS-1:0] regs;
+  q_t [MOD_N_REGS-1:0] regs;
   logic [N_FLAGS-1:0] flags;
 
   // Request the CORDIC in the slots of this unit
@@ -251,67 +269,59 @@ module imb_mod
     end
   end
 
-  // Share the linear range and take the square roots
-  q_t    damp_bound;
-  q_t    q_res;
-  q_t    floor_value;
-  logic  floor_grid;
-  logic  floor_reserve;
-  q_t    q_mag;
-  q_t    d_bound;
-  coef_t sum;
-  q_t    root;
-  logic  root_start;
+  // Start the roots and divides of the segment
+  // The first divide takes the anchor magnitude straight from the helper
+  // result. The second picks c / w or w / |d|^2 by the sign of b, which is the
+  // form without a difference of two near-equal terms.
+  q_t   damp_bound;
+  q_t   result;
+  logic root_start;
+  logic divide_start;
+  logic b_positive;
+  q_t   num;
+  q_t   den;
   /* verilator lint_off UNUSEDSIGNAL */
   // Busy is observed by the assertions only.
-  logic  root_busy;
+  logic help_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign root_start = (int'(tick_clock_r) == MOD_CLOCK_ROOT_1) || (int'(tick_clock_r) == MOD_CLOCK_ROOT_2)
-      || (int'(tick_clock_r) == MOD_CLOCK_ROOT_3);
-
-  imb_mod_limit u_limit (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_damp_alpha   (i_cc_exp.damp_alpha),
-      .i_damp_beta    (i_cc_exp.damp_beta),
-      .i_vref_d       (i_cc_exp.vref_pd),
-      .i_vref_q       (i_cc_exp.vref_pq),
-      .i_grid_d       (i_sync_exp.vp_d),
-      .i_vlim_pos     (regs[MOD_R_VLIM_POS]),
-      .i_reserve      (coef[MOD_K_RESERVE]),
-      .i_floor        (regs[MOD_R_FLOOR]),
-      .i_sum          (regs[MOD_R_SUM]),
-      .i_root_start   (root_start),
-      .i_radicand     (regs[MOD_R_RAD]),
-      .o_damp_bound   (damp_bound),
-      .o_q_res        (q_res),
-      .o_floor        (floor_value),
-      .o_floor_grid   (floor_grid),
-      .o_floor_reserve(floor_reserve),
-      .o_q_mag        (q_mag),
-      .o_d_bound      (d_bound),
-      .o_sum          (sum),
-      .o_root         (root),
-      .o_root_busy    (root_busy)
-  );
-
-  // Keep where the floor of d came from, for the outcome of the limit
-  logic floor_grid_r;
-  logic floor_reserve_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      floor_grid_r <= 1'b0;
-      floor_reserve_r <= 1'b0;
-    end else if (i_start) begin
-      floor_grid_r <= 1'b0;
-      floor_reserve_r <= 1'b0;
-    end else if (int'(tick_clock_r) == MOD_STEP_FLOOR + 1) begin
-      floor_grid_r <= floor_grid;
-      floor_reserve_r <= floor_reserve;
+  always_comb begin
+    root_start = (int'(tick_clock_r) == MOD_CLOCK_ROOT_ANCHOR)
+        || (int'(tick_clock_r) == MOD_CLOCK_ROOT_SEG);
+    divide_start = (int'(tick_clock_r) == MOD_CLOCK_DIV_SCALE)
+        || (int'(tick_clock_r) == MOD_CLOCK_DIV_SEG);
+    b_positive = regs[MOD_R_NB][Q_W-1];
+    if (int'(tick_clock_r) == MOD_CLOCK_ROOT_ANCHOR) begin
+      num = regs[MOD_R_RAD];
+      den = '0;
+    end else if (int'(tick_clock_r) == MOD_CLOCK_DIV_SCALE) begin
+      num = regs[MOD_R_VLIM_POS];
+      den = result;
+    end else if (int'(tick_clock_r) == MOD_CLOCK_ROOT_SEG) begin
+      num = regs[MOD_R_DISC];
+      den = '0;
+    end else if (b_positive) begin
+      num = regs[MOD_R_C] >>> 8;
+      den = regs[MOD_R_W];
+    end else begin
+      num = regs[MOD_R_W];
+      den = regs[MOD_R_SEG_SQ];
     end
   end
+
+  imb_mod_limit u_limit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_damp_alpha(i_cc_exp.damp_alpha),
+      .i_damp_beta (i_cc_exp.damp_beta),
+      .i_root      (root_start),
+      .i_divide    (divide_start),
+      .i_num       (num),
+      .i_den       (den),
+      .o_damp_bound(damp_bound),
+      .o_result    (result),
+      .o_busy      (help_busy)
+  );
 
   // Assemble the engine inputs
   q_t    [MOD_N_A_EXT-1:0] a_ext;
@@ -335,11 +345,9 @@ module imb_mod
     a_ext[MOD_A_RAW_ICB] = q_t'(i_frame.raw[CH_ICB]);
     a_ext[MOD_A_RAW_ICC] = q_t'(i_frame.raw[CH_ICC]);
     a_ext[MOD_A_DAMP_BOUND] = damp_bound;
-    a_ext[MOD_A_Q_RES] = q_res;
-    a_ext[MOD_A_FLOOR] = floor_value;
-    a_ext[MOD_A_ROOT] = root;
-    a_ext[MOD_A_Q_MAG] = q_mag;
-    a_ext[MOD_A_D_BOUND] = d_bound;
+    a_ext[MOD_A_ANCHOR_D] = i_cc_exp.anchor_d;
+    a_ext[MOD_A_ANCHOR_Q] = i_cc_exp.anchor_q;
+    a_ext[MOD_A_RESULT] = result;
     b_ext[MOD_B_MANT] = coef_t'(i_frame.norm.mant);
     b_ext[MOD_B_COS] = i_sync_exp.cos_mod_cur;
     b_ext[MOD_B_SIN] = i_sync_exp.sin_mod_cur;
@@ -348,7 +356,9 @@ module imb_mod
     b_ext[MOD_B_SIGN_A] = regs[MOD_R_LEVEL_A][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_SIGN_B] = regs[MOD_R_LEVEL_B][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_SIGN_C] = regs[MOD_R_LEVEL_C][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
-    b_ext[MOD_B_SUM] = sum;
+    b_ext[MOD_B_QUOT] = result[COEF_W-1:0];
+    b_ext[MOD_B_QUOT_LESS_ONE] = result[COEF_W-1:0] - QUOT_ONE;
+    b_ext[MOD_B_SIGN_NB] = regs[MOD_R_NB][Q_W-1] ? SIGN_MINUS : SIGN_PLUS;
   end
 
   // Drive the limit pairs
@@ -363,10 +373,8 @@ module imb_mod
     lim_lo[MOD_LIM_ZERO] = regs[MOD_R_Z_LO];
     lim_hi[MOD_LIM_ZERO] = regs[MOD_R_Z_HI];
     lim_hi[MOD_LIM_CMP] = q_t'({16'd0, t_half_r});
-    lim_lo[MOD_LIM_D] = -regs[MOD_R_D_MAX];
-    lim_hi[MOD_LIM_D] = regs[MOD_R_D_MAX];
-    lim_lo[MOD_LIM_Q] = -regs[MOD_R_Q_MAX];
-    lim_hi[MOD_LIM_Q] = regs[MOD_R_Q_MAX];
+    lim_lo[MOD_LIM_UNIT] = MOD_UNIT_LOW;
+    lim_hi[MOD_LIM_UNIT] = {1'b0, {(Q_W - 1) {1'b1}}};
   end
 
   // Drive the unit conditions
@@ -479,7 +487,7 @@ module imb_mod
   logic limit_cur_valid_r;
 
   assign export_written = (int'(tick_clock_r) == EXPORT_CLOCK);
-  assign vector_limit   = flags[MOD_FL_D_CLAMP] || flags[MOD_FL_Q_CLAMP] || flags[MOD_FL_BACKSTOP];
+  assign vector_limit   = flags[MOD_FL_LIMIT] || flags[MOD_FL_BACKSTOP];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,6 +560,9 @@ module imb_mod
     o_exp = '0;
     o_exp.dv_d_cur = dv_d_cur_r;
     o_exp.dv_q_cur = dv_q_cur_r;
+    o_exp.vn_share = regs[MOD_R_VN_SHARE];
+    o_exp.damp_share = regs[MOD_R_DAMP_SHARE];
+    o_exp.vlim_pos = regs[MOD_R_VLIM_POS];
     o_exp.backstop_cur = backstop_cur_r;
     o_exp.limit_cur = limit_cur_r;
     o_exp.sat_cur = sat_cur_r;
@@ -579,7 +590,7 @@ module imb_mod
 
   a_vref_p_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
-      MOD_STEP_RES_FIRST, MOD_STEP_DV_D
+      MOD_STEP_SEG_FIRST, MOD_STEP_Q_LIM
   ) |-> i_cc_exp.vref_p_valid)
   else $error("imb_mod: positive-sequence reference read while not valid");
 
@@ -591,7 +602,7 @@ module imb_mod
 
   a_damp_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
-      MOD_STEP_ALPHA, MOD_STEP_ALPHA
+      MOD_STEP_ALPHA_REST, MOD_STEP_ALPHA_REST
   ) || reading(
       MOD_STEP_BETA_REST, MOD_STEP_BETA_REST
   ) |-> i_cc_exp.damp_valid)
@@ -610,15 +621,17 @@ module imb_mod
     int'(tick_clock_r) == CLOCK_VEC_NEG |-> i_cc_exp.vref_n_valid)
   else $error("imb_mod: negative-sequence base vector sent to the CORDIC while not valid");
 
-  a_grid_valid :
+  a_anchor_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
-      MOD_STEP_FLOOR_FIRST, MOD_STEP_FLOOR
-  ) |-> i_sync_exp.vp_dq_valid)
-  else $error("imb_mod: grid voltage read while not valid");
+      MOD_STEP_ANCHOR_D, MOD_STEP_ANCHOR_Q
+  ) |-> i_cc_exp.anchor_valid)
+  else $error("imb_mod: anchor read while not valid");
 
   a_damp_bound_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reading(
       MOD_STEP_MAG_NEG + 1, MOD_STEP_MAG_NEG + 1
+  ) || reading(
+      MOD_STEP_DAMP_SHARE, MOD_STEP_DAMP_SHARE
   ) |-> i_cc_exp.damp_valid)
   else $error("imb_mod: damping bound read while not valid");
 
@@ -639,25 +652,43 @@ module imb_mod
   ) || reading(
       MOD_STEP_MAG_NEG, MOD_STEP_MAG_NEG
   ) || reading(
+      MOD_STEP_VN_SHARE, MOD_STEP_VN_SHARE
+  ) || reading(
       MOD_STEP_MAG, MOD_STEP_MAG
   ) || reading(
       MOD_STEP_ROT_X, MOD_STEP_ROT_Y
   ) || int'(tick_clock_r) == CLOCK_ROT |-> i_cordic_owner == OWN_MOD)
   else $error("imb_mod: CORDIC result of another owner read at clock %0d", tick_clock_r);
 
-  // Check that the positive sequence stays inside its share and keeps its floor
+  // Check that the positive sequence stays inside its share
+  // The margin covers the rounding of the 14-bit factors of the segment.
+  localparam real SHARE_MARGIN = 1.0 / 1024.0;
+
+  function automatic real per_unit(q_t value);
+    return $itor(value) / 1048576.0;
+  endfunction
+
+  function automatic bit inside_share(q_t d, q_t q, q_t limit);
+    real bound;
+    bound = per_unit(limit) + SHARE_MARGIN;
+    return per_unit(d) * per_unit(d) + per_unit(q) * per_unit(q) <= bound * bound;
+  endfunction
+
+  logic limited_inside;
+
+  assign limited_inside = inside_share(regs[MOD_R_D_LIM], regs[MOD_R_Q_LIM], regs[MOD_R_VLIM_POS]);
+
   a_positive_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    int'(tick_clock_r) == MOD_STEP_D_LIM + 4 |-> regs[MOD_R_VLIM_POS] >= 0 && regs[MOD_R_VLIM_POS] <= regs[MOD_R_VLIM]
-    && regs[MOD_R_D_LIM] <= regs[MOD_R_VLIM_POS] && regs[MOD_R_D_LIM] >= -regs[MOD_R_VLIM_POS]
-    && regs[MOD_R_Q_LIM] <= regs[MOD_R_VLIM_POS] && regs[MOD_R_Q_LIM] >= -regs[MOD_R_VLIM_POS])
+    int'(tick_clock_r) == MOD_STEP_LIMIT + 4 |-> regs[MOD_R_VLIM_POS] >= 0
+    && regs[MOD_R_VLIM_POS] <= regs[MOD_R_VLIM] && (!flags[MOD_FL_LIMIT] || limited_inside))
   else $error("imb_mod: limited positive sequence outside VLIM+");
 
-  a_floor_kept :
+  a_request_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    int'(tick_clock_r) == MOD_STEP_D_LIM + 4 && i_cc_exp.vref_pd >= regs[MOD_R_FLOOR]
-    |-> regs[MOD_R_D_LIM] >= regs[MOD_R_FLOOR])
-  else $error("imb_mod: limited d below its floor");
+    int'(tick_clock_r) == MOD_STEP_LIMIT + 4 && !flags[MOD_FL_LIMIT]
+    |-> regs[MOD_R_D_LIM] == i_cc_exp.vref_pd && regs[MOD_R_Q_LIM] == i_cc_exp.vref_pq)
+  else $error("imb_mod: positive request changed without the limit");
 
   // Check that each tick writes the next limit before the next frame strobe
   a_limit_written :
@@ -680,22 +711,21 @@ module imb_mod
   always @(posedge i_clk) begin
     c_lim_none :
     cover (i_rst_n && $sampled(export_written && !vector_limit && !cmp_sat && !vlim_pos_zero));
-    c_lim_q_cut :
+    c_lim_segment :
     cover (i_rst_n && $sampled(
-        export_written && flags[MOD_FL_Q_CLAMP] && !floor_reserve_r && !vlim_pos_zero
+        export_written && flags[MOD_FL_LIMIT] && !flags[MOD_FL_SCALED] && !vlim_pos_zero
     ));
-    c_lim_reserve :
-    cover (i_rst_n && $sampled(export_written && floor_reserve_r && !vlim_pos_zero));
-    c_lim_d_cut :
+    c_lim_scaled :
     cover (i_rst_n && $sampled(
-        export_written && flags[MOD_FL_D_CLAMP] && !flags[MOD_FL_Q_CLAMP] && !floor_reserve_r
-        && !vlim_pos_zero
+        export_written && flags[MOD_FL_LIMIT] && flags[MOD_FL_SCALED] && !vlim_pos_zero
     ));
     c_lim_zero : cover (i_rst_n && $sampled(export_written && vlim_pos_zero));
     c_lim_backstop : cover (i_rst_n && $sampled(export_written && flags[MOD_FL_BACKSTOP]));
     c_lim_cmp : cover (i_rst_n && $sampled(export_written && cmp_sat));
-    c_lim_floor_grid :
-    cover (i_rst_n && $sampled(export_written && floor_grid_r && flags[MOD_FL_Q_CLAMP]));
+    c_lim_scaled_inside :
+    cover (i_rst_n && $sampled(
+        export_written && !flags[MOD_FL_LIMIT] && flags[MOD_FL_SCALED] && !vlim_pos_zero
+    ));
   end
   // verilator coverage_on
 `endif

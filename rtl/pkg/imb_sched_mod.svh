@@ -21,35 +21,43 @@ localparam int unsigned MOD_R_DELTA_BETA = 12;
 localparam int unsigned MOD_R_VALPHA = 13;
 localparam int unsigned MOD_R_VBETA = 14;
 localparam int unsigned MOD_R_VLIM_POS = 15;
-localparam int unsigned MOD_R_RAD = 16;
+localparam int unsigned MOD_R_ANCHOR_D = 16;
 localparam int unsigned MOD_R_VB = 16;
-localparam int unsigned MOD_R_SUM = 17;
-localparam int unsigned MOD_R_D_MAX = 17;
+localparam int unsigned MOD_R_ANCHOR_Q = 17;
 localparam int unsigned MOD_R_VC = 17;
-localparam int unsigned MOD_R_Q_MAX = 18;
+localparam int unsigned MOD_R_RAD = 18;
+localparam int unsigned MOD_R_DISC = 18;
 localparam int unsigned MOD_R_V0_MM = 18;
-localparam int unsigned MOD_R_FLOOR = 19;
+localparam int unsigned MOD_R_VLIM_FINE = 19;
+localparam int unsigned MOD_R_ALPHA_TOT = 19;
 localparam int unsigned MOD_R_Z_HI = 19;
-localparam int unsigned MOD_R_D_LIM = 20;
+localparam int unsigned MOD_R_C = 20;
+localparam int unsigned MOD_R_BETA_TOT = 20;
 localparam int unsigned MOD_R_Z_LO = 20;
-localparam int unsigned MOD_R_Q_LIM = 21;
+localparam int unsigned MOD_R_SEG_D = 21;
 localparam int unsigned MOD_R_LEVEL_A = 21;
-localparam int unsigned MOD_R_ALPHA_TOT = 22;
+localparam int unsigned MOD_R_DUTY_A = 21;
+localparam int unsigned MOD_R_SEG_Q = 22;
 localparam int unsigned MOD_R_LEVEL_B = 22;
-localparam int unsigned MOD_R_BETA_TOT = 23;
+localparam int unsigned MOD_R_DUTY_B = 22;
+localparam int unsigned MOD_R_SEG_SQ = 23;
 localparam int unsigned MOD_R_LEVEL_C = 23;
+localparam int unsigned MOD_R_DUTY_C = 23;
+localparam int unsigned MOD_R_NB = 24;
 localparam int unsigned MOD_R_NP_SENS = 24;
+localparam int unsigned MOD_R_CMP_A = 24;
+localparam int unsigned MOD_R_W = 25;
 localparam int unsigned MOD_R_NP = 25;
+localparam int unsigned MOD_R_CMP_B = 25;
+localparam int unsigned MOD_R_D_LIM = 26;
 localparam int unsigned MOD_R_V0 = 26;
+localparam int unsigned MOD_R_CMP_C = 26;
+localparam int unsigned MOD_R_Q_LIM = 27;
 localparam int unsigned MOD_R_PHASE_A = 27;
 localparam int unsigned MOD_R_PHASE_B = 28;
 localparam int unsigned MOD_R_PHASE_C = 29;
-localparam int unsigned MOD_R_DUTY_A = 30;
-localparam int unsigned MOD_R_DUTY_B = 31;
-localparam int unsigned MOD_R_DUTY_C = 32;
-localparam int unsigned MOD_R_CMP_A = 33;
-localparam int unsigned MOD_R_CMP_B = 34;
-localparam int unsigned MOD_R_CMP_C = 35;
+localparam int unsigned MOD_R_VN_SHARE = 30;
+localparam int unsigned MOD_R_DAMP_SHARE = 31;
 
 // A_EXT inputs
 localparam int unsigned MOD_A_RAW_VP = 0;
@@ -69,12 +77,10 @@ localparam int unsigned MOD_A_RAW_ICA = 13;
 localparam int unsigned MOD_A_RAW_ICB = 14;
 localparam int unsigned MOD_A_RAW_ICC = 15;
 localparam int unsigned MOD_A_DAMP_BOUND = 16;
-localparam int unsigned MOD_A_Q_RES = 17;
-localparam int unsigned MOD_A_FLOOR = 18;
-localparam int unsigned MOD_A_ROOT = 19;
-localparam int unsigned MOD_A_Q_MAG = 20;
-localparam int unsigned MOD_A_D_BOUND = 21;
-localparam int unsigned MOD_N_A_EXT = 22;
+localparam int unsigned MOD_A_ANCHOR_D = 17;
+localparam int unsigned MOD_A_ANCHOR_Q = 18;
+localparam int unsigned MOD_A_RESULT = 19;
+localparam int unsigned MOD_N_A_EXT = 20;
 
 // B_EXT inputs
 localparam int unsigned MOD_B_MANT = 0;
@@ -85,8 +91,10 @@ localparam int unsigned MOD_B_T_HALF = 4;
 localparam int unsigned MOD_B_SIGN_A = 5;
 localparam int unsigned MOD_B_SIGN_B = 6;
 localparam int unsigned MOD_B_SIGN_C = 7;
-localparam int unsigned MOD_B_SUM = 8;
-localparam int unsigned MOD_N_B_EXT = 9;
+localparam int unsigned MOD_B_QUOT = 8;
+localparam int unsigned MOD_B_QUOT_LESS_ONE = 9;
+localparam int unsigned MOD_B_SIGN_NB = 10;
+localparam int unsigned MOD_N_B_EXT = 11;
 
 // Bank words
 localparam int unsigned MOD_K_OFS_VP = imb_reg_pkg::MOD_W_OFS_VP;
@@ -95,7 +103,6 @@ localparam int unsigned MOD_K_OFS_VN = imb_reg_pkg::MOD_W_OFS_VN;
 localparam int unsigned MOD_K_GAIN_VN = imb_reg_pkg::MOD_W_GAIN_VN;
 localparam int unsigned MOD_K_LIM = imb_reg_pkg::MOD_W_K_LIM;
 localparam int unsigned MOD_K_NP = imb_reg_pkg::MOD_W_K_NP;
-localparam int unsigned MOD_K_RESERVE = imb_reg_pkg::MOD_W_RESERVE;
 localparam int unsigned MOD_N_COEF = imb_reg_pkg::MOD_BANK_WORDS;
 
 // Limit pairs
@@ -103,8 +110,7 @@ localparam int unsigned MOD_LIM_POS = 1;
 localparam int unsigned MOD_LIM_VEC = 2;
 localparam int unsigned MOD_LIM_ZERO = 3;
 localparam int unsigned MOD_LIM_CMP = 4;
-localparam int unsigned MOD_LIM_D = 5;
-localparam int unsigned MOD_LIM_Q = 6;
+localparam int unsigned MOD_LIM_UNIT = 5;
 
 // Unit conditions
 localparam int unsigned MOD_C_RUN = 0;
@@ -119,8 +125,8 @@ localparam int unsigned MOD_FL_ZERO_CLAMP = 2;
 localparam int unsigned MOD_FL_SAT_A = 3;
 localparam int unsigned MOD_FL_SAT_B = 4;
 localparam int unsigned MOD_FL_SAT_C = 5;
-localparam int unsigned MOD_FL_D_CLAMP = 6;
-localparam int unsigned MOD_FL_Q_CLAMP = 7;
+localparam int unsigned MOD_FL_LIMIT = 6;
+localparam int unsigned MOD_FL_SCALED = 7;
 
 // Predicates as {pred_en, pred_pol, pred_idx}
 localparam logic [5:0] MOD_P_ALWAYS = 6'b00_0000;
@@ -137,8 +143,8 @@ localparam logic [5:0] MOD_P_LOWER_C = {2'b11, 4'(N_FLAGS + MOD_C_NEG_C)};
 // Flag updates as {flag_mode, flag_idx}
 localparam logic [4:0] MOD_F_NONE = 5'b0_0000;
 localparam logic [4:0] MOD_F_BACKSTOP = {FL_CLAMP, 3'(MOD_FL_BACKSTOP)};
-localparam logic [4:0] MOD_F_D_CLAMP = {FL_CLAMP, 3'(MOD_FL_D_CLAMP)};
-localparam logic [4:0] MOD_F_Q_CLAMP = {FL_CLAMP, 3'(MOD_FL_Q_CLAMP)};
+localparam logic [4:0] MOD_F_LIMIT = {FL_CLAMP, 3'(MOD_FL_LIMIT)};
+localparam logic [4:0] MOD_F_SCALED = {FL_CLAMP, 3'(MOD_FL_SCALED)};
 localparam logic [4:0] MOD_F_SENS = {FL_SIGN, 3'(MOD_FL_SENS_NEG)};
 localparam logic [4:0] MOD_F_ZERO = {FL_CLAMP, 3'(MOD_FL_ZERO_CLAMP)};
 localparam logic [4:0] MOD_F_SAT_A = {FL_CLAMP, 3'(MOD_FL_SAT_A)};
@@ -151,9 +157,14 @@ localparam int MOD_MINUS_ONE = -65536;
 localparam int MOD_MINUS_HALF = -65536;
 localparam int MOD_HALF_SQRT3 = 113512;
 localparam int MOD_RECIP_SCALE = 256;
+localparam int MOD_UNIT_SCALE = 16;
+localparam int MOD_SIGN_ONE = 1;
 
 // Dividend of the half-link reciprocals, 2 - 2^-13 in Q12.20
 localparam logic signed [31:0] MOD_RECIP_DIVIDEND = 32'sh001F_FF80;
+
+// Bottom of the UNIT pair, 1.0 in Q12.20
+localparam logic signed [31:0] MOD_UNIT_LOW = 32'sh0010_0000;
 
 // CORDIC slot rows of this unit
 localparam int unsigned MOD_SLOT_RECIP_P = 0;
@@ -162,9 +173,9 @@ localparam int unsigned MOD_SLOT_VEC_NEG = 4;
 localparam int unsigned MOD_SLOT_VEC = 7;
 localparam int unsigned MOD_SLOT_ROT = 8;
 
-// Clocks of one square root of the limit
+// Clocks of one root and of one divide of the limit helper
 localparam int unsigned MOD_ROOT_CLOCKS = 26;
-localparam int unsigned MOD_N_ROOTS = 3;
+localparam int unsigned MOD_DIV_CLOCKS = 16;
 
 localparam int MOD_SHIFT_FRAME = -1;
 localparam int MOD_NO_WB = -1;
@@ -174,46 +185,49 @@ localparam int unsigned MOD_STEP_VP = 4;
 localparam int unsigned MOD_STEP_VN = 6;
 localparam int unsigned MOD_STEP_RECIP_P = 40;
 localparam int unsigned MOD_STEP_RECIP_N = 68;
+localparam int unsigned MOD_STEP_ANCHOR_D = 165;
+localparam int unsigned MOD_STEP_ANCHOR_Q = 166;
+localparam int unsigned MOD_STEP_RAD = 169;
 localparam int unsigned MOD_STEP_MAG_NEG = 181;
 localparam int unsigned MOD_STEP_VLIM_POS = 183;
-localparam int unsigned MOD_STEP_RES_FIRST = 187;
-localparam int unsigned MOD_STEP_RES_LAST = 189;
-localparam int unsigned MOD_STEP_RAD_1 = 192;
-localparam int unsigned MOD_STEP_ROOT_1 = 222;
-localparam int unsigned MOD_STEP_FLOOR_FIRST = 223;
-localparam int unsigned MOD_STEP_FLOOR = 226;
-localparam int unsigned MOD_STEP_RAD_2 = 228;
-localparam int unsigned MOD_STEP_ROOT_2 = 258;
-localparam int unsigned MOD_STEP_Q_MAG_FIRST = 259;
-localparam int unsigned MOD_STEP_Q_MAG_LAST = 261;
-localparam int unsigned MOD_STEP_Q_MAX = 262;
-localparam int unsigned MOD_STEP_Q_LIM = 263;
-localparam int unsigned MOD_STEP_RAD_3 = 264;
-localparam int unsigned MOD_STEP_DV_Q = 267;
-localparam int unsigned MOD_STEP_PARK_N_FIRST = 268;
-localparam int unsigned MOD_STEP_PARK_N_LAST = 274;
-localparam int unsigned MOD_STEP_ALPHA = 271;
-localparam int unsigned MOD_STEP_BETA_REST = 275;
-localparam int unsigned MOD_STEP_ROOT_3 = 294;
-localparam int unsigned MOD_STEP_D_LIM = 295;
-localparam int unsigned MOD_STEP_PARK_P_FIRST = 299;
-localparam int unsigned MOD_STEP_BETA = 301;
-localparam int unsigned MOD_STEP_DV_D = 303;
-localparam int unsigned MOD_STEP_MAG = 330;
-localparam int unsigned MOD_STEP_ROT_X = 358;
-localparam int unsigned MOD_STEP_ROT_Y = 360;
-localparam int unsigned MOD_STEP_SENS = 384;
-localparam int unsigned MOD_STEP_V0 = 389;
-localparam int unsigned MOD_STEP_CMP_A = 404;
-localparam int unsigned MOD_STEP_CMP_C = 406;
-localparam int unsigned MOD_STEP_SHADOW = 407;
-localparam int unsigned MOD_N_STEPS = 414;
+localparam int unsigned MOD_STEP_VN_SHARE = 184;
+localparam int unsigned MOD_STEP_DAMP_SHARE = 185;
+localparam int unsigned MOD_STEP_C = 190;
+localparam int unsigned MOD_STEP_PARK_N_FIRST = 191;
+localparam int unsigned MOD_STEP_ALPHA_REST = 193;
+localparam int unsigned MOD_STEP_PARK_N_LAST = 195;
+localparam int unsigned MOD_STEP_BETA_REST = 196;
+localparam int unsigned MOD_STEP_SEG_FIRST = 215;
+localparam int unsigned MOD_STEP_SCALE_FIRST = 216;
+localparam int unsigned MOD_STEP_SCALE_LAST = 220;
+localparam int unsigned MOD_STEP_SCALED = 225;
+localparam int unsigned MOD_STEP_DISC = 227;
+localparam int unsigned MOD_STEP_ROOT = 257;
+localparam int unsigned MOD_STEP_W = 258;
+localparam int unsigned MOD_STEP_T_FIRST = 278;
+localparam int unsigned MOD_STEP_D_LIM = 279;
+localparam int unsigned MOD_STEP_Q_LIM = 281;
+localparam int unsigned MOD_STEP_LIMIT = 282;
+localparam int unsigned MOD_STEP_ALPHA = 285;
+localparam int unsigned MOD_STEP_BETA = 288;
+localparam int unsigned MOD_STEP_DV_D = 289;
+localparam int unsigned MOD_STEP_DV_Q = 290;
+localparam int unsigned MOD_STEP_MAG = 317;
+localparam int unsigned MOD_STEP_ROT_X = 345;
+localparam int unsigned MOD_STEP_ROT_Y = 347;
+localparam int unsigned MOD_STEP_SENS = 371;
+localparam int unsigned MOD_STEP_V0 = 376;
+localparam int unsigned MOD_STEP_CMP_A = 391;
+localparam int unsigned MOD_STEP_CMP_C = 393;
+localparam int unsigned MOD_STEP_SHADOW = 394;
+localparam int unsigned MOD_N_STEPS = 401;
 
-// Each root starts in the clock after its radicand is written and is read
-// in the clock after its last bit.
-localparam int unsigned MOD_CLOCK_ROOT_1 = MOD_STEP_RAD_1 + 4;
-localparam int unsigned MOD_CLOCK_ROOT_2 = MOD_STEP_RAD_2 + 4;
-localparam int unsigned MOD_CLOCK_ROOT_3 = MOD_STEP_RAD_3 + 4;
+// Each root starts in the clock after its radicand is written, and each
+// divide in the clock after its operands are written and the helper is free.
+localparam int unsigned MOD_CLOCK_ROOT_ANCHOR = MOD_STEP_RAD + 4;
+localparam int unsigned MOD_CLOCK_DIV_SCALE = MOD_CLOCK_ROOT_ANCHOR + MOD_ROOT_CLOCKS + 1;
+localparam int unsigned MOD_CLOCK_ROOT_SEG = MOD_STEP_DISC + 4;
+localparam int unsigned MOD_CLOCK_DIV_SEG = MOD_STEP_W + 4;
 
 // Build one step. A negative shift selects the frame shift, a negative
 // destination writes nothing.
@@ -253,137 +267,145 @@ endfunction
 // verilog_format: off
 localparam step_t MOD_TABLE[MOD_N_STEPS] = '{
     // Calibrate the half-link voltages
-      0: mod_step(1, A_EXT,  MOD_A_RAW_VP,     B_EXT,  MOD_B_MANT,     MOD_SHIFT_FRAME, MOD_R_NORM_VP,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-      1: mod_step(0, A_COEF, MOD_K_OFS_VP,     B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VP,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
-      2: mod_step(1, A_EXT,  MOD_A_RAW_VN,     B_EXT,  MOD_B_MANT,     MOD_SHIFT_FRAME, MOD_R_NORM_VN,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-      3: mod_step(0, A_COEF, MOD_K_OFS_VN,     B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VN,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
-      4: mod_step(1, A_REG,  MOD_R_VP,         B_COEF, MOD_K_GAIN_VP,  14,              MOD_R_VP,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
-      6: mod_step(1, A_REG,  MOD_R_VN,         B_COEF, MOD_K_GAIN_VN,  14,              MOD_R_VN,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      0: mod_step(1, A_EXT,  MOD_A_RAW_VP,       B_EXT,  MOD_B_MANT,           MOD_SHIFT_FRAME, MOD_R_NORM_VP,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+      1: mod_step(0, A_COEF, MOD_K_OFS_VP,       B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_VP,            0,             MOD_P_ALWAYS,   MOD_F_NONE),
+      2: mod_step(1, A_EXT,  MOD_A_RAW_VN,       B_EXT,  MOD_B_MANT,           MOD_SHIFT_FRAME, MOD_R_NORM_VN,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+      3: mod_step(0, A_COEF, MOD_K_OFS_VN,       B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_VN,            0,             MOD_P_ALWAYS,   MOD_F_NONE),
+      4: mod_step(1, A_REG,  MOD_R_VP,           B_COEF, MOD_K_GAIN_VP,        14,              MOD_R_VP,            0,             MOD_P_ALWAYS,   MOD_F_NONE),
+      6: mod_step(1, A_REG,  MOD_R_VN,           B_COEF, MOD_K_GAIN_VN,        14,              MOD_R_VN,            0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Form the link difference, the vector limit and the neutral-point offsets
-      7: mod_step(1, A_REG,  MOD_R_VP,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-      9: mod_step(0, A_REG,  MOD_R_VN,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VDIFF,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-     10: mod_step(1, A_REG,  MOD_R_VN,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-     11: mod_step(0, A_REG,  MOD_R_VP,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_VDIFF_NEG,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
-     12: mod_step(1, A_REG,  MOD_R_VP,         B_COEF, MOD_K_LIM,      17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-     13: mod_step(0, A_REG,  MOD_R_VN,         B_COEF, MOD_K_LIM,      17,              MOD_R_VLIM,       MOD_LIM_POS,  MOD_P_ALWAYS,   MOD_F_NONE),
-     14: mod_step(1, A_REG,  MOD_R_VDIFF,      B_COEF, MOD_K_NP,       14,              MOD_R_NP_POS,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
-     15: mod_step(1, A_REG,  MOD_R_VDIFF_NEG,  B_COEF, MOD_K_NP,       14,              MOD_R_NP_NEG,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
+      7: mod_step(1, A_REG,  MOD_R_VP,           B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+      9: mod_step(0, A_REG,  MOD_R_VN,           B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_VDIFF,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+     10: mod_step(1, A_REG,  MOD_R_VN,           B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+     11: mod_step(0, A_REG,  MOD_R_VP,           B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_VDIFF_NEG,     0,             MOD_P_ALWAYS,   MOD_F_NONE),
+     12: mod_step(1, A_REG,  MOD_R_VP,           B_COEF, MOD_K_LIM,            17,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+     13: mod_step(0, A_REG,  MOD_R_VN,           B_COEF, MOD_K_LIM,            17,              MOD_R_VLIM,          MOD_LIM_POS,   MOD_P_ALWAYS,   MOD_F_NONE),
+     14: mod_step(1, A_REG,  MOD_R_VDIFF,        B_COEF, MOD_K_NP,             14,              MOD_R_NP_POS,        0,             MOD_P_ALWAYS,   MOD_F_NONE),
+     15: mod_step(1, A_REG,  MOD_R_VDIFF_NEG,    B_COEF, MOD_K_NP,             14,              MOD_R_NP_NEG,        0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Store the half-link reciprocals in Q3.28, so that B_REG reads them in Q3.14
-     40: mod_step(1, A_EXT,  MOD_A_CORDIC_Z,   B_IMM,  MOD_RECIP_SCALE, 0,              MOD_R_RECIP_P,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-     68: mod_step(1, A_EXT,  MOD_A_CORDIC_Z,   B_IMM,  MOD_RECIP_SCALE, 0,              MOD_R_RECIP_N,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+     40: mod_step(1, A_EXT,  MOD_A_CORDIC_Z,     B_IMM,  MOD_RECIP_SCALE,      0,               MOD_R_RECIP_P,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+     68: mod_step(1, A_EXT,  MOD_A_CORDIC_Z,     B_IMM,  MOD_RECIP_SCALE,      0,               MOD_R_RECIP_N,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    // Copy the negated anchor in Q3.28 and square it
+    165: mod_step(1, A_EXT,  MOD_A_ANCHOR_D,     B_IMM,  MOD_MINUS_ONE,        8,               MOD_R_ANCHOR_D,      0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    166: mod_step(1, A_EXT,  MOD_A_ANCHOR_Q,     B_IMM,  MOD_MINUS_ONE,        8,               MOD_R_ANCHOR_Q,      0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    168: mod_step(1, A_REG,  MOD_R_ANCHOR_D,     B_REG,  MOD_R_ANCHOR_D,       22,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    169: mod_step(0, A_REG,  MOD_R_ANCHOR_Q,     B_REG,  MOD_R_ANCHOR_Q,       22,              MOD_R_RAD,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Take the negative sequence and the damping bound from the linear range
-    181: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    182: mod_step(0, A_EXT,  MOD_A_DAMP_BOUND, B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    183: mod_step(0, A_REG,  MOD_R_VLIM,       B_IMM,  MOD_ONE,        16,              MOD_R_VLIM_POS,   MOD_LIM_POS,  MOD_P_ALWAYS,   MOD_F_NONE),
-    // Form the radicand of the reserve bound
-    186: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    187: mod_step(0, A_EXT,  MOD_A_Q_RES,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    188: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    189: mod_step(0, A_EXT,  MOD_A_Q_RES,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    192: mod_step(1, A_REG,  MOD_R_RAD,        B_EXT,  MOD_B_SUM,      15,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Keep the floor of d and form the radicand of the q bound
-    222: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    223: mod_step(0, A_EXT,  MOD_A_FLOOR,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    224: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    225: mod_step(0, A_EXT,  MOD_A_FLOOR,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    226: mod_step(1, A_EXT,  MOD_A_FLOOR,      B_IMM,  MOD_ONE,        16,              MOD_R_FLOOR,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    228: mod_step(1, A_REG,  MOD_R_RAD,        B_EXT,  MOD_B_SUM,      15,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Cut q to the second root and form the radicand of the d bound
-    258: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    259: mod_step(0, A_EXT,  MOD_A_Q_MAG,      B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    260: mod_step(1, A_REG,  MOD_R_VLIM_POS,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    261: mod_step(0, A_EXT,  MOD_A_Q_MAG,      B_IMM,  MOD_ONE,        16,              MOD_R_SUM,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    262: mod_step(1, A_EXT,  MOD_A_ROOT,       B_IMM,  MOD_ONE,        16,              MOD_R_Q_MAX,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    263: mod_step(1, A_EXT,  MOD_A_VREF_PQ,    B_IMM,  MOD_ONE,        16,              MOD_R_Q_LIM,      MOD_LIM_Q,    MOD_P_ALWAYS,   MOD_F_Q_CLAMP),
-    264: mod_step(1, A_REG,  MOD_R_RAD,        B_EXT,  MOD_B_SUM,      15,              MOD_R_RAD,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    266: mod_step(1, A_REG,  MOD_R_Q_LIM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    267: mod_step(0, A_EXT,  MOD_A_VREF_PQ,    B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DV_Q,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Add q, the negative sequence and the damping term while the last root runs
-    268: mod_step(1, A_REG,  MOD_R_Q_LIM,      B_EXT,  MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    269: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    270: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_SIN,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    271: mod_step(0, A_EXT,  MOD_A_DAMP_ALPHA, B_IMM,  MOD_ONE,        16,              MOD_R_ALPHA_REST, 0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    272: mod_step(1, A_REG,  MOD_R_Q_LIM,      B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    273: mod_step(0, A_EXT,  MOD_A_VREF_ND,    B_EXT,  MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    274: mod_step(0, A_EXT,  MOD_A_VREF_NQ,    B_EXT,  MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    275: mod_step(0, A_EXT,  MOD_A_DAMP_BETA,  B_IMM,  MOD_ONE,        16,              MOD_R_BETA_REST,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Bound d by the third root, never below the floor
-    294: mod_step(1, A_EXT,  MOD_A_D_BOUND,    B_IMM,  MOD_ONE,        16,              MOD_R_D_MAX,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    295: mod_step(1, A_EXT,  MOD_A_VREF_PD,    B_IMM,  MOD_ONE,        16,              MOD_R_D_LIM,      MOD_LIM_D,    MOD_P_ALWAYS,   MOD_F_D_CLAMP),
-    // Add d to the total
-    298: mod_step(1, A_REG,  MOD_R_ALPHA_REST, B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    299: mod_step(0, A_REG,  MOD_R_D_LIM,      B_EXT,  MOD_B_COS,      16,              MOD_R_VALPHA,     0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    300: mod_step(1, A_REG,  MOD_R_BETA_REST,  B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    301: mod_step(0, A_REG,  MOD_R_D_LIM,      B_EXT,  MOD_B_SIN,      16,              MOD_R_VBETA,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    302: mod_step(1, A_REG,  MOD_R_D_LIM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    303: mod_step(0, A_EXT,  MOD_A_VREF_PD,    B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DV_D,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    // Keep the total before the backstop
-    304: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_R_ALPHA_TOT,  0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    305: mod_step(1, A_REG,  MOD_R_VBETA,      B_IMM,  MOD_ONE,        16,              MOD_R_BETA_TOT,   0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    181: mod_step(1, A_EXT,  MOD_A_CORDIC_X,     B_IMM,  MOD_MINUS_ONE,        16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    182: mod_step(0, A_EXT,  MOD_A_DAMP_BOUND,   B_IMM,  MOD_MINUS_ONE,        16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    183: mod_step(0, A_REG,  MOD_R_VLIM,         B_IMM,  MOD_ONE,              16,              MOD_R_VLIM_POS,      MOD_LIM_POS,   MOD_P_ALWAYS,   MOD_F_NONE),
+    184: mod_step(1, A_EXT,  MOD_A_CORDIC_X,     B_IMM,  MOD_ONE,              16,              MOD_R_VN_SHARE,      0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    185: mod_step(1, A_EXT,  MOD_A_DAMP_BOUND,   B_IMM,  MOD_ONE,              16,              MOD_R_DAMP_SHARE,    0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    // Form c = VLIM+^2 - |v_a|^2 in Q3.28, at least 0
+    186: mod_step(1, A_REG,  MOD_R_VLIM_POS,     B_IMM,  MOD_ONE,              8,               MOD_R_VLIM_FINE,     0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    189: mod_step(1, A_REG,  MOD_R_VLIM_POS,     B_REG,  MOD_R_VLIM_FINE,      6,               MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    190: mod_step(0, A_REG,  MOD_R_RAD,          B_IMM,  MOD_MINUS_ONE,        8,               MOD_R_C,             MOD_LIM_POS,   MOD_P_ALWAYS,   MOD_F_NONE),
+    // Add the negative sequence and the damping term
+    191: mod_step(1, A_EXT,  MOD_A_VREF_ND,      B_EXT,  MOD_B_COS,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    192: mod_step(0, A_EXT,  MOD_A_VREF_NQ,      B_EXT,  MOD_B_SIN,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    193: mod_step(0, A_EXT,  MOD_A_DAMP_ALPHA,   B_IMM,  MOD_ONE,              16,              MOD_R_ALPHA_REST,    0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    194: mod_step(1, A_EXT,  MOD_A_VREF_ND,      B_EXT,  MOD_B_SIN_NEG,        16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    195: mod_step(0, A_EXT,  MOD_A_VREF_NQ,      B_EXT,  MOD_B_COS,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    196: mod_step(0, A_EXT,  MOD_A_DAMP_BETA,    B_IMM,  MOD_ONE,              16,              MOD_R_BETA_REST,     0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    // Form the segment from the scaled anchor to the request
+    215: mod_step(1, A_EXT,  MOD_A_VREF_PD,      B_IMM,  MOD_ONE,              8,               MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    216: mod_step(0, A_REG,  MOD_R_ANCHOR_D,     B_EXT,  MOD_B_QUOT,           16,              MOD_R_SEG_D,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    217: mod_step(1, A_EXT,  MOD_A_VREF_PQ,      B_IMM,  MOD_ONE,              8,               MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    218: mod_step(0, A_REG,  MOD_R_ANCHOR_Q,     B_EXT,  MOD_B_QUOT,           16,              MOD_R_SEG_Q,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    219: mod_step(1, A_REG,  MOD_R_ANCHOR_D,     B_EXT,  MOD_B_QUOT,           16,              MOD_R_ANCHOR_D,      0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    220: mod_step(1, A_REG,  MOD_R_ANCHOR_Q,     B_EXT,  MOD_B_QUOT,           16,              MOD_R_ANCHOR_Q,      0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    221: mod_step(1, A_REG,  MOD_R_SEG_D,        B_REG,  MOD_R_SEG_D,          22,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    222: mod_step(0, A_REG,  MOD_R_SEG_Q,        B_REG,  MOD_R_SEG_Q,          22,              MOD_R_SEG_SQ,        0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    223: mod_step(1, A_REG,  MOD_R_SEG_D,        B_REG,  MOD_R_ANCHOR_D,       14,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    224: mod_step(0, A_REG,  MOD_R_SEG_Q,        B_REG,  MOD_R_ANCHOR_Q,       14,              MOD_R_NB,            0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    225: mod_step(1, A_EXT,  MOD_A_RESULT,       B_IMM,  MOD_UNIT_SCALE,       0,               MOD_NO_WB,           MOD_LIM_UNIT,  MOD_P_ALWAYS,   MOD_F_SCALED),
+    226: mod_step(1, A_REG,  MOD_R_SEG_SQ,       B_REG,  MOD_R_C,              14,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    227: mod_step(0, A_REG,  MOD_R_NB,           B_REG,  MOD_R_NB,             22,              MOD_R_DISC,          0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    // Add the root to |b| for the quotient
+    257: mod_step(1, A_EXT,  MOD_A_RESULT,       B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    258: mod_step(0, A_REG,  MOD_R_NB,           B_EXT,  MOD_B_SIGN_NB,        8,               MOD_R_W,             0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    // Move the request along the segment by the quotient
+    278: mod_step(1, A_EXT,  MOD_A_VREF_PD,      B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    279: mod_step(0, A_REG,  MOD_R_SEG_D,        B_EXT,  MOD_B_QUOT_LESS_ONE,  24,              MOD_R_D_LIM,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    280: mod_step(1, A_EXT,  MOD_A_VREF_PQ,      B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    281: mod_step(0, A_REG,  MOD_R_SEG_Q,        B_EXT,  MOD_B_QUOT_LESS_ONE,  24,              MOD_R_Q_LIM,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    282: mod_step(1, A_EXT,  MOD_A_RESULT,       B_IMM,  MOD_UNIT_SCALE,       0,               MOD_NO_WB,           MOD_LIM_UNIT,  MOD_P_ALWAYS,   MOD_F_LIMIT),
+    // Add the positive sequence to the total
+    283: mod_step(1, A_REG,  MOD_R_ALPHA_REST,   B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    284: mod_step(0, A_REG,  MOD_R_D_LIM,        B_EXT,  MOD_B_COS,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    285: mod_step(0, A_REG,  MOD_R_Q_LIM,        B_EXT,  MOD_B_SIN_NEG,        16,              MOD_R_VALPHA,        0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    286: mod_step(1, A_REG,  MOD_R_BETA_REST,    B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    287: mod_step(0, A_REG,  MOD_R_D_LIM,        B_EXT,  MOD_B_SIN,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    288: mod_step(0, A_REG,  MOD_R_Q_LIM,        B_EXT,  MOD_B_COS,            16,              MOD_R_VBETA,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    // Form the differences of the positive frame and keep the total
+    289: mod_step(1, A_REG,  MOD_R_SEG_D,        B_EXT,  MOD_B_QUOT_LESS_ONE,  24,              MOD_R_DV_D,          0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    290: mod_step(1, A_REG,  MOD_R_SEG_Q,        B_EXT,  MOD_B_QUOT_LESS_ONE,  24,              MOD_R_DV_Q,          0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    291: mod_step(1, A_REG,  MOD_R_VALPHA,       B_IMM,  MOD_ONE,              16,              MOD_R_ALPHA_TOT,     0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    292: mod_step(1, A_REG,  MOD_R_VBETA,        B_IMM,  MOD_ONE,              16,              MOD_R_BETA_TOT,      0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Compare the magnitude of the total with the linear range
-    330: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        MOD_LIM_VEC,  MOD_P_ALWAYS,   MOD_F_BACKSTOP),
+    317: mod_step(1, A_EXT,  MOD_A_CORDIC_X,     B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           MOD_LIM_VEC,   MOD_P_ALWAYS,   MOD_F_BACKSTOP),
     // Take the radial backstop from the rotation and its change of the total
-    358: mod_step(1, A_EXT,  MOD_A_CORDIC_X,   B_IMM,  MOD_ONE,        16,              MOD_R_VALPHA,     0,            MOD_P_BACKSTOP, MOD_F_NONE),
-    359: mod_step(0, A_REG,  MOD_R_ALPHA_TOT,  B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DELTA_ALPHA, 0,           MOD_P_ALWAYS,   MOD_F_NONE),
-    360: mod_step(1, A_EXT,  MOD_A_CORDIC_Y,   B_IMM,  MOD_ONE,        16,              MOD_R_VBETA,      0,            MOD_P_BACKSTOP, MOD_F_NONE),
-    361: mod_step(0, A_REG,  MOD_R_BETA_TOT,   B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_DELTA_BETA, 0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    345: mod_step(1, A_EXT,  MOD_A_CORDIC_X,     B_IMM,  MOD_ONE,              16,              MOD_R_VALPHA,        0,             MOD_P_BACKSTOP, MOD_F_NONE),
+    346: mod_step(0, A_REG,  MOD_R_ALPHA_TOT,    B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_DELTA_ALPHA,   0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    347: mod_step(1, A_EXT,  MOD_A_CORDIC_Y,     B_IMM,  MOD_ONE,              16,              MOD_R_VBETA,         0,             MOD_P_BACKSTOP, MOD_F_NONE),
+    348: mod_step(0, A_REG,  MOD_R_BETA_TOT,     B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_DELTA_BETA,    0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Split into phases, phase a is alpha
-    362: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    363: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM,  MOD_HALF_SQRT3, 17,              MOD_R_VB,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    364: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    365: mod_step(0, A_REG,  MOD_R_VBETA,      B_IMM, -MOD_HALF_SQRT3, 17,              MOD_R_VC,         0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    349: mod_step(1, A_REG,  MOD_R_VALPHA,       B_IMM,  MOD_MINUS_HALF,       17,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    350: mod_step(0, A_REG,  MOD_R_VBETA,        B_IMM,  MOD_HALF_SQRT3,       17,              MOD_R_VB,            0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    351: mod_step(1, A_REG,  MOD_R_VALPHA,       B_IMM,  MOD_MINUS_HALF,       17,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    352: mod_step(0, A_REG,  MOD_R_VBETA,        B_IMM, -MOD_HALF_SQRT3,       17,              MOD_R_VC,            0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Form the min-max zero sequence and its limits
-    368: mod_step(1, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    369: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_HALF, 17,              MOD_R_V0_MM,      0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    370: mod_step(1, A_REG,  MOD_R_VP,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    371: mod_step(0, A_EXT,  MOD_A_MAX,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_HI,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    372: mod_step(1, A_REG,  MOD_R_VN,         B_IMM,  MOD_MINUS_ONE,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    373: mod_step(0, A_EXT,  MOD_A_MIN,        B_IMM,  MOD_MINUS_ONE,  16,              MOD_R_Z_LO,       0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    355: mod_step(1, A_EXT,  MOD_A_MAX,          B_IMM,  MOD_MINUS_HALF,       17,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    356: mod_step(0, A_EXT,  MOD_A_MIN,          B_IMM,  MOD_MINUS_HALF,       17,              MOD_R_V0_MM,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    357: mod_step(1, A_REG,  MOD_R_VP,           B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    358: mod_step(0, A_EXT,  MOD_A_MAX,          B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_Z_HI,          0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    359: mod_step(1, A_REG,  MOD_R_VN,           B_IMM,  MOD_MINUS_ONE,        16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    360: mod_step(0, A_EXT,  MOD_A_MIN,          B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_Z_LO,          0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Find the levels with the min-max zero sequence
-    374: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    375: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    376: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    377: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    378: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    379: mod_step(0, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_R_LEVEL_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    361: mod_step(1, A_REG,  MOD_R_VALPHA,       B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    362: mod_step(0, A_REG,  MOD_R_V0_MM,        B_IMM,  MOD_ONE,              16,              MOD_R_LEVEL_A,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    363: mod_step(1, A_REG,  MOD_R_VB,           B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    364: mod_step(0, A_REG,  MOD_R_V0_MM,        B_IMM,  MOD_ONE,              16,              MOD_R_LEVEL_B,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    365: mod_step(1, A_REG,  MOD_R_VC,           B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    366: mod_step(0, A_REG,  MOD_R_V0_MM,        B_IMM,  MOD_ONE,              16,              MOD_R_LEVEL_C,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Sign the neutral-point offset by the current sensitivity
-    382: mod_step(1, A_EXT,  MOD_A_RAW_ICA,    B_EXT,  MOD_B_SIGN_A,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    383: mod_step(0, A_EXT,  MOD_A_RAW_ICB,    B_EXT,  MOD_B_SIGN_B,   0,               MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    384: mod_step(0, A_EXT,  MOD_A_RAW_ICC,    B_EXT,  MOD_B_SIGN_C,   0,               MOD_R_NP_SENS,    0,            MOD_P_ALWAYS,   MOD_F_SENS),
-    385: mod_step(1, A_REG,  MOD_R_NP_POS,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_NEG, MOD_F_NONE),
-    386: mod_step(1, A_REG,  MOD_R_NP_NEG,     B_IMM,  MOD_ONE,        16,              MOD_R_NP,         0,            MOD_P_SENS_POS, MOD_F_NONE),
+    369: mod_step(1, A_EXT,  MOD_A_RAW_ICA,      B_EXT,  MOD_B_SIGN_A,         0,               MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    370: mod_step(0, A_EXT,  MOD_A_RAW_ICB,      B_EXT,  MOD_B_SIGN_B,         0,               MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    371: mod_step(0, A_EXT,  MOD_A_RAW_ICC,      B_EXT,  MOD_B_SIGN_C,         0,               MOD_R_NP_SENS,       0,             MOD_P_ALWAYS,   MOD_F_SENS),
+    372: mod_step(1, A_REG,  MOD_R_NP_POS,       B_IMM,  MOD_ONE,              16,              MOD_R_NP,            0,             MOD_P_SENS_NEG, MOD_F_NONE),
+    373: mod_step(1, A_REG,  MOD_R_NP_NEG,       B_IMM,  MOD_ONE,              16,              MOD_R_NP,            0,             MOD_P_SENS_POS, MOD_F_NONE),
     // Keep the total zero sequence inside both half-links
-    387: mod_step(1, A_REG,  MOD_R_V0_MM,      B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    389: mod_step(0, A_REG,  MOD_R_NP,         B_IMM,  MOD_ONE,        16,              MOD_R_V0,         MOD_LIM_ZERO, MOD_P_ALWAYS,   MOD_F_ZERO),
+    374: mod_step(1, A_REG,  MOD_R_V0_MM,        B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    376: mod_step(0, A_REG,  MOD_R_NP,           B_IMM,  MOD_ONE,              16,              MOD_R_V0,            MOD_LIM_ZERO,  MOD_P_ALWAYS,   MOD_F_ZERO),
     // Add the zero sequence to the phases
-    392: mod_step(1, A_REG,  MOD_R_VALPHA,     B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    393: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_A,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    394: mod_step(1, A_REG,  MOD_R_VB,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    395: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_B,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    396: mod_step(1, A_REG,  MOD_R_VC,         B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    397: mod_step(0, A_REG,  MOD_R_V0,         B_IMM,  MOD_ONE,        16,              MOD_R_PHASE_C,    0,            MOD_P_ALWAYS,   MOD_F_NONE),
+    379: mod_step(1, A_REG,  MOD_R_VALPHA,       B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    380: mod_step(0, A_REG,  MOD_R_V0,           B_IMM,  MOD_ONE,              16,              MOD_R_PHASE_A,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    381: mod_step(1, A_REG,  MOD_R_VB,           B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    382: mod_step(0, A_REG,  MOD_R_V0,           B_IMM,  MOD_ONE,              16,              MOD_R_PHASE_B,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    383: mod_step(1, A_REG,  MOD_R_VC,           B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    384: mod_step(0, A_REG,  MOD_R_V0,           B_IMM,  MOD_ONE,              16,              MOD_R_PHASE_C,       0,             MOD_P_ALWAYS,   MOD_F_NONE),
     // Divide by the active half-link
-    398: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_A,     0,            MOD_P_UPPER_A,  MOD_F_NONE),
-    399: mod_step(1, A_REG,  MOD_R_PHASE_A,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_A,     0,            MOD_P_LOWER_A,  MOD_F_NONE),
-    400: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_B,     0,            MOD_P_UPPER_B,  MOD_F_NONE),
-    401: mod_step(1, A_REG,  MOD_R_PHASE_B,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_B,     0,            MOD_P_LOWER_B,  MOD_F_NONE),
-    402: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_P,  15,              MOD_R_DUTY_C,     0,            MOD_P_UPPER_C,  MOD_F_NONE),
-    403: mod_step(1, A_REG,  MOD_R_PHASE_C,    B_REG,  MOD_R_RECIP_N,  15,              MOD_R_DUTY_C,     0,            MOD_P_LOWER_C,  MOD_F_NONE),
+    385: mod_step(1, A_REG,  MOD_R_PHASE_A,      B_REG,  MOD_R_RECIP_P,        15,              MOD_R_DUTY_A,        0,             MOD_P_UPPER_A,  MOD_F_NONE),
+    386: mod_step(1, A_REG,  MOD_R_PHASE_A,      B_REG,  MOD_R_RECIP_N,        15,              MOD_R_DUTY_A,        0,             MOD_P_LOWER_A,  MOD_F_NONE),
+    387: mod_step(1, A_REG,  MOD_R_PHASE_B,      B_REG,  MOD_R_RECIP_P,        15,              MOD_R_DUTY_B,        0,             MOD_P_UPPER_B,  MOD_F_NONE),
+    388: mod_step(1, A_REG,  MOD_R_PHASE_B,      B_REG,  MOD_R_RECIP_N,        15,              MOD_R_DUTY_B,        0,             MOD_P_LOWER_B,  MOD_F_NONE),
+    389: mod_step(1, A_REG,  MOD_R_PHASE_C,      B_REG,  MOD_R_RECIP_P,        15,              MOD_R_DUTY_C,        0,             MOD_P_UPPER_C,  MOD_F_NONE),
+    390: mod_step(1, A_REG,  MOD_R_PHASE_C,      B_REG,  MOD_R_RECIP_N,        15,              MOD_R_DUTY_C,        0,             MOD_P_LOWER_C,  MOD_F_NONE),
     // Scale to compare values, saturated at the carrier
-    404: mod_step(1, A_REG,  MOD_R_DUTY_A,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_A,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_A),
-    405: mod_step(1, A_REG,  MOD_R_DUTY_B,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_B,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_B),
-    406: mod_step(1, A_REG,  MOD_R_DUTY_C,     B_EXT,  MOD_B_T_HALF,   20,              MOD_R_CMP_C,      MOD_LIM_CMP,  MOD_P_ALWAYS,   MOD_F_SAT_C),
+    391: mod_step(1, A_REG,  MOD_R_DUTY_A,       B_EXT,  MOD_B_T_HALF,         20,              MOD_R_CMP_A,         MOD_LIM_CMP,   MOD_P_ALWAYS,   MOD_F_SAT_A),
+    392: mod_step(1, A_REG,  MOD_R_DUTY_B,       B_EXT,  MOD_B_T_HALF,         20,              MOD_R_CMP_B,         MOD_LIM_CMP,   MOD_P_ALWAYS,   MOD_F_SAT_B),
+    393: mod_step(1, A_REG,  MOD_R_DUTY_C,       B_EXT,  MOD_B_T_HALF,         20,              MOD_R_CMP_C,         MOD_LIM_CMP,   MOD_P_ALWAYS,   MOD_F_SAT_C),
     // Add the backstop to the differences fed back to imb_cc
-    408: mod_step(1, A_REG,  MOD_R_DV_D,       B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    409: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA, B_EXT, MOD_B_COS,      16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    410: mod_step(0, A_REG,  MOD_R_DELTA_BETA, B_EXT,  MOD_B_SIN,      16,              MOD_R_DV_D,       0,            MOD_P_BACKSTOP, MOD_F_NONE),
-    411: mod_step(1, A_REG,  MOD_R_DV_Q,       B_IMM,  MOD_ONE,        16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    412: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA, B_EXT, MOD_B_SIN_NEG,  16,              MOD_NO_WB,        0,            MOD_P_ALWAYS,   MOD_F_NONE),
-    413: mod_step(0, A_REG,  MOD_R_DELTA_BETA, B_EXT,  MOD_B_COS,      16,              MOD_R_DV_Q,       0,            MOD_P_BACKSTOP, MOD_F_NONE),
+    395: mod_step(1, A_REG,  MOD_R_DV_D,         B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    396: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA,  B_EXT,  MOD_B_COS,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    397: mod_step(0, A_REG,  MOD_R_DELTA_BETA,   B_EXT,  MOD_B_SIN,            16,              MOD_R_DV_D,          0,             MOD_P_BACKSTOP, MOD_F_NONE),
+    398: mod_step(1, A_REG,  MOD_R_DV_Q,         B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    399: mod_step(0, A_REG,  MOD_R_DELTA_ALPHA,  B_EXT,  MOD_B_SIN_NEG,        16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    400: mod_step(0, A_REG,  MOD_R_DELTA_BETA,   B_EXT,  MOD_B_COS,            16,              MOD_R_DV_Q,          0,             MOD_P_BACKSTOP, MOD_F_NONE),
     default: STEP_NOP
 };
 // verilog_format: on
 
-localparam int unsigned MOD_N_REGS = MOD_R_CMP_C + 1;
+localparam int unsigned MOD_N_REGS = MOD_R_DAMP_SHARE + 1;
 
 localparam logic [MOD_N_REGS-1:0][31:0] MOD_REG_RESET = '0;

@@ -87,8 +87,8 @@ package imb_sched_pkg;
     '{offset: 9'd156, owner: OWN_MOD, mode: CORDIC_VEC},
     '{offset: 9'd236, owner: OWN_SYNC, mode: CORDIC_ROT},
     '{offset: 9'd264, owner: OWN_SYNC, mode: CORDIC_ROT},
-    '{offset: 9'd305, owner: OWN_MOD, mode: CORDIC_VEC},
-    '{offset: 9'd333, owner: OWN_MOD, mode: CORDIC_ROT}
+    '{offset: 9'd292, owner: OWN_MOD, mode: CORDIC_VEC},
+    '{offset: 9'd320, owner: OWN_MOD, mode: CORDIC_ROT}
   };
 
   // per-unit schedule tables

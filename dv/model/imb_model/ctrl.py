@@ -360,17 +360,17 @@ class CcUnit(Unit):
 class ModUnit(Unit):
     name = "mod"
     carried = ("run_r", "t_half", "limit_cur", "limit_next", "sat_cur", "sat_next",
-               "backstop_cur", "backstop_next", "dv_cur", "dv_next", "roots", "floor_source")
+               "backstop_cur", "backstop_next", "dv_cur", "dv_next", "helper")
     MAG_MAX = (1 << 31) - 1
+    DIV_MAX = (1 << 27) - 1
+    QUOT_ONE = 1 << 16
 
     # operands of the unit's CORDIC requests, in slot order
     DIVIDEND_P = 0x001FFF80
     DIVIDEND_N = to_signed(0xFFE00080, 32)
 
     # registers of the limit, from doc/mod.rst
-    VLIM, VLIM_POS, RAD, SUM, FLOOR, DV_D, DV_Q = 6, 15, 16, 17, 19, 4, 5
-    RESERVE_WORD = 6
-    FLOOR_STEP = 226
+    VLIM, VLIM_POS, RAD, C, SEG_SQ, NB, W, DV_D, DV_Q = 6, 15, 18, 20, 23, 24, 25, 4, 5
 
     # cc registers exported as vbase_nd and vbase_nq, from doc/cc.rst
     VBASE_N = (12, 13)
@@ -378,7 +378,8 @@ class ModUnit(Unit):
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.mod_table(), [0] * ctrl.reg_counts["mod"], exact)
         self.reg_names = tables.mod_names()
-        self.root_rows, self.root_clocks = tables.mod_roots()
+        self.helper_starts, lengths = tables.mod_helper()
+        self.helper_clocks = {"root": lengths["root"], "divide": lengths["divide"]}
         self.shadow_clock = tables.mod_shadow_clock()
 
     def reset(self):
@@ -388,8 +389,7 @@ class ModUnit(Unit):
         self.sat_cur = self.sat_next = 0
         self.backstop_cur = self.backstop_next = 0
         self.dv_cur = self.dv_next = (0, 0)
-        self.roots = []
-        self.floor_source = "d"
+        self.helper = (-1, -1, 0)
         self.shadow = None
 
     def start(self, inputs):
@@ -399,8 +399,6 @@ class ModUnit(Unit):
         self.sat_cur = self.sat_next
         self.backstop_cur = self.backstop_next
         self.dv_cur = self.dv_next
-        self.roots = self.roots[-1:]
-        self.floor_source = "d"
         self.shadow = None
 
     @property
@@ -410,6 +408,19 @@ class ModUnit(Unit):
     @property
     def dv_q_cur(self):
         return self.dv_cur[1]
+
+    # exports of the shares for the feasible limit of imb_cc
+    @property
+    def vn_share(self):
+        return self.regs[30]
+
+    @property
+    def damp_share(self):
+        return self.regs[31]
+
+    @property
+    def vlim_pos(self):
+        return self.regs[self.VLIM_POS]
 
     # side logic of the limit
     def magnitude(self, value):
@@ -422,52 +433,43 @@ class ModUnit(Unit):
             return high + low / 2
         return min(high + ((low + 1) >> 1), self.MAG_MAX)
 
-    def limit_pos(self):
-        return max(self.regs[self.VLIM_POS], 0)
+    def anchor(self):
+        """anchor_d and anchor_q of imb_cc, which ties them to zero until it forms them."""
+        cc = self.ctrl.cc
+        return cc.anchor() if hasattr(cc, "anchor") else (0, 0)
 
-    def q_res(self):
-        q = self.ctrl.cc.regs[31]
-        reserve = to_signed(self.coef(self.RESERVE_WORD), 32)
-        if q >= 0 or reserve < 0:
-            return 0
-        return min(self.magnitude(q), reserve, self.limit_pos())
-
-    def floor_q15(self, value):
-        return value / 32 if self.exact else sat(value >> 5, 18)
-
-    def root(self, number):
-        """Root result held in the read clock of a step, kept inside VLIM+."""
-        held = [value for due, value in self.roots if due <= number + 1]
-        value = held[-1] if held else 0
-        return min(value, self.limit_pos())
-
-    def start_root(self, clock, radicand):
-        radicand = max(radicand, 0)
+    def root(self, radicand):
         if self.exact:
-            value = math.sqrt(radicand * Q_ONE)
-        else:
-            value = math.isqrt(int(radicand) << 20)
-        self.roots.append((clock + self.root_clocks + 1, value))
+            return math.sqrt(max(radicand, 0) * Q_ONE)
+        return math.isqrt(max(int(radicand), 0) << 20)
+
+    def divide(self, num, den):
+        """Quotient in Q1.16, at most 1.0."""
+        if self.exact:
+            num, den = max(num, 0), max(den, 0)
+            return self.QUOT_ONE if num >= den else num / den * self.QUOT_ONE
+        num, den = (min(max(int(value), 0), self.DIV_MAX) for value in (num, den))
+        if num >= den:
+            return self.QUOT_ONE
+        return (num << 16) // den
+
+    def result(self, number):
+        """Helper result in the read clock of a step."""
+        started, due, value = self.helper
+        if number + 1 < due:
+            raise RuntimeError(f"mod step {number} reads the helper before its result")
+        return value
+
+    def start_helper(self, clock, kind, value):
+        self.helper = (clock, clock + self.helper_clocks[kind] + 1, value)
+
+    def quotient_b(self, offset, number):
+        value = self.result(number) - offset
+        return value if self.exact else to_signed(value, 18)
 
     def vbase_n(self):
         cc = self.ctrl.cc.regs
         return cc[self.VBASE_N[0]], cc[self.VBASE_N[1]]
-
-    def floor_terms(self, number):
-        """d and the grid voltage, both at least 0, and the bound that the reserve leaves."""
-        d = max(self.ctrl.cc.regs[30], 0)
-        grid = max(self.ctrl.sync.vp_d(), 0)
-        keep = self.root(number) if self.q_res() != 0 else self.limit_pos()
-        return d, grid, keep
-
-    def floor(self, number):
-        return min(self.floor_terms(number))
-
-    def source_of_floor(self, number):
-        d, grid, keep = self.floor_terms(number)
-        if self.q_res() != 0 and keep < min(d, grid):
-            return "reserve"
-        return "grid" if grid < d else "d"
 
     def a_ext(self, index, number):
         regs = self.regs
@@ -493,16 +495,10 @@ class ModUnit(Unit):
             return self.raw[6 + index - 13]
         if index == 16:
             return self.damp_bound()
-        if index == 17:
-            return self.q_res()
-        if index == 18:
-            return self.floor(number)
+        if index in (17, 18):
+            return self.anchor()[index - 17]
         if index == 19:
-            return self.root(number)
-        if index == 20:
-            return min(self.magnitude(self.ctrl.cc.regs[31]), self.root(number))
-        if index == 21:
-            return max(self.root(number), max(regs[self.FLOOR], 0))
+            return self.result(number)
         return 0
 
     def b_ext(self, index, number):
@@ -520,7 +516,11 @@ class ModUnit(Unit):
         if 5 <= index <= 7:
             return 1 if self.regs[21 + index - 5] < 0 else -1
         if index == 8:
-            return self.floor_q15(self.regs[self.SUM])
+            return self.quotient_b(0, number)
+        if index == 9:
+            return self.quotient_b(self.QUOT_ONE, number)
+        if index == 10:
+            return -1 if self.regs[self.NB] < 0 else 1
         return 0
 
     def limit(self, pair):
@@ -534,9 +534,7 @@ class ModUnit(Unit):
         if pair == 4:
             return 0, self.t_half
         if pair == 5:
-            return -regs[17], regs[17]
-        if pair == 6:
-            return -regs[18], regs[18]
+            return Q_ONE, 0x7FFFFFFF
         return 0, 0
 
     def cond(self, index, number):
@@ -563,21 +561,29 @@ class ModUnit(Unit):
             elif number == 4:
                 cordic.request(clock, OWN_MOD, mode, regs[6], 0, cordic.z)
 
-        # square roots of the positive-sequence limit
-        for start, register, _ in self.root_rows.values():
-            if clock == start:
-                self.start_root(clock, regs[register])
-
-        # where the floor of d came from, in the read clock of the step that keeps it
-        if clock == self.FLOOR_STEP + 1:
-            self.floor_source = self.source_of_floor(self.FLOOR_STEP)
+        # roots and divides of the segment, with operands of this clock
+        starts = self.helper_starts
+        if clock == starts["ROOT_ANCHOR"]:
+            self.start_helper(clock, "root", self.root(regs[self.RAD]))
+        elif clock == starts["DIV_SCALE"]:
+            value = self.divide(regs[self.VLIM_POS], self.result(clock - 1))
+            self.start_helper(clock, "divide", value)
+        elif clock == starts["ROOT_SEG"]:
+            self.start_helper(clock, "root", self.root(regs[self.RAD]))
+        elif clock == starts["DIV_SEG"]:
+            if regs[self.NB] < 0:
+                c = regs[self.C] / 256 if self.exact else regs[self.C] >> 8
+                value = self.divide(c, regs[self.W])
+            else:
+                value = self.divide(regs[self.W], regs[self.SEG_SQ])
+            self.start_helper(clock, "divide", value)
 
         flags = self.engine.flags
         cmp_sat = int(flags[3] or flags[4] or flags[5])
 
         # shadow request in the write-back clock of the last compare step
         if clock == self.shadow_clock:
-            cmp = tuple(int(regs[33 + p]) & 0xFFFF for p in range(3))
+            cmp = tuple(int(regs[24 + p]) & 0xFFFF for p in range(3))
             upper = sum(int(regs[27 + p] >= 0) << p for p in range(3))
             self.shadow = cmp + (upper, cmp_sat)
 
@@ -585,7 +591,7 @@ class ModUnit(Unit):
         if clock == self.engine.n_steps + 3:
             self.dv_next = (regs[self.DV_D], regs[self.DV_Q])
             self.backstop_next = flags[0]
-            self.limit_next = int(flags[0] or flags[6] or flags[7] or cmp_sat)
+            self.limit_next = int(flags[0] or flags[6] or cmp_sat)
             self.sat_next = cmp_sat
 
 

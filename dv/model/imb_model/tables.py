@@ -240,19 +240,17 @@ def _cc_b(text, context):
 MOD_A_EXT = {"RAW_VP": 0, "RAW_VN": 1, "CORDIC_X": 2, "CORDIC_Y": 3, "CORDIC_Z": 4,
              "VREF_PD": 5, "VREF_PQ": 6, "VREF_ND": 7, "VREF_NQ": 8, "DAMP_ALPHA": 9,
              "DAMP_BETA": 10, "MAX": 11, "MIN": 12, "RAW_ICA": 13, "RAW_ICB": 14,
-             "RAW_ICC": 15, "DAMP_BOUND": 16, "Q_RES": 17, "FLOOR": 18, "ROOT": 19,
-             "Q_MAG": 20, "D_BOUND": 21}
+             "RAW_ICC": 15, "DAMP_BOUND": 16, "ANCHOR_D": 17, "ANCHOR_Q": 18, "RESULT": 19}
 MOD_B_EXT = {"MANT": 0, "COS": 1, "SIN": 2, "SIN_NEG": 3, "T_HALF": 4, "SIGN_A": 5,
-             "SIGN_B": 6, "SIGN_C": 7, "SUM": 8}
-MOD_BANK = {"OFS_VP": 0, "GAIN_VP": 1, "OFS_VN": 2, "GAIN_VN": 3, "K_LIM": 4, "K_NP": 5,
-            "RESERVE": 6}
-MOD_LIMITS = {"POS": 1, "VEC": 2, "ZERO": 3, "CMP": 4, "D": 5, "Q": 6}
+             "SIGN_B": 6, "SIGN_C": 7, "QUOT": 8, "QUOT_LESS_ONE": 9, "SIGN_NB": 10}
+MOD_BANK = {"OFS_VP": 0, "GAIN_VP": 1, "OFS_VN": 2, "GAIN_VN": 3, "K_LIM": 4, "K_NP": 5}
+MOD_LIMITS = {"POS": 1, "VEC": 2, "ZERO": 3, "CMP": 4, "UNIT": 5}
 MOD_PREDICATES = {"BACKSTOP": (0, 1), "SENS_NEG": (1, 1), "SENS_POS": (1, 0),
                   "UPPER_A": (9, 0), "LOWER_A": (9, 1), "UPPER_B": (10, 0),
                   "LOWER_B": (10, 1), "UPPER_C": (11, 0), "LOWER_C": (11, 1)}
 MOD_FLAGS = {"BACKSTOP": ("FL_CLAMP", 0), "SENS": ("FL_SIGN", 1), "ZERO": ("FL_CLAMP", 2),
              "SAT_A": ("FL_CLAMP", 3), "SAT_B": ("FL_CLAMP", 4), "SAT_C": ("FL_CLAMP", 5),
-             "D_CLAMP": ("FL_CLAMP", 6), "Q_CLAMP": ("FL_CLAMP", 7)}
+             "LIMIT": ("FL_CLAMP", 6), "SCALED": ("FL_CLAMP", 7)}
 
 
 def mod_table(path=DOC / "mod.rst"):
@@ -325,19 +323,22 @@ def _mod_parse(path):
     return [table.get(n, _bubble()) for n in range(n_steps)], names
 
 
-def mod_roots(path=DOC / "mod.rst"):
-    """Start clock, radicand register and first reading step of the three roots, and the root length."""
+def mod_helper(path=DOC / "mod.rst"):
+    """Start clocks of the four helper operations of the limit, and the root and divide lengths."""
     text = " ".join(Path(path).read_text().split())
-    roots = {}
-    for name in ("ROOT_1", "ROOT_2", "ROOT_3"):
-        match = re.search(rf"``{name}`` - F\+(\d+) - r(\d+) \S+ - step (\d+)", text)
+    starts = {}
+    for name in ("ROOT_ANCHOR", "DIV_SCALE", "ROOT_SEG", "DIV_SEG"):
+        match = re.search(rf"``{name}`` - F\+(\d+) - ", text)
         if not match:
-            raise TableError(f"{path}: no row for the root {name}")
-        roots[name] = tuple(int(group) for group in match.groups())
-    match = re.search(r"Each root takes (\d+) clocks", text)
-    if not match:
-        raise TableError(f"{path}: no clock count of the roots")
-    return roots, int(match.group(1))
+            raise TableError(f"{path}: no row for the helper operation {name}")
+        starts[name] = int(match.group(1))
+    lengths = {}
+    for kind in ("root", "divide"):
+        match = re.search(rf"Each {kind} takes (\d+) clocks", text)
+        if not match:
+            raise TableError(f"{path}: no clock count of the helper {kind}")
+        lengths[kind] = int(match.group(1))
+    return starts, lengths
 
 
 def mod_shadow_clock(path=DOC / "mod.rst"):

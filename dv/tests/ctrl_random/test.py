@@ -40,7 +40,7 @@ CASES = PHASES + ("outer ticks", "|V+| below 0.9 pu", "|V-| above 0.05 pu",
                   "unbalanced and limited", "limit applied",
                   "limit released with a reversed error", "host references",
                   "outer references")
-LIMITS = ("limit none", "limit q cut", "limit reserve kept", "limit d cut at the end",
+LIMITS = ("limit none", "limit segment", "limit segment from the scaled anchor",
           "limit VLIM+ zero", "limit radial backstop", "limit compare backstop")
 CUTS = ("cut voltage limit", "cut current limit alone", "cut current limit won",
         "cut on host references", "cut on outer references")
@@ -51,13 +51,11 @@ def limit_outcomes(model, out):
     """Outcomes of the vector limit of imb_mod in this tick, as its cover properties count them."""
     flags = [(out.flags["mod"] >> bit) & 1 for bit in range(8)]
     zero = out.regs["mod"][15] == 0
-    reserve = model.mod.floor_source == "reserve"
     cmp_sat = flags[3] or flags[4] or flags[5]
-    vector = flags[0] or flags[6] or flags[7]
+    vector = flags[0] or flags[6]
     return dict(zip(LIMITS, (not vector and not cmp_sat and not zero,
-                             flags[7] and not reserve and not zero, reserve and not zero,
-                             flags[6] and not flags[7] and not reserve and not zero, zero,
-                             flags[0], cmp_sat)))
+                             flags[6] and not flags[7] and not zero,
+                             flags[6] and flags[7] and not zero, zero, flags[0], cmp_sat)))
 
 
 class Coverage:

@@ -107,7 +107,8 @@ module tb_mod;
     real   vnq;
     real   vbd;
     real   vbq;
-    real   vgd;
+    real   vad;
+    real   vaq;
     real   damp_alpha;
     real   damp_beta;
     real   theta;
@@ -116,7 +117,6 @@ module tb_mod;
     real   ic;
     real   k_np;
     real   k_lim;
-    real   reserve;
   } case_t;
 
   case_t cases[$];
@@ -131,8 +131,7 @@ module tb_mod;
 
   // Build the directed vectors
   // The base vector of the negative sequence is set apart from its reference
-  // in every class that has one, and the grid voltage is 1.0 pu unless a
-  // vector sets it.
+  // in every class that has one, and every vector sets its own anchor.
   task automatic add_cases();
     real angle;
     // Cross the sector boundaries on a balanced link, every 30 degrees and just beside
@@ -140,9 +139,9 @@ module tb_mod;
       for (int side = -1; side <= 1; side++) begin
         angle = k / 12.0 + side * 0.0005;
         cases.push_back('{name: $sformatf("sector_%0d_%0d", k, side + 1), vp: 1.0, vn: 1.0,
-                        vpd: 0.9, vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vgd: 1.0,
-                        damp_alpha: 0.0, damp_beta: 0.0, theta: angle, ia: 0.5, ib: -0.2,
-                        ic: -0.3, k_np: 1.0, k_lim: 75674.0 / 131072.0, reserve: 0.3});
+                        vpd: 0.9, vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0,
+                        vad: 0.85, vaq: 0.05, damp_alpha: 0.0, damp_beta: 0.0, theta: angle,
+                        ia: 0.5, ib: -0.2, ic: -0.3, k_np: 1.0, k_lim: 75674.0 / 131072.0});
       end
     end
 
@@ -151,50 +150,51 @@ module tb_mod;
       angle = k / 18.0 + 0.013;
       cases.push_back(
           '{name: $sformatf("overmod_%0d", k), vp: 0.80, vn: 0.70, vpd: 0.95, vpq: 0.25,
-          vnd: 0.05, vnq: -0.03, vbd: 0.03, vbq: -0.01, vgd: 0.9, damp_alpha: 0.01,
-          damp_beta: -0.02, theta: angle, ia: 0.8 * $cos(TWO_PI * angle),
-          ib: 0.8 * $cos(TWO_PI * (angle - 1.0 / 3.0)), ic: 0.8 * $cos(TWO_PI * (angle + 1.0 / 3.0)),
-          k_np: 1.0, k_lim: 75674.0 / 131072.0, reserve: 0.3});
+          vnd: 0.05, vnq: -0.03, vbd: 0.03, vbq: -0.01, vad: 0.72, vaq: 0.12,
+          damp_alpha: 0.01, damp_beta: -0.02, theta: angle, ia: 0.8 * $cos(TWO_PI * angle),
+          ib: 0.8 * $cos(TWO_PI * (angle - 1.0 / 3.0)),
+          ic: 0.8 * $cos(TWO_PI * (angle + 1.0 / 3.0)), k_np: 1.0, k_lim: 75674.0 / 131072.0});
     end
 
     // Clamp the offset on every tick inside the linear range
     for (int k = 0; k < 12; k++) begin
       angle = k / 12.0 + 0.021;
       cases.push_back('{name: $sformatf("zero_clamp_%0d", k), vp: 1.05, vn: 0.95, vpd: 1.0,
-                      vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vgd: 1.0, damp_alpha: 0.0,
-                      damp_beta: 0.0, theta: angle, ia: 0.6 * $cos(TWO_PI * angle + 0.4),
+                      vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vad: 0.95, vaq: 0.04,
+                      damp_alpha: 0.0, damp_beta: 0.0, theta: angle,
+                      ia: 0.6 * $cos(TWO_PI * angle + 0.4),
                       ib: 0.6 * $cos(TWO_PI * (angle - 1.0 / 3.0) + 0.4),
                       ic: 0.6 * $cos(TWO_PI * (angle + 1.0 / 3.0) + 0.4), k_np: 3.5,
-                      k_lim: 75674.0 / 131072.0, reserve: 0.3});
+                      k_lim: 75674.0 / 131072.0});
     end
 
     // Add the negative sequence and damping inside the range
     for (int k = 0; k < 6; k++) begin
       angle = k / 6.0 + 0.05;
       cases.push_back('{name: $sformatf("sequences_%0d", k), vp: 0.95, vn: 1.02, vpd: 0.6,
-                      vpq: -0.2, vnd: 0.15, vnq: 0.1, vbd: 0.1, vbq: 0.12, vgd: 0.6,
-                      damp_alpha: 0.03, damp_beta: -0.04, theta: angle, ia: -0.3, ib: 0.4,
-                      ic: -0.1, k_np: 0.5, k_lim: 75674.0 / 131072.0, reserve: 0.3});
+                      vpq: -0.2, vnd: 0.15, vnq: 0.1, vbd: 0.1, vbq: 0.12, vad: 0.62,
+                      vaq: -0.15, damp_alpha: 0.03, damp_beta: -0.04, theta: angle, ia: -0.3,
+                      ib: 0.4, ic: -0.1, k_np: 0.5, k_lim: 75674.0 / 131072.0});
     end
 
     // Set the limit above the linear range, so the carrier is the backstop
     for (int k = 0; k < 4; k++) begin
       angle = k / 4.0 + 0.03;
       cases.push_back('{name: $sformatf("backstop_%0d", k), vp: 0.9, vn: 0.9, vpd: 1.2,
-                      vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vgd: 1.2, damp_alpha: 0.0,
-                      damp_beta: 0.0, theta: angle, ia: 0.1, ib: 0.1, ic: -0.2, k_np: 0.0,
-                      k_lim: 0.75, reserve: 0.3});
+                      vpq: 0.0, vnd: 0.0, vnq: 0.0, vbd: 0.0, vbq: 0.0, vad: 1.1, vaq: 0.0,
+                      damp_alpha: 0.0, damp_beta: 0.0, theta: angle, ia: 0.1, ib: 0.1,
+                      ic: -0.2, k_np: 0.0, k_lim: 0.75});
     end
   endtask
 
   // Add one limit vector on a balanced link of 2 pu
-  task automatic add_limit(string name, real vpd, real vpq, real vgd, real reserve, real theta,
+  task automatic add_limit(string name, real vpd, real vpq, real vad, real vaq, real theta,
                            real vnd = 0.0, real vnq = 0.0, real vbd = 0.0, real vbq = 0.0,
                            real damp_alpha = 0.0, real damp_beta = 0.0);
     cases.push_back('{name: name, vp: 1.0, vn: 1.0, vpd: vpd, vpq: vpq, vnd: vnd, vnq: vnq,
-                    vbd: vbd, vbq: vbq, vgd: vgd, damp_alpha: damp_alpha, damp_beta: damp_beta,
-                    theta: theta, ia: 0.3, ib: -0.1, ic: -0.2, k_np: 0.2,
-                    k_lim: 75674.0 / 131072.0, reserve: reserve});
+                    vbd: vbd, vbq: vbq, vad: vad, vaq: vaq, damp_alpha: damp_alpha,
+                    damp_beta: damp_beta, theta: theta, ia: 0.3, ib: -0.1, ic: -0.2,
+                    k_np: 0.2, k_lim: 75674.0 / 131072.0});
   endtask
 
   // Build the vectors of the limit
@@ -202,62 +202,63 @@ module tb_mod;
   // base vector nor the damping term takes a share.
   task automatic add_limit_cases();
     real angle;
-    // Keep d as the floor and cut q, exporting and importing, with the total at every 30 degrees
+    // Move an exporting and an importing request towards an anchor inside, with the total at every 30 degrees
     for (int k = 0; k < 12; k++) begin
       angle = k / 12.0 + 0.004;
-      add_limit($sformatf("qcut_%0d", k), 1.0, 0.7 - 1.4 * (k % 2), 1.05, 0.1, angle);
+      add_limit($sformatf("segment_%0d", k), 1.1, 0.7 - 1.4 * (k % 2), 1.0, 0.15 - 0.3 * (k % 2),
+                angle);
     end
 
-    // Take the floor from the grid voltage below d, with q cut and with d cut at the end
-    add_limit("grid_qcut_0", 1.1, 0.8, 0.95, 0.1, 0.12);
-    add_limit("grid_qcut_1", 1.1, -0.8, 0.95, 0.1, 0.37);
-    add_limit("grid_qcut_2", 1.25, 1.05, 0.6, 0.3, 0.62);
-    add_limit("grid_dcut_0", 1.1, 0.5, 0.95, 0.1, 0.21);
-    add_limit("grid_dcut_1", 1.15, -0.3, 0.95, 0.1, 0.71);
+    // Cut requests in every quadrant of the plane towards one anchor
+    add_limit("segment_12", 1.4, 0.2, 0.95, 0.1, 0.12);
+    add_limit("segment_13", 0.2, 1.4, 0.95, 0.1, 0.37);
+    add_limit("segment_14", -1.3, 0.05, 0.95, 0.1, 0.7);
+    add_limit("segment_15", -0.9, -1.3, 0.95, 0.1, 0.45);
+    add_limit("segment_16", 0.4, -1.5, 0.95, 0.1, 0.9);
+    add_limit("segment_17", 1.16, 0.0, 0.9, 0.0, 0.2);
 
-    // Take the floor from the reserve root, importing q within and beyond the reserve
-    for (int k = 0; k < 4; k++) begin
-      add_limit($sformatf("reserve_%0d", k), 1.3 + 0.05 * k, -0.3 + 0.08 * k, 1.2, 0.1 + 0.05 * k,
-                0.25 * k + 0.05);
-    end
-    add_limit("reserve_4", 1.3, -0.6, 1.25, 0.3, 0.43);
+    // Take the anchor of an importing and of an exporting reference, and an anchor in the third quadrant
+    add_limit("segment_18", 1.3, -0.9, 1.05, -0.35, 0.27);
+    add_limit("segment_19", 1.25, 0.95, 1.02, 0.4, 0.63);
+    add_limit("segment_20", 0.5, -1.6, -0.3, -0.8, 0.81);
 
-    // Import q beyond the reserve with d as the floor, so q is cut above the reserve
-    add_limit("qcut_import_0", 1.1, -0.8, 1.2, 0.3, 0.15);
-    add_limit("qcut_import_1", 0.3, -1.4, 1.0, 0.3, 0.55);
+    // Limit radially with a zero anchor
+    add_limit("radial_0", 1.2, 0.9, 0.0, 0.0, 0.15);
+    add_limit("radial_1", -0.5, -1.5, 0.0, 0.0, 0.55);
 
-    // Ask for d beyond VLIM+ with no q, at VLIM+ inside the range, and with q cut to zero
-    add_limit("dlimit_at_0", 1.1546, 0.0, 1.2, 0.3, 0.1);
-    add_limit("dlimit_at_1", -1.1546, 0.0, 1.2, 0.3, 0.6);
-    add_limit("dlimit_beyond_0", 1.16, 0.0, 1.2, 0.3, 0.2);
-    add_limit("dlimit_qcut_0", 1.5, 0.3, 1.2, 0.3, 0.3);
-    add_limit("reserve_off_0", 1.3, -0.2, 1.2, -0.1, 0.8);
-    add_limit("reserve_off_1", 1.3, -0.2, 1.2, 0.0, 0.85);
+    // Scale an anchor outside VLIM+, with the request beyond it, beside it and inside
+    add_limit("scaled_0", 1.5, 0.5, 1.3, 0.3, 0.05);
+    add_limit("scaled_1", 0.3, 1.4, 1.3, 0.3, 0.3);
+    add_limit("scaled_2", -1.2, 0.6, 1.3, 0.3, 0.55);
+    add_limit("scaled_3", 1.4, -0.6, 1.3, 0.3, 0.8);
+    add_limit("scaled_4", 1.0, 1.0, 3.0, -2.0, 0.95);
+    add_limit("scaled_inside_0", 0.5, 0.2, 1.3, 0.3, 0.4);
+    add_limit("scaled_inside_1", -0.8, 0.6, 1.3, 0.3, 0.65);
 
-    // Ask for a negative d, and meet a negative grid voltage
-    add_limit("dneg_0", -1.3, 0.05, 1.0, 0.3, 0.7);
-    add_limit("dneg_1", -1.25, -0.08, 1.0, 0.3, 0.9);
-    add_limit("dneg_qcut_0", -0.9, 1.3, 1.0, 0.3, 0.45);
-    add_limit("grid_neg_0", 0.8, 0.9, -0.2, 0.3, 0.33);
-    add_limit("grid_neg_1", 0.9, 1.0, -0.05, 0.3, 0.58);
+    // Keep requests inside VLIM+, at its edge and equal to the anchor
+    add_limit("inside_0", 0.9, 0.3, 0.95, 0.1, 0.1);
+    add_limit("inside_1", 1.1546, 0.0, 0.95, 0.1, 0.6);
+    add_limit("inside_2", -1.1546, 0.0, 0.95, 0.1, 0.35);
+    add_limit("inside_3", 0.95, 0.1, 0.95, 0.1, 0.75);
 
     // Serve both sequences and the damping term before the positive sequence
     for (int k = 0; k < 6; k++) begin
       angle = k / 6.0 + 0.02;
-      add_limit($sformatf("%s_%0d", (k % 2) ? "both_import" : "both", k), 1.0, 0.4 - 0.8 * (k % 2),
-                0.95, 0.1, angle, 0.3, 0.2, 0.2, 0.1, 0.05, -0.03);
+      add_limit($sformatf("both_%0d", k), 1.0, 0.4 - 0.8 * (k % 2), 0.8, 0.1 - 0.2 * (k % 2), angle,
+                0.3, 0.2, 0.2, 0.1, 0.05, -0.03);
     end
 
     // Leave no share for the positive sequence, so the radial backstop acts
     for (int k = 0; k < 4; k++) begin
       angle = k / 4.0 + 0.01;
-      add_limit($sformatf("zero_%0d", k), 0.5, 0.2, 1.0, 0.1, angle, 0.9, 0.8, 0.9, 0.8, 0.02, 0.01);
+      add_limit($sformatf("zero_%0d", k), 0.5, 0.2, 0.9, 0.1, angle, 0.9, 0.8, 0.9, 0.8, 0.02,
+                0.01);
     end
 
     // Take a base vector well below the reference, so the proportional part can reach the backstop
     for (int k = 0; k < 6; k++) begin
       angle = k / 6.0 + 0.07;
-      add_limit($sformatf("backstop_neg_%0d", k), 0.2, -0.1, 1.0, 0.1, angle, 1.0, 0.0, 0.6, 0.0,
+      add_limit($sformatf("backstop_neg_%0d", k), 0.2, -0.1, 0.15, 0.0, angle, 1.0, 0.0, 0.6, 0.0,
                 0.2, 0.0);
     end
   endtask
@@ -277,7 +278,6 @@ module tb_mod;
     words = MOD_BANK_RESET;
     words[MOD_W_K_NP] = 32'(to_coef(c.k_np, 14));
     words[MOD_W_K_LIM] = 32'(to_coef(c.k_lim, 17));
-    words[MOD_W_RESERVE] = 32'(to_q(c.reserve));
     coef = mod_coef_t'(words);
     sync_exp = '0;
     sync_exp.sin_mod_cur = to_coef($sin(TWO_PI * c.theta), 16);
@@ -289,8 +289,9 @@ module tb_mod;
     cc_exp.vref_nq = to_q(c.vnq);
     cc_exp.vbase_nd = to_q(c.vbd);
     cc_exp.vbase_nq = to_q(c.vbq);
-    sync_exp.vp_d = to_q(c.vgd);
-    sync_exp.vp_dq_valid = 1'b1;
+    cc_exp.anchor_d = to_q(c.vad);
+    cc_exp.anchor_q = to_q(c.vaq);
+    cc_exp.anchor_valid = 1'b1;
     cc_exp.damp_alpha = to_q(c.damp_alpha);
     cc_exp.damp_beta = to_q(c.damp_beta);
     cc_exp.vref_p_valid = 1'b1;
@@ -323,6 +324,15 @@ module tb_mod;
     if (errors < 20) $display("  error: %s", what);
   endfunction
 
+  // Keep the shares of the last tick, which hold until this tick writes them
+  q_t last_shares[3];
+
+  function automatic void check_shares(string when, q_t vn_share, q_t damp_share, q_t vlim_pos);
+    if (mod_exp.vn_share != vn_share || mod_exp.damp_share != damp_share
+        || mod_exp.vlim_pos != vlim_pos)
+      fail($sformatf("shares %s differ from %08h %08h %08h", when, vn_share, damp_share, vlim_pos));
+  endfunction
+
   task automatic run_tick();
     int requests;
     int shadow_clock;
@@ -334,6 +344,8 @@ module tb_mod;
     @(negedge clk);
     start = 1'b0;
     for (int clock = 1; clock < int'(TICK_CLOCKS); clock++) begin
+      if (clock == int'(MOD_STEP_VLIM_POS) + 3)
+        check_shares("before the write", last_shares[0], last_shares[1], last_shares[2]);
       if (shadow_req) begin
         requests++;
         shadow_clock = clock;
@@ -345,7 +357,7 @@ module tb_mod;
       if (done) begin
         done_clock = clock;
         done_flags = u_mod.flags;
-        done_regs = u_mod.regs;
+        done_regs  = u_mod.regs;
       end
       @(negedge clk);
     end
@@ -354,6 +366,9 @@ module tb_mod;
     end
     if (done_clock != int'(MOD_N_STEPS) + 3)
       fail($sformatf("done at clock %0d after F", done_clock));
+    check_shares("at the end of the tick", u_mod.regs[MOD_R_VN_SHARE], u_mod.regs[MOD_R_DAMP_SHARE],
+                 u_mod.regs[MOD_R_VLIM_POS]);
+    last_shares = '{mod_exp.vn_share, mod_exp.damp_share, mod_exp.vlim_pos};
   endtask
 
   // Run the vectors
@@ -374,6 +389,7 @@ module tb_mod;
     coef = mod_coef_t'(MOD_BANK_RESET);
     sync_exp = '0;
     cc_exp = '0;
+    last_shares = '{'0, '0, '0};
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -401,26 +417,28 @@ module tb_mod;
             || mod_exp.dv_d_cur != '0 || mod_exp.dv_q_cur != '0 || !mod_exp.limit_cur_valid)
           fail("limit after reset is not open and valid");
         if (u_mod.regs != '0 || u_mod.flags != '0) fail("engine state not cleared by reset");
+        last_shares = '{'0, '0, '0};
       end
       run_tick();
       run_tick();
       if (!mod_exp.limit_cur_valid) fail("applied limit not valid");
-      $fdisplay(log_fd, "V %s %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f", cases[n].name,
-                cases[n].vp, cases[n].vn, cases[n].vpd, cases[n].vpq, cases[n].vnd, cases[n].vnq,
-                cases[n].damp_alpha, cases[n].damp_beta, cases[n].theta, cases[n].ia, cases[n].ib,
-                cases[n].ic, cases[n].k_np, cases[n].k_lim, cases[n].reserve, cases[n].vbd,
-                cases[n].vbq, cases[n].vgd);
-      $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h %08h %08h %0d %0d", seen_shadow.cmp[0],
-                seen_shadow.cmp[1], seen_shadow.cmp[2], seen_shadow.upper, seen_sat,
-                mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags, mod_exp.dv_d_cur,
-                mod_exp.dv_q_cur, mod_exp.backstop_cur, mod_exp.sat_cur);
+      $fdisplay(log_fd, "V %s %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f %f",
+                cases[n].name, cases[n].vp, cases[n].vn, cases[n].vpd, cases[n].vpq, cases[n].vnd,
+                cases[n].vnq, cases[n].damp_alpha, cases[n].damp_beta, cases[n].theta, cases[n].ia,
+                cases[n].ib, cases[n].ic, cases[n].k_np, cases[n].k_lim, cases[n].vbd,
+                cases[n].vbq, cases[n].vad, cases[n].vaq);
+      $fdisplay(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %02h %08h %08h %0d %0d %08h %08h %08h",
+                seen_shadow.cmp[0], seen_shadow.cmp[1], seen_shadow.cmp[2], seen_shadow.upper,
+                seen_sat, mod_exp.limit_cur, seen_flags[MOD_FL_ZERO_CLAMP], seen_flags,
+                mod_exp.dv_d_cur, mod_exp.dv_q_cur, mod_exp.backstop_cur, mod_exp.sat_cur,
+                mod_exp.vn_share, mod_exp.damp_share, mod_exp.vlim_pos);
       $fwrite(log_fd, "I %08h %08h %08h %08h %08h %05h %02h %08h %08h", 32'(frame.raw[CH_VP]),
               32'(frame.raw[CH_VN]), 32'(frame.raw[CH_ICA]), 32'(frame.raw[CH_ICB]),
               32'(frame.raw[CH_ICC]), frame.norm.mant, frame.norm.shift, trig_word(
               sync_exp.sin_mod_cur), trig_word(sync_exp.cos_mod_cur));
-      $fwrite(log_fd, " %08h %08h %08h %08h %08h %08h %08h %08h %08h", cc_exp.vref_pd,
+      $fwrite(log_fd, " %08h %08h %08h %08h %08h %08h %08h %08h %08h %08h", cc_exp.vref_pd,
               cc_exp.vref_pq, cc_exp.vref_nd, cc_exp.vref_nq, cc_exp.damp_alpha, cc_exp.damp_beta,
-              cc_exp.vbase_nd, cc_exp.vbase_nq, sync_exp.vp_d);
+              cc_exp.vbase_nd, cc_exp.vbase_nq, cc_exp.anchor_d, cc_exp.anchor_q);
       $fwrite(log_fd, " %0d", t_half);
       for (int w = 0; w < int'(MOD_BANK_WORDS); w++) $fwrite(log_fd, " %08h", coef_words(w));
       $fwrite(log_fd, "\nR %02h", seen_flags);

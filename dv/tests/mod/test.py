@@ -15,63 +15,54 @@ from imb_model.tables import TableError  # noqa: E402
 
 CMP_TOLERANCE = 2
 DV_TOLERANCE = 2e-4
+SHARE_TOLERANCE = 1e-4
 LEVEL_DEADBAND = 2e-5
 MARGIN = 1.0 - 2.0 ** -14
 FLAG_MARGIN = 1e-4
 Q_ONE = float(1 << 20)
 
 # what every class of vector must show: flags, the outcome of the limit and
-# where the floor of d came from
+# whether the anchor lies outside VLIM+
 CLASS_RULES = {
-    "sector": {"limit": 0, "sat": 0, "branch": "none"},
-    "overmod": {"limit": 1, "sat": 0, "branch": "q_cut"},
+    "sector": {"limit": 0, "sat": 0, "branch": "none", "anchor": "inside"},
+    "overmod": {"limit": 1, "sat": 0, "branch": "segment", "anchor": "inside"},
     "zero_clamp": {"limit": 0, "sat": 0, "zclamp": 1, "branch": "none"},
     "sequences": {"limit": 0, "sat": 0, "branch": "none"},
     "backstop": {"limit": 1, "sat": 1, "branch": "none"},
-    "qcut": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "d"},
-    "grid_qcut": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "grid"},
-    "grid_dcut": {"limit": 1, "sat": 0, "branch": "d_cut", "source": "grid"},
-    "reserve": {"limit": 1, "sat": 0, "branch": "reserve", "source": "reserve"},
-    "qcut_import": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "d"},
-    "dlimit_at": {"limit": 0, "sat": 0, "branch": "none"},
-    "dlimit_beyond": {"limit": 1, "sat": 0, "branch": "d_cut"},
-    "dlimit_qcut": {"limit": 1, "sat": 0, "branch": "q_cut"},
-    "reserve_off": {"limit": 1, "sat": 0, "branch": "q_cut"},
-    "dneg": {"limit": 1, "sat": 0, "branch": "d_cut", "source": "d"},
-    "dneg_qcut": {"limit": 1, "sat": 0, "branch": "q_cut", "source": "d"},
-    "grid_neg": {"limit": 1, "sat": 0, "branch": "d_cut", "source": "grid"},
-    "both": {"limit": 1, "sat": 0, "branch": "q_cut"},
-    "both_import": {"limit": 1, "sat": 0, "branch": "reserve", "source": "reserve"},
+    "segment": {"limit": 1, "sat": 0, "branch": "segment", "anchor": "inside"},
+    "radial": {"limit": 1, "sat": 0, "branch": "segment", "anchor": "inside"},
+    "scaled": {"limit": 1, "sat": 0, "branch": "scaled", "anchor": "outside"},
+    "scaled_inside": {"limit": 0, "sat": 0, "branch": "none", "anchor": "outside"},
+    "inside": {"limit": 0, "sat": 0, "branch": "none", "anchor": "inside"},
+    "both": {"limit": 1, "sat": 0, "branch": "segment"},
     "zero": {"limit": 1, "branch": "zero"},
     "backstop_neg": {"branch": "none"},
 }
 
-# outcomes and floor sources that the vectors of one run must reach together
-BRANCHES = ("none", "q_cut", "reserve", "d_cut", "zero", "backstop", "cmp")
-SOURCES = ("d", "grid", "reserve")
+# outcomes and anchor positions that the vectors of one run must reach together
+BRANCHES = ("none", "segment", "scaled", "zero", "backstop", "cmp")
+ANCHORS = ("inside", "outside")
 
 
-def positive_limit(d, q, grid, limit, reserve):
-    """Float limit of the positive vector inside VLIM+: (d, q, floor source, margins)."""
-    q_keep = min(-q, reserve, limit) if q < 0 and reserve >= 0 else 0.0
-    keep = math.sqrt(max(0.0, limit ** 2 - q_keep ** 2))
-    terms = {"d": max(d, 0.0), "grid": max(grid, 0.0), "reserve": keep}
-    floor = min(terms.values())
-    if q_keep > 0 and keep < min(terms["d"], terms["grid"]):
-        source = "reserve"
-    else:
-        source = "grid" if terms["grid"] < terms["d"] else "d"
-    q_max = math.sqrt(max(0.0, limit ** 2 - floor ** 2))
-    q_lim = math.copysign(min(abs(q), q_max), q)
-    d_max = max(math.sqrt(max(0.0, limit ** 2 - q_lim ** 2)), floor)
-    d_lim = max(-d_max, min(d_max, d))
+def positive_limit(request, anchor, limit):
+    """Float limit of the positive vector inside VLIM+: (d, q, scaled, limited, margins).
 
-    # distances from the decisions, leaving out a d that is its own floor
-    ordered = sorted(terms.values())
-    margins = [abs(abs(q) - q_max), ordered[1] - ordered[0]]
-    if not (source == "d" and d >= 0):
-        margins.append(abs(abs(d) - d_max))
-    return d_lim, q_lim, source, abs(q) > q_max, abs(d) > d_max, margins
+    The request moves towards the anchor, scaled radially onto VLIM+ first, to
+    where the segment crosses VLIM+.
+    """
+    magnitude = math.hypot(*anchor)
+    scale = 1.0 if magnitude <= limit else limit / magnitude
+    base = (anchor[0] * scale, anchor[1] * scale)
+    d = (request[0] - base[0], request[1] - base[1])
+    length = d[0] ** 2 + d[1] ** 2
+    b = base[0] * d[0] + base[1] * d[1]
+    c = max(0.0, limit ** 2 - base[0] ** 2 - base[1] ** 2)
+    outside = math.hypot(*request) > limit
+    t = 1.0
+    if outside and length > 0:
+        t = min(1.0, (math.sqrt(b * b + length * c) - b) / length)
+    margins = [abs(math.hypot(*request) - limit), abs(magnitude - limit)]
+    return (base[0] + t * d[0], base[1] + t * d[1], magnitude > limit, outside, margins)
 
 
 def expect(case, t_half):
@@ -85,19 +76,16 @@ def expect(case, t_half):
     # share of the positive sequence, without the proportional part of v-
     damp_a, damp_b = abs(case["damp_alpha"]), abs(case["damp_beta"])
     damp_bound = max(damp_a, damp_b) + min(damp_a, damp_b) / 2
-    limit = max(0.0, vlim - math.hypot(case["vbd"], case["vbq"]) - damp_bound)
+    vn_share = math.hypot(case["vbd"], case["vbq"])
+    limit = max(0.0, vlim - vn_share - damp_bound)
 
-    # d up to the grid voltage, then q, then the rest of d
-    d_lim, q_lim, source, q_cut, d_cut, margins = positive_limit(
-        d, q, case["vgd"], limit, case["reserve"])
+    # move the request towards the anchor
+    d_lim, q_lim, scaled, outside, margins = positive_limit(
+        (d, q), (case["vad"], case["vaq"]), limit)
     if limit == 0.0:
         branch = "zero"
-    elif source == "reserve":
-        branch = "reserve"
-    elif q_cut:
-        branch = "q_cut"
-    elif d_cut:
-        branch = "d_cut"
+    elif outside:
+        branch = "scaled" if scaled else "segment"
     else:
         branch = "none"
 
@@ -131,11 +119,12 @@ def expect(case, t_half):
     v0 = z_high if v0 > z_high else z_low if v0 < z_low else v0
 
     # compare values and levels
-    vector_limit = q_cut or d_cut or backstop
+    vector_limit = outside or backstop
     result = {"limit": int(vector_limit), "zclamp": int(zclamp), "cmp": [], "upper": [],
               "phase": [], "sat": 0, "requested": phases, "margin": min(margins),
-              "branch": branch, "source": source, "backstop": int(backstop),
-              "dv": (dv_d, dv_q)}
+              "branch": branch, "anchor": "outside" if scaled else "inside",
+              "backstop": int(backstop), "dv": (dv_d, dv_q), "positive": int(outside),
+              "scaled": int(scaled), "shares": (vn_share, damp_bound, limit)}
     for v in phases:
         phase = v + v0
         duty = phase / vp if phase >= 0 else -phase / vn
@@ -155,14 +144,14 @@ class Stub:
 
     class Cc:
         regs = [0] * 64
+        anchor_words = (0, 0)
+
+        def anchor(self):
+            return self.anchor_words
 
     class Sync:
         cos_mod_cur = 0
         sin_mod_cur = 0
-        grid_d = 0
-
-        def vp_d(self):
-            return self.grid_d
 
     def __init__(self):
         self.reg_counts = pkg.register_counts()
@@ -180,17 +169,17 @@ class Inputs:
         self.norm = (shift << 27) | (mant << 9) | 256
         self.sin, self.cos = to_signed(words[7], 18), to_signed(words[8], 18)
         self.cc = [to_signed(word, 32) for word in words[9:17]]
-        self.grid_d = to_signed(words[17], 32)
-        self.t_half = words[18]
+        self.anchor = (to_signed(words[17], 32), to_signed(words[18], 32))
+        self.t_half = words[19]
         self.run = 1
-        self.banks = {"mod": words[19:]}
+        self.banks = {"mod": words[20:]}
 
 
 def run_model(stub, unit, inputs):
     """One tick of imb_mod. Returns the registers and flags at the shadow request and at done."""
     stub.cordic.reset()
     stub.sync.cos_mod_cur, stub.sync.sin_mod_cur = inputs.cos, inputs.sin
-    stub.sync.grid_d = inputs.grid_d
+    stub.cc.anchor_words = inputs.anchor
     regs = stub.cc.regs
     vbase_d, vbase_q = unit.VBASE_N
     (regs[30], regs[31], regs[32], regs[33], regs[21], regs[22], regs[vbase_d],
@@ -234,8 +223,9 @@ def main():
     worst_cmp = 0
     worst_line = 0.0
     worst_dv = 0.0
+    worst_share = 0.0
     branches = dict.fromkeys(BRANCHES, 0)
-    sources = dict.fromkeys(SOURCES, 0)
+    anchors = dict.fromkeys(ANCHORS, 0)
 
     def error(text):
         nonlocal errors
@@ -255,8 +245,7 @@ def main():
                 t_half = int(parts[1])
             elif parts[0] == "V":
                 names = ("vp", "vn", "vpd", "vpq", "vnd", "vnq", "damp_alpha", "damp_beta",
-                         "theta", "ia", "ib", "ic", "k_np", "k_lim", "reserve", "vbd", "vbq",
-                         "vgd")
+                         "theta", "ia", "ib", "ic", "k_np", "k_lim", "vbd", "vbq", "vad", "vaq")
                 case = dict(zip(names, map(float, parts[2:])))
                 case["name"] = parts[1]
             elif parts[0] == "S":
@@ -268,6 +257,7 @@ def main():
                 flags_seen = int(parts[8], 16)
                 dv_seen = [to_signed(int(v, 16), 32) / Q_ONE for v in parts[9:11]]
                 backstop_seen, sat_cur_seen = int(parts[11]), int(parts[12])
+                shares_seen = [to_signed(int(v, 16), 32) / Q_ONE for v in parts[13:16]]
                 want = expect(case, t_half)
                 name = case["name"]
 
@@ -286,26 +276,34 @@ def main():
                     if backstop_seen != want["backstop"]:
                         error(f"{name}: radial backstop {backstop_seen}, "
                               f"expected {want['backstop']}")
+                    for bit, key in ((6, "positive"), (7, "scaled")):
+                        if (flags_seen >> bit) & 1 != want[key]:
+                            error(f"{name}: flag {bit} {(flags_seen >> bit) & 1}, "
+                                  f"expected {want[key]} ({key})")
                     for axis, value in zip("dq", want["dv"]):
                         difference = abs(dv_seen["dq".index(axis)] - value)
                         worst_dv = max(worst_dv, difference)
                         if difference > DV_TOLERANCE:
                             error(f"{name}: dv_{axis} {dv_seen['dq'.index(axis)]:.6f}, "
                                   f"expected {value:.6f}")
+                for label, seen_share, value in zip(("vn_share", "damp_share", "vlim_pos"),
+                                                    shares_seen, want["shares"]):
+                    worst_share = max(worst_share, abs(seen_share - value))
+                    if abs(seen_share - value) > SHARE_TOLERANCE:
+                        error(f"{name}: {label} {seen_share:.6f}, expected {value:.6f}")
                 if sat_seen != want["sat"] or sat_cur_seen != want["sat"]:
                     error(f"{name}: compare saturation {sat_seen} and {sat_cur_seen}, "
                           f"expected {want['sat']}")
                 rules = CLASS_RULES[name.rstrip("_0123456789")]
                 seen_flags = {"limit": limit_seen, "sat": sat_seen, "zclamp": zclamp_seen}
                 for key, value in rules.items():
-                    if key in ("branch", "source"):
+                    if key in ("branch", "anchor"):
                         if want[key] != value:
                             error(f"{name}: float {key} {want[key]}, the class needs {value}")
                     elif seen_flags[key] != value:
                         error(f"{name}: {key} {seen_flags[key]}, the vector class needs {value}")
                 branches[want["branch"]] += 1
-                if want["branch"] != "none":
-                    sources[want["source"]] += 1
+                anchors[want["anchor"]] += 1
                 branches["backstop"] += backstop_seen
                 branches["cmp"] += sat_seen
 
@@ -321,7 +319,7 @@ def main():
                             error(f"{name}: line voltage {p}{q} off by {deviation:.5f} pu")
                 shadow_flags = flags_seen
             elif parts[0] == "I":
-                inputs = Inputs([int(word, 10 if index == 18 else 16)
+                inputs = Inputs([int(word, 10 if index == 19 else 16)
                                  for index, word in enumerate(parts[1:])])
                 expected = run_model(stub, unit, inputs)
             elif parts[0] in ("R", "D"):
@@ -357,14 +355,14 @@ def main():
     print(f"worst compare difference {worst_cmp} clocks, worst line-voltage error {worst_line:.6f} pu")
     print(f"worst difference fed back to imb_cc {worst_dv:.2e} pu (bound {DV_TOLERANCE:g})")
     print("limit outcomes: " + ", ".join(f"{name} {count}" for name, count in branches.items()))
-    print("floor sources of the limited vectors: "
-          + ", ".join(f"{name} {count}" for name, count in sources.items()))
+    print(f"worst share exported to imb_cc {worst_share:.2e} pu (bound {SHARE_TOLERANCE:g})")
+    print("anchors: " + ", ".join(f"{name} {count}" for name, count in anchors.items()))
     for name, count in branches.items():
         if not count:
             error(f"no vector reached the outcome {name}")
-    for name, count in sources.items():
+    for name, count in anchors.items():
         if not count:
-            error(f"no limited vector took its floor from {name}")
+            error(f"no vector had its anchor {name} VLIM+")
     if exact != vectors:
         error(f"{vectors - exact} vectors differ from the integer model")
     print(f"{errors} errors, wall time {time.time() - started:.1f} s")
