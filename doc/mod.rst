@@ -568,9 +568,10 @@ gets the rest, VLIM+. A positive request p = (``vref_pd``, ``vref_pq``)
 outside VLIM+ is moved along the segment from the anchor v_a = (``anchor_d``,
 ``anchor_q``) of imb_cc to the point where the segment crosses VLIM+. An
 anchor outside VLIM+, which only a transient gives, is first scaled
-radially onto it. A request inside VLIM+ passes unchanged, and a radial
-limit of the total vector stays as a backstop. The segment and the scaling
-use the positive vector alone.
+radially onto it, and the segment then crosses VLIM+ at the scaled anchor
+itself, so the scaled anchor is applied. A request inside VLIM+ passes
+unchanged, and a radial limit of the total vector stays as a backstop. The
+segment and the scaling use the positive vector alone.
 
 #. The negative-sequence share is the magnitude of the base vector
    (``vbase_nd``, ``vbase_nq``), which imb_cc exports as its negative-sequence
@@ -603,8 +604,9 @@ use the positive vector alone.
 #. The helper divides from F+262. The quotient is ``t = c / W`` when b is
    positive (r24 negative) and ``t = W / |d|^2`` otherwise, at most 1.0.
 #. Steps 278 to 281 form ``D_LIM = vref_pd + (t - 1) d_d`` and
-   ``Q_LIM = vref_pq + (t - 1) d_q``. Step 282 sets flag 6 when t is below
-   1.0.
+   ``Q_LIM = vref_pq + (t - 1) d_q``. When flag 7 is set, a t below 1.0
+   counts as 0 (``QUOT_LESS_ONE`` = -65536), which applies the scaled
+   anchor. Step 282 sets flag 6 when t is below 1.0.
 #. Steps 283 to 288 add (``D_LIM``, ``Q_LIM``) through the inverse Park to
    the negative sequence and the damping term of r11 and r12, which steps
    191 to 196 formed.
@@ -619,13 +621,13 @@ The point on the segment solves ``|v_s + t d|^2 = VLIM+^2``, that is
 The unit takes the first form for a b of zero or below and the second for a
 positive b, so the quotient never comes from a difference of two nearly
 equal terms. c is formed from the anchor before its scaling. An anchor
-inside VLIM+ keeps s = 1.0 exactly, so v_s = v_a, and an anchor outside has
-``VLIM+^2 - |v_a|^2`` negative, so c = 0, which is the value of a scaled
-anchor on the circle. With c = 0 the quotient is 0 for a positive b (the
-request lies outward of the anchor) and ``2 |b| / |d|^2`` otherwise. A
-request inside VLIM+ gives t of 1.0 or more, so the quotient saturates at
-1.0, ``QUOT_LESS_ONE`` is 0 and the request passes exactly. With a zero
-anchor the limit is the radial scaling of the request onto VLIM+.
+inside VLIM+ keeps s = 1.0 exactly, so v_s = v_a. An anchor outside has
+``VLIM+^2 - |v_a|^2`` negative, so c = 0, the value of the scaled anchor on
+the circle, and the quotient ``2 |b| / |d|^2`` (or 0 for a positive b)
+reaches 1.0 exactly when the request lies inside VLIM+. A request inside
+VLIM+ gives t of 1.0 or more, so the quotient saturates at 1.0,
+``QUOT_LESS_ONE`` is 0 and the request passes exactly. With a zero anchor
+the limit is the radial scaling of the request onto VLIM+.
 
 For example, with VLIM+ = 1.0 pu:
 
@@ -665,8 +667,8 @@ For example, with VLIM+ = 1.0 pu:
    * - (1.10, 0.30)
      - (0.30, 1.20)
      - 0.877
-     - 0.598
-     - (0.567, 0.824)
+     - 0, from 0.598
+     - (0.965, 0.263), the scaled anchor
    * - (1.10, 0.30)
      - (0.50, 0.20)
      - 0.877
@@ -743,9 +745,9 @@ that count them in the tick in which the applied limit is written, are:
      - flag 6 set, flag 7 clear, VLIM+ above 0
      - the crossing of the segment from v_a with VLIM+
      - ``c_lim_segment``
-   * - Segment from the scaled anchor
+   * - Scaled anchor
      - flags 6 and 7 set, VLIM+ above 0
-     - the crossing of the segment from v_s with VLIM+
+     - the anchor scaled onto VLIM+, v_s
      - ``c_lim_scaled``
    * - VLIM+ zero
      - r15 = 0

@@ -48,6 +48,7 @@ module imb_mod
   localparam coef_t SIGN_PLUS = 18'sd1;
   localparam coef_t SIGN_MINUS = -18'sd1;
   localparam coef_t QUOT_ONE = 18'sd65536;
+  localparam int unsigned QUOT_ONE_BIT = 16;
 
   // Find the slot clocks of this unit
   localparam int unsigned CLOCK_RECIP_P = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_P].offset);
@@ -358,6 +359,9 @@ module imb_mod
     b_ext[MOD_B_SIGN_C] = regs[MOD_R_LEVEL_C][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_QUOT] = result[COEF_W-1:0];
     b_ext[MOD_B_QUOT_LESS_ONE] = result[COEF_W-1:0] - QUOT_ONE;
+    if (flags[MOD_FL_SCALED] && !result[QUOT_ONE_BIT]) begin
+      b_ext[MOD_B_QUOT_LESS_ONE] = -QUOT_ONE;
+    end
     b_ext[MOD_B_SIGN_NB] = regs[MOD_R_NB][Q_W-1] ? SIGN_MINUS : SIGN_PLUS;
   end
 

@@ -518,6 +518,8 @@ class ModUnit(Unit):
         if index == 8:
             return self.quotient_b(0, number)
         if index == 9:
+            if self.engine.flags[7] and self.result(number) < self.QUOT_ONE:
+                return -self.QUOT_ONE
             return self.quotient_b(self.QUOT_ONE, number)
         if index == 10:
             return -1 if self.regs[self.NB] < 0 else 1
