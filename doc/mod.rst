@@ -667,7 +667,7 @@ For example, with VLIM+ = 1.0 pu:
    * - (1.10, 0.30)
      - (0.30, 1.20)
      - 0.877
-     - 0, from 0.598
+     - 0 (the divide gives 0.598)
      - (0.965, 0.263), the scaled anchor
    * - (1.10, 0.30)
      - (0.50, 0.20)
@@ -681,13 +681,20 @@ For example, with VLIM+ = 1.0 pu:
      - (0.800, 0.600), radial
 
 The factors of the products are ``B_REG`` reads of Q3.28 words, so they
-carry 14 fractional bits. The applied vector of a request at up to 2 pu
-from the scaled anchor is then within about 2e-4 pu of the exact point,
-except near a tangent of the segment to the circle, where the crossing
-itself is ill-conditioned and the error lies along the circle. The anchor,
-VLIM+, the segment and b saturate at 8 pu in their Q3.28 words. A request
-or an anchor beyond that keeps the point on the segment of the saturated
-words, and the radial backstop still bounds the total vector.
+carry 14 fractional bits, and the other operand keeps its full word. The
+applied vector then stays within a few 1e-5 pu of the exact point at the
+usual VLIM+ of 0.5 to 1.2 pu (see `Verification`_), except near a tangent of
+the segment to the circle, where the crossing itself is ill-conditioned and
+the error lies along the circle. The rounding of c is absolute, so a small
+VLIM+ loses relative precision. The squared magnitude of the applied vector
+can exceed VLIM+^2 by up to about 2^-15 pu^2, which is 1e-3 pu at a VLIM+ of
+0.01 pu, and the radial backstop then bounds the total vector.
+
+The words are sized for a VLIM+ below 1.5 pu and a request below 2 pu on
+each axis, the reset output limit of imb_cc. In that range the segment, b,
+c and the anchor stay inside the 8 pu of their Q3.28 words. Beyond it a
+word can saturate and the applied vector can leave VLIM+, and again the
+radial backstop bounds the total vector.
 
 The helper (``imb_mod_limit``) is one shift-subtract unit that either takes
 a root or divides, one result bit per clock. The root returns
@@ -943,9 +950,10 @@ Cross-unit reads
 
 An assertion checks the valid bit of each of these inputs in the read clock
 of every step that uses it, and another checks that every CORDIC result the
-unit reads belongs to it. Two more check the limited vector at F+286: it
-lies within VLIM+ plus 2^-10 pu whenever flag 6 is set, and it equals the
-request whenever flag 6 is clear.
+unit reads belongs to it. Two more check the limited vector at F+286. It
+equals the request whenever flag 6 is clear. Whenever flag 6 is set and the
+inputs lie in the range above, its squared magnitude is at most
+``(VLIM+ + 2^-10)^2 + 2^-14``.
 
 Reset
 -----

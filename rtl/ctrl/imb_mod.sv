@@ -665,8 +665,13 @@ module imb_mod
   else $error("imb_mod: CORDIC result of another owner read at clock %0d", tick_clock_r);
 
   // Check that the positive sequence stays inside its share
-  // The margin covers the rounding of the 14-bit factors of the segment.
+  // The margins cover the rounding of the 14-bit factors, which costs the
+  // most at a small VLIM+. The check holds in the range of the Q3.28 words
+  // only, where VLIM+ is below 1.5 pu and each axis of the request below 2 pu.
   localparam real SHARE_MARGIN = 1.0 / 1024.0;
+  localparam real SQUARE_MARGIN = 1.0 / 16384.0;
+  localparam real RANGE_LIMIT = 1.5;
+  localparam real RANGE_REQUEST = 2.0;
 
   function automatic real per_unit(q_t value);
     return $itor(value) / 1048576.0;
@@ -675,12 +680,20 @@ module imb_mod
   function automatic bit inside_share(q_t d, q_t q, q_t limit);
     real bound;
     bound = per_unit(limit) + SHARE_MARGIN;
-    return per_unit(d) * per_unit(d) + per_unit(q) * per_unit(q) <= bound * bound;
+    return per_unit(d) * per_unit(d) + per_unit(q) * per_unit(q) <= bound * bound + SQUARE_MARGIN;
+  endfunction
+
+  function automatic bit in_range(q_t limit, q_t d, q_t q);
+    return per_unit(limit) < RANGE_LIMIT && per_unit(d) < RANGE_REQUEST &&
+        per_unit(d) > -RANGE_REQUEST && per_unit(q) < RANGE_REQUEST && per_unit(q) > -RANGE_REQUEST;
   endfunction
 
   logic limited_inside;
 
-  assign limited_inside = inside_share(regs[MOD_R_D_LIM], regs[MOD_R_Q_LIM], regs[MOD_R_VLIM_POS]);
+  always_comb begin
+    limited_inside = inside_share(regs[MOD_R_D_LIM], regs[MOD_R_Q_LIM], regs[MOD_R_VLIM_POS]) ||
+        !in_range(regs[MOD_R_VLIM_POS], i_cc_exp.vref_pd, i_cc_exp.vref_pq);
+  end
 
   a_positive_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
