@@ -78,12 +78,12 @@ The recorder state word ``OBS_STATE`` carries the supervisor state in bits
 Latency
 -------
 
-The shadow load follows F by 411 clocks in every tick, outer ticks
+The shadow load follows F by 398 clocks in every tick, outer ticks
 included (``make test-ctrl_random``), against the limit of 480. imb_mod sets
 it, and the other units finish inside it. imb_cc ends at F+180 and exports
-the last value that imb_mod reads, the positive voltage reference, at its
-step 170 (valid from F+174), and imb_mod reads that reference first at its
-step 187. The cut of the positive references runs from F beside imb_sync,
+the positive voltage reference at its step 170 (valid from F+174), which
+imb_mod reads first at its step 215, and imb_mod reads the anchor of imb_cc
+in clocks F+166 and F+167. The cut of the positive references runs from F beside imb_sync,
 so it does not move the shadow load.
 
 CORDIC

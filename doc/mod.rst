@@ -35,10 +35,10 @@ follows in clock F+404. The shadow load comes one clock after the request,
 at F+398. The requirements allow 480 clocks and the specification keeps a
 margin of 5 % on them, so the shadow load must come by F+456, which leaves
 58 clocks. Elaboration stops if a change to the table moves the shadow
-request past F+455. The latency
-is set by the chain of the vector limit (anchor magnitude, scale, segment
-root and quotient) and by the CORDIC slot of imb_sync at F+264, which holds
-the CORDIC until the total vector can be measured at F+292.
+request past F+455. The latency is set by the chain of the vector limit
+(anchor magnitude, scale, segment root and quotient) and by the CORDIC slot
+of imb_sync at F+264, which holds the CORDIC until the total vector can be
+measured at F+292.
 
 .. list-table::
    :header-rows: 1
@@ -51,8 +51,8 @@ the CORDIC until the total vector can be measured at F+292.
      - CORDIC requests for the reciprocals of Vp and Vn
    * - 156
      - CORDIC vectoring of the negative-sequence base vector
-   * - 166 and 167
-     - anchor of imb_cc read, its square formed
+   * - 166 to 170
+     - anchor of imb_cc read and squared
    * - 173
      - root of the squared anchor, 26 clocks
    * - 182 to 194
@@ -76,10 +76,11 @@ the CORDIC until the total vector can be measured at F+292.
    * - 404
      - ``o_done``, applied limit and flags written to the next copy for imb_cc
 
-If the anchor of imb_cc comes later than F+166, steps 165 to 292 and every
-step and slot after them must move by the same number of clocks, and the
-shadow load moves with them. The latency limit above is reached with an
-anchor read at F+224.
+The anchor is read in clocks F+166 and F+167 only. An anchor that imb_cc
+makes valid later than F+166 needs steps 165 to 292, and every step and slot
+after them, moved by the same number of clocks, and the shadow load moves
+with them. The latency limit above is reached with the anchor read at
+F+224.
 
 Ports
 -----

@@ -74,7 +74,7 @@ T_HALF, the four active banks and the outer configuration words. At F every
 unit latches them, and the tick-crossing results move from their next to
 their current copy. imb_outer runs only in a tick whose outer phase is 1.
 The model then steps the engines together, one clock at a time from F, until
-the last step of imb_mod at F+417, after the last CORDIC result of the tick. In
+the last step of imb_mod at F+404, after the last CORDIC result of the tick. In
 every clock it evaluates, against the state at the start of the clock:
 
 #. the CORDIC result and the helper result that become valid in that clock,

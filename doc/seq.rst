@@ -125,8 +125,8 @@ of latency L therefore reaches imb_pwm before the next apex when
 
 To keep every load that meets the latency limit, you must set
 T_HALF >= 6R + 17 + ``LAT_LIMIT``, which is 6R + 497 at the reset limit of
-480. The present schedules load at L = 411 (``make test-ctrl_random``), so
-they need T_HALF >= 6R + 428. At the default T_HALF of 5,000 every OSR from
+480. The present schedules load at L = 398 (``make test-ctrl_random``), so
+they need T_HALF >= 6R + 415. At the default T_HALF of 5,000 every OSR from
 32 to 256 meets both bounds. At T_HALF 512 neither the reset limit nor the
 present schedules allow any OSR, so every tick there is a late overrun, and
 at T_HALF 640 the present schedules allow OSR 35 or less. The decimator rule

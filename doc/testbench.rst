@@ -367,7 +367,7 @@ apply), imb_seq, and the shared tick logger. The banks and the outer
 configuration are driven directly, and a small stand-in takes the place of
 imb_prot. An apex comes every 440 clocks (plus or minus 4) and the frame
 strobe 12 clocks after it, so a run of 1,500 ticks takes 660,000 clocks
-instead of 7.5 million. imb_mod is done at F+417, so the tick cannot be much
+instead of 7.5 million. imb_mod is done at F+404, so the tick cannot be much
 shorter. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
 and imb_seq supplies the tick count and the outer phase, as in the chip, so
 every fourth tick is an outer tick. ``test.py`` replays ``tick.log`` of each

@@ -32,10 +32,10 @@ def side_clocks(model, unit):
         steps = [step for _, step, _ in unit.help_steps] + list(unit.cut_steps.values())
         return {step + offset for step in steps for offset in (1, 2, 3)} | {engine.n_steps + 2}
 
-    # mod: CORDIC slots, root starts, floor source, shadow request and the limit exports
+    # mod: CORDIC slots, helper starts, shadow request and the limit exports
     if unit is model.mod:
-        roots = {start for start, _, _ in unit.root_rows.values()}
-        return owned | roots | {unit.FLOOR_STEP + 1, unit.shadow_clock, engine.n_steps + 3}
+        helper = set(unit.helper_starts.values())
+        return owned | helper | {unit.shadow_clock, engine.n_steps + 3}
 
     # outer: supervisor and helper starts, and the end of the next copy
     if unit is model.outer:
