@@ -55,10 +55,12 @@ measured at F+292.
      - anchor of imb_cc read and squared
    * - 173
      - root of the squared anchor, 26 clocks
-   * - 182 to 194
-     - VLIM+, the two shares, and the constant term c of the segment
+   * - 182 to 189
+     - VLIM+ and the two shares
    * - 200
      - divide of VLIM+ by the anchor magnitude, 16 clocks
+   * - 200 to 212
+     - the constant term c of the segment
    * - 216 to 231
      - segment, its squared length, b and the discriminant
    * - 231
@@ -329,20 +331,20 @@ in Q3.14.
      - ``VLIM_FINE``, ``ALPHA_TOT``, then ``Z_HI``
      - 256 VLIM+ (Q3.28), then the total alpha before the backstop, then Vp - max
    * - r20
-     - ``C``, ``BETA_TOT``, then ``Z_LO``
-     - c (Q3.28), then the total beta before the backstop, then -Vn - min
+     - ``DIFF``, ``C``, ``BETA_TOT``, then ``Z_LO``
+     - VLIM+ - ``|v_a|`` and c (both Q3.28), then the total beta before the backstop, then -Vn - min
    * - r21, r22
      - ``SEG_D``, ``SEG_Q``, then ``LEVEL_A``, ``LEVEL_B``, then ``DUTY_A``, ``DUTY_B``
      - segment from the scaled anchor to the request (Q3.28), then phases a and b with the min-max zero sequence, then their duties
    * - r23
-     - ``SEG_SQ``, then ``LEVEL_C``, then ``DUTY_C``
-     - ``|d|^2`` (Q12.20), then phase c with the min-max zero sequence, then its duty
+     - ``SUM``, ``SEG_SQ``, then ``LEVEL_C``, then ``DUTY_C``
+     - VLIM+ + ``|v_a|`` (Q3.28), then ``|d|^2`` (Q12.20), then phase c with the min-max zero sequence, then its duty
    * - r24
      - ``NB``, then ``NP_SENS``, then ``CMP_A``
      - -b (Q3.28), then the neutral-point current sensitivity in raw-word units, then the compare value of phase a
    * - r25
-     - ``W``, then ``NP``, then ``CMP_B``
-     - root of the discriminant plus ``|b|``, then the selected neutral-point offset, then the compare value of phase b
+     - ``MAG_A``, ``W``, then ``NP``, then ``CMP_B``
+     - ``|v_a|`` (Q3.28), then the root of the discriminant plus ``|b|`` (Q12.20), then the selected neutral-point offset, then the compare value of phase b
    * - r26
      - ``D_LIM``, then ``V0``, then ``CMP_C``
      - limited positive d, then the clamped total zero sequence, then the compare value of phase c
@@ -400,14 +402,18 @@ Step  Acc    A                B                  Shift  Destination      Clamp  
 184   start  ext CORDIC_X     65536              16     r30 VN_SHARE
 185   start  ext DAMP_BOUND   65536              16     r31 DAMP_SHARE
 186   start  r15 VLIM_POS     65536              8      r19 VLIM_FINE
-189   start  r15 VLIM_POS     reg r19 VLIM_FINE  6
-190   add    r18 RAD          -65536             8      r20 C            POS
 191   start  ext VREF_ND      ext COS            16
 192   add    ext VREF_NQ      ext SIN            16
 193   add    ext DAMP_ALPHA   65536              16     r11 ALPHA_REST
 194   start  ext VREF_ND      ext SIN_NEG        16
 195   add    ext VREF_NQ      ext COS            16
 196   add    ext DAMP_BETA    65536              16     r12 BETA_REST
+199   start  ext RESULT       65536              8      r25 MAG_A
+202   start  r19 VLIM_FINE    65536              16
+203   add    r25 MAG_A        -65536             16     r20 DIFF
+204   start  r19 VLIM_FINE    65536              16
+205   add    r25 MAG_A        65536              16     r23 SUM
+208   start  r20 DIFF         reg r23 SUM        14     r20 C            POS
 215   start  ext VREF_PD      65536              8
 216   add    r16 ANCHOR_D     ext QUOT           16     r21 SEG_D
 217   start  ext VREF_PQ      65536              8
@@ -591,11 +597,13 @@ segment and the scaling use the positive vector alone.
 #. Steps 165 and 166 copy -256 v_a into r16 and r17 (Q3.28), and steps 168
    and 169 form ``RAD = |v_a|^2`` in Q12.20. The helper takes its root,
    ``|v_a|``, from F+173.
-#. ``c = max(0, VLIM+^2 - |v_a|^2)`` in Q3.28 (r20, steps 186 to 190), with
-   VLIM+^2 taken as r15 times ``B_REG`` of ``VLIM_FINE`` = 256 VLIM+.
 #. The helper divides VLIM+ by ``|v_a|`` from F+200. The quotient s is 1.0
    when the anchor lies inside VLIM+, and the scaled anchor is v_s = s v_a.
    Step 225 sets flag 7 when s is below 1.0.
+#. Step 199 keeps ``|v_a|`` in r25 (Q3.28) in the start clock of the
+   divide, and steps 202 to 208 form
+   ``c = max(0, (VLIM+ - |v_a|) (VLIM+ + |v_a|))`` in Q3.28 (r20), with
+   VLIM+ in Q3.28 from step 186 (``VLIM_FINE``).
 #. Steps 215 to 220 form the segment ``d = p - v_s`` in r21 and r22
    (Q3.28), and replace r16 and r17 by -256 v_s.
 #. Steps 221 to 227 form ``SEG_SQ = |d|^2`` (Q12.20), ``NB = -b`` with
@@ -686,10 +694,12 @@ carry 14 fractional bits, and the other operand keeps its full word. The
 applied vector then stays within a few 1e-5 pu of the exact point at the
 usual VLIM+ of 0.5 to 1.2 pu (see `Verification`_), except near a tangent of
 the segment to the circle, where the crossing itself is ill-conditioned and
-the error lies along the circle. The rounding of c is absolute, so a small
-VLIM+ loses relative precision. The squared magnitude of the applied vector
-can exceed VLIM+^2 by up to about 2^-15 pu^2, which is 1e-3 pu at a VLIM+ of
-0.01 pu, and the radial backstop then bounds the total vector.
+the error lies along the circle. c enters the discriminant as a 14-bit
+factor, and its rounding of up to 2^-15 pu^2 moves the applied vector by up
+to about 2^-16 / VLIM+ pu, which is 1.5e-5 pu at a VLIM+ of 1 pu and 7.6e-4
+pu at 0.02 pu. The squared magnitude of the applied vector can then exceed
+VLIM+^2 by about 2^-15 pu^2, and the radial backstop bounds the total
+vector.
 
 The words are sized for a VLIM+ below 1.5 pu and a request below 2 pu on
 each axis, the reset output limit of imb_cc. In that range the segment, b,
@@ -967,7 +977,7 @@ request.
 Verification
 ------------
 
-The unit test (``make test-mod``) drives imb_mod and imb_cordic with 126
+The unit test (``make test-mod``) drives imb_mod and imb_cordic with 128
 directed vectors, once from reset and once more with a reset in the middle
 of a tick before every seventh vector and a frame strobe in the first clock
 after it. The testbench drives the base vector (``vbase_nd``, ``vbase_nq``)
@@ -986,7 +996,10 @@ Every vector is checked in three ways:
   backstop, compare-saturation, ``LIMIT`` and ``SCALED`` flags equal to the
   float ones wherever the float model is more than 1e-4 pu from a decision.
   Each class of vector also names the outcome of the limit and the side of
-  VLIM+ on which its anchor lies, which the float model must show.
+  VLIM+ on which its anchor lies, which the float model must show. For a
+  limited request the three bounds on the compare values, the line voltages
+  and the differences widen by the rounding bound of c above, 2^-16 / VLIM+
+  pu (twice that for a line voltage), which matters below a VLIM+ of 0.1 pu.
 * In the testbench: the shares on ``o_exp`` equal r30, r31 and r15 at the
   end of every tick, and in clock F+186 of the next tick they still hold the
   values of the tick before (0 after a reset).
@@ -1005,6 +1018,8 @@ limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu):
 * an anchor outside VLIM+ with the request beyond it, beside it and inside
   VLIM+, and one far outside (3.0, -2.0),
 * requests inside VLIM+, at its edge and equal to the anchor,
+* a VLIM+ of about 0.02 pu left by a large base vector, with a zero anchor
+  and with an anchor inside it,
 * both sequences and the damping term at the limit, with the base vector
   smaller than the reference,
 * a base vector that leaves no share to the positive sequence, and one well
@@ -1012,8 +1027,8 @@ limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu):
 
 Every outcome of the limit table and both sides of the anchor must be
 reached. The last run of ``make test-mod`` measured a largest difference of
-1.2e-5 pu fed back to imb_cc against the float model, and of 1.2e-6 pu in
-the shares.
+6.2e-4 pu fed back to imb_cc against the float model at a VLIM+ of 0.02 pu,
+1.05e-5 pu at the VLIM+ of the other vectors, and 1.2e-6 pu in the shares.
 
 The control-datapath harness (``make test-ctrl_random``) compares three runs
 of 1,500 random ticks with the integer model and counts each outcome of the

@@ -88,8 +88,8 @@ module imb_mod
                  || k == MOD_STEP_ROT_Y)) begin
           return 1'b0;
         end
-        if (index == MOD_A_RESULT
-            && !(k == MOD_STEP_SCALED || k == MOD_STEP_ROOT || k == MOD_STEP_LIMIT)) begin
+        if (index == MOD_A_RESULT && !(k == MOD_STEP_MAG_A || k == MOD_STEP_SCALED
+                                       || k == MOD_STEP_ROOT || k == MOD_STEP_LIMIT)) begin
           return 1'b0;
         end
         anchor = (index == MOD_A_ANCHOR_D || index == MOD_A_ANCHOR_Q);
@@ -149,7 +149,8 @@ module imb_mod
       && (MOD_STEP_RAD >= MOD_STEP_ANCHOR_Q + 3)
       && (MOD_CLOCK_DIV_SCALE >= MOD_CLOCK_ROOT_ANCHOR + MOD_ROOT_CLOCKS + 1)
       && (MOD_CLOCK_DIV_SCALE >= MOD_STEP_VLIM_POS + 4)
-      && (MOD_STEP_C >= MOD_STEP_RAD + 3) && (MOD_STEP_DISC > MOD_STEP_C)
+      && (MOD_STEP_MAG_A + 1 == MOD_CLOCK_DIV_SCALE) && (MOD_STEP_C < MOD_STEP_SEG_FIRST)
+      && (MOD_STEP_DISC >= MOD_STEP_C + 3)
       && (MOD_STEP_SCALE_FIRST + 1 >= MOD_CLOCK_DIV_SCALE + MOD_DIV_CLOCKS + 1)
       && (MOD_STEP_SCALED > MOD_STEP_SCALE_LAST) && (MOD_STEP_SCALED + 1 <= MOD_CLOCK_ROOT_SEG)
       && (MOD_CLOCK_ROOT_SEG == MOD_STEP_DISC + 4)

@@ -31,6 +31,7 @@ localparam int unsigned MOD_R_V0_MM = 18;
 localparam int unsigned MOD_R_VLIM_FINE = 19;
 localparam int unsigned MOD_R_ALPHA_TOT = 19;
 localparam int unsigned MOD_R_Z_HI = 19;
+localparam int unsigned MOD_R_DIFF = 20;
 localparam int unsigned MOD_R_C = 20;
 localparam int unsigned MOD_R_BETA_TOT = 20;
 localparam int unsigned MOD_R_Z_LO = 20;
@@ -40,12 +41,14 @@ localparam int unsigned MOD_R_DUTY_A = 21;
 localparam int unsigned MOD_R_SEG_Q = 22;
 localparam int unsigned MOD_R_LEVEL_B = 22;
 localparam int unsigned MOD_R_DUTY_B = 22;
+localparam int unsigned MOD_R_SUM = 23;
 localparam int unsigned MOD_R_SEG_SQ = 23;
 localparam int unsigned MOD_R_LEVEL_C = 23;
 localparam int unsigned MOD_R_DUTY_C = 23;
 localparam int unsigned MOD_R_NB = 24;
 localparam int unsigned MOD_R_NP_SENS = 24;
 localparam int unsigned MOD_R_CMP_A = 24;
+localparam int unsigned MOD_R_MAG_A = 25;
 localparam int unsigned MOD_R_W = 25;
 localparam int unsigned MOD_R_NP = 25;
 localparam int unsigned MOD_R_CMP_B = 25;
@@ -192,11 +195,12 @@ localparam int unsigned MOD_STEP_MAG_NEG = 181;
 localparam int unsigned MOD_STEP_VLIM_POS = 183;
 localparam int unsigned MOD_STEP_VN_SHARE = 184;
 localparam int unsigned MOD_STEP_DAMP_SHARE = 185;
-localparam int unsigned MOD_STEP_C = 190;
 localparam int unsigned MOD_STEP_PARK_N_FIRST = 191;
 localparam int unsigned MOD_STEP_ALPHA_REST = 193;
 localparam int unsigned MOD_STEP_PARK_N_LAST = 195;
 localparam int unsigned MOD_STEP_BETA_REST = 196;
+localparam int unsigned MOD_STEP_MAG_A = 199;
+localparam int unsigned MOD_STEP_C = 208;
 localparam int unsigned MOD_STEP_SEG_FIRST = 215;
 localparam int unsigned MOD_STEP_SCALE_FIRST = 216;
 localparam int unsigned MOD_STEP_SCALE_LAST = 220;
@@ -296,10 +300,8 @@ localparam step_t MOD_TABLE[MOD_N_STEPS] = '{
     183: mod_step(0, A_REG,  MOD_R_VLIM,         B_IMM,  MOD_ONE,              16,              MOD_R_VLIM_POS,      MOD_LIM_POS,   MOD_P_ALWAYS,   MOD_F_NONE),
     184: mod_step(1, A_EXT,  MOD_A_CORDIC_X,     B_IMM,  MOD_ONE,              16,              MOD_R_VN_SHARE,      0,             MOD_P_ALWAYS,   MOD_F_NONE),
     185: mod_step(1, A_EXT,  MOD_A_DAMP_BOUND,   B_IMM,  MOD_ONE,              16,              MOD_R_DAMP_SHARE,    0,             MOD_P_ALWAYS,   MOD_F_NONE),
-    // Form c = VLIM+^2 - |v_a|^2 in Q3.28, at least 0
+    // Keep VLIM+ in Q3.28
     186: mod_step(1, A_REG,  MOD_R_VLIM_POS,     B_IMM,  MOD_ONE,              8,               MOD_R_VLIM_FINE,     0,             MOD_P_ALWAYS,   MOD_F_NONE),
-    189: mod_step(1, A_REG,  MOD_R_VLIM_POS,     B_REG,  MOD_R_VLIM_FINE,      6,               MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
-    190: mod_step(0, A_REG,  MOD_R_RAD,          B_IMM,  MOD_MINUS_ONE,        8,               MOD_R_C,             MOD_LIM_POS,   MOD_P_ALWAYS,   MOD_F_NONE),
     // Add the negative sequence and the damping term
     191: mod_step(1, A_EXT,  MOD_A_VREF_ND,      B_EXT,  MOD_B_COS,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
     192: mod_step(0, A_EXT,  MOD_A_VREF_NQ,      B_EXT,  MOD_B_SIN,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
@@ -307,6 +309,13 @@ localparam step_t MOD_TABLE[MOD_N_STEPS] = '{
     194: mod_step(1, A_EXT,  MOD_A_VREF_ND,      B_EXT,  MOD_B_SIN_NEG,        16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
     195: mod_step(0, A_EXT,  MOD_A_VREF_NQ,      B_EXT,  MOD_B_COS,            16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
     196: mod_step(0, A_EXT,  MOD_A_DAMP_BETA,    B_IMM,  MOD_ONE,              16,              MOD_R_BETA_REST,     0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    // Form c = (VLIM+ - |v_a|) (VLIM+ + |v_a|) in Q3.28, at least 0
+    199: mod_step(1, A_EXT,  MOD_A_RESULT,       B_IMM,  MOD_ONE,              8,               MOD_R_MAG_A,         0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    202: mod_step(1, A_REG,  MOD_R_VLIM_FINE,    B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    203: mod_step(0, A_REG,  MOD_R_MAG_A,        B_IMM,  MOD_MINUS_ONE,        16,              MOD_R_DIFF,          0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    204: mod_step(1, A_REG,  MOD_R_VLIM_FINE,    B_IMM,  MOD_ONE,              16,              MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    205: mod_step(0, A_REG,  MOD_R_MAG_A,        B_IMM,  MOD_ONE,              16,              MOD_R_SUM,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
+    208: mod_step(1, A_REG,  MOD_R_DIFF,         B_REG,  MOD_R_SUM,            14,              MOD_R_C,             MOD_LIM_POS,   MOD_P_ALWAYS,   MOD_F_NONE),
     // Form the segment from the scaled anchor to the request
     215: mod_step(1, A_EXT,  MOD_A_VREF_PD,      B_IMM,  MOD_ONE,              8,               MOD_NO_WB,           0,             MOD_P_ALWAYS,   MOD_F_NONE),
     216: mod_step(0, A_REG,  MOD_R_ANCHOR_D,     B_EXT,  MOD_B_QUOT,           16,              MOD_R_SEG_D,         0,             MOD_P_ALWAYS,   MOD_F_NONE),

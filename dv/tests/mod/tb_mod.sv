@@ -241,6 +241,10 @@ module tb_mod;
     add_limit("inside_2", -1.1546, 0.0, 0.95, 0.1, 0.35);
     add_limit("inside_3", 0.95, 0.1, 0.95, 0.1, 0.75);
 
+    // Leave a VLIM+ of about 0.02 pu, with a zero anchor and an anchor inside it
+    add_limit("small_0", 0.6, 0.3, 0.0, 0.0, 0.18, 1.1347, 0.0, 1.1347, 0.0);
+    add_limit("small_1", -0.2, 0.9, 0.01, 0.005, 0.66, 0.0, -1.1347, 0.0, -1.1347);
+
     // Serve both sequences and the damping term before the positive sequence
     for (int k = 0; k < 6; k++) begin
       angle = k / 6.0 + 0.02;

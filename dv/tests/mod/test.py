@@ -15,6 +15,9 @@ from imb_model.tables import TableError  # noqa: E402
 
 CMP_TOLERANCE = 2
 DV_TOLERANCE = 2e-4
+# bound on the error of the limited vector from the 14-bit factor c of the
+# discriminant, 2^-16 / VLIM+ pu, which grows past DV_TOLERANCE below 0.1 pu
+C_ROUNDING = 2.0 ** -16
 SHARE_TOLERANCE = 1e-4
 LEVEL_DEADBAND = 2e-5
 MARGIN = 1.0 - 2.0 ** -14
@@ -35,6 +38,7 @@ CLASS_RULES = {
     "scaled_inside": {"limit": 0, "sat": 0, "branch": "none", "anchor": "outside"},
     "inside": {"limit": 0, "sat": 0, "branch": "none", "anchor": "inside"},
     "both": {"limit": 1, "sat": 0, "branch": "segment"},
+    "small": {"limit": 1, "branch": "segment", "anchor": "inside"},
     "zero": {"limit": 1, "branch": "zero"},
     "backstop_neg": {"branch": "none"},
 }
@@ -122,7 +126,8 @@ def expect(case, t_half):
 
     # compare values and levels
     vector_limit = outside or backstop
-    result = {"limit": int(vector_limit), "zclamp": int(zclamp), "cmp": [], "upper": [],
+    rounding = C_ROUNDING / limit if outside and 0.0 < limit else 0.0
+    result = {"rounding": rounding, "limit": int(vector_limit), "zclamp": int(zclamp), "cmp": [], "upper": [],
               "phase": [], "sat": 0, "requested": phases, "margin": min(margins),
               "branch": branch, "anchor": "outside" if scaled else "inside",
               "backstop": int(backstop), "dv": (dv_d, dv_q), "positive": int(outside),
@@ -268,7 +273,8 @@ def main():
                     if abs(want["phase"][p]) > LEVEL_DEADBAND and upper_seen[p] != want["upper"][p]:
                         error(f"{name}: phase {p} upper {upper_seen[p]}, expected {want['upper'][p]}")
                     worst_cmp = max(worst_cmp, abs(cmp_seen[p] - want["cmp"][p]))
-                    if abs(cmp_seen[p] - want["cmp"][p]) > CMP_TOLERANCE:
+                    slack = want["rounding"] * t_half / min(case["vp"], case["vn"])
+                    if abs(cmp_seen[p] - want["cmp"][p]) > CMP_TOLERANCE + slack:
                         error(f"{name}: phase {p} compare {cmp_seen[p]}, expected {want['cmp'][p]}")
 
                 # flags and differences fed back to imb_cc
@@ -285,7 +291,7 @@ def main():
                     for axis, value in zip("dq", want["dv"]):
                         difference = abs(dv_seen["dq".index(axis)] - value)
                         worst_dv = max(worst_dv, difference)
-                        if difference > DV_TOLERANCE:
+                        if difference > DV_TOLERANCE + want["rounding"]:
                             error(f"{name}: dv_{axis} {dv_seen['dq'.index(axis)]:.6f}, "
                                   f"expected {value:.6f}")
                 for label, seen_share, value in zip(("vn_share", "damp_share", "vlim_pos"),
@@ -317,7 +323,8 @@ def main():
                     for p, q in ((0, 1), (1, 2), (2, 0)):
                         deviation = abs((applied[p] - applied[q]) - (requested[p] - requested[q]))
                         worst_line = max(worst_line, deviation)
-                        if deviation > 2.5 * max(case["vp"], case["vn"]) / t_half:
+                        bound = 2.5 * max(case["vp"], case["vn"]) / t_half + 2 * want["rounding"]
+                        if deviation > bound:
                             error(f"{name}: line voltage {p}{q} off by {deviation:.5f} pu")
                 shadow_flags = flags_seen
             elif parts[0] == "I":
@@ -355,7 +362,8 @@ def main():
 
     print(f"{vectors} vectors checked, {exact} match the integer model bit for bit")
     print(f"worst compare difference {worst_cmp} clocks, worst line-voltage error {worst_line:.6f} pu")
-    print(f"worst difference fed back to imb_cc {worst_dv:.2e} pu (bound {DV_TOLERANCE:g})")
+    print(f"worst difference fed back to imb_cc {worst_dv:.2e} pu (bound {DV_TOLERANCE:g} "
+          f"plus {C_ROUNDING:.3g} / VLIM+)")
     print("limit outcomes: " + ", ".join(f"{name} {count}" for name, count in branches.items()))
     print(f"worst share exported to imb_cc {worst_share:.2e} pu (bound {SHARE_TOLERANCE:g})")
     print("anchors: " + ", ".join(f"{name} {count}" for name, count in anchors.items()))
