@@ -486,9 +486,8 @@ class ModUnit(Unit):
         return min(high + ((low + 1) >> 1), self.MAG_MAX)
 
     def anchor(self):
-        """anchor_d and anchor_q of imb_cc, which ties them to zero until it forms them."""
-        cc = self.ctrl.cc
-        return cc.anchor() if hasattr(cc, "anchor") else (0, 0)
+        """anchor_d and anchor_q of imb_cc."""
+        return self.ctrl.cc.anchor_exports()[:2]
 
     def root(self, radicand):
         if self.exact:

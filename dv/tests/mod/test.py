@@ -153,8 +153,8 @@ class Stub:
         regs = [0] * 64
         anchor_words = (0, 0)
 
-        def anchor(self):
-            return self.anchor_words
+        def anchor_exports(self):
+            return self.anchor_words + (1,)
 
     class Sync:
         cos_mod_cur = 0
