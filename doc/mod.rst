@@ -326,7 +326,7 @@ in Q3.14.
      - -256 v_a, then -256 s v_a (both Q3.28), then phases b and c
    * - r18
      - ``RAD``, ``DISC``, then ``V0_MM``
-     - ``|v_a|^2``, then the discriminant (both Q12.20), then the min-max zero sequence
+     - ``|v_a|^2`` (Q12.20), then the discriminant (Q8.24), then the min-max zero sequence
    * - r19
      - ``VLIM_FINE``, ``ALPHA_TOT``, then ``Z_HI``
      - 256 VLIM+ (Q3.28), then the total alpha before the backstop, then Vp - max
@@ -338,13 +338,13 @@ in Q3.14.
      - segment from the scaled anchor to the request (Q3.28), then phases a and b with the min-max zero sequence, then their duties
    * - r23
      - ``SUM``, ``SEG_SQ``, then ``LEVEL_C``, then ``DUTY_C``
-     - VLIM+ + ``|v_a|`` (Q3.28), then ``|d|^2`` (Q12.20), then phase c with the min-max zero sequence, then its duty
+     - VLIM+ + ``|v_a|`` (Q3.28), then ``|d|^2`` (Q10.22), then phase c with the min-max zero sequence, then its duty
    * - r24
      - ``NB``, then ``NP_SENS``, then ``CMP_A``
      - -b (Q3.28), then the neutral-point current sensitivity in raw-word units, then the compare value of phase a
    * - r25
      - ``MAG_A``, ``W``, then ``NP``, then ``CMP_B``
-     - ``|v_a|`` (Q3.28), then the root of the discriminant plus ``|b|`` (Q12.20), then the selected neutral-point offset, then the compare value of phase b
+     - ``|v_a|`` (Q3.28), then the root of the discriminant plus ``|b|`` (Q10.22), then the selected neutral-point offset, then the compare value of phase b
    * - r26
      - ``D_LIM``, then ``V0``, then ``CMP_C``
      - limited positive d, then the clamped total zero sequence, then the compare value of phase c
@@ -420,15 +420,15 @@ Step  Acc    A                B                  Shift  Destination      Clamp  
 218   add    r17 ANCHOR_Q     ext QUOT           16     r22 SEG_Q
 219   start  r16 ANCHOR_D     ext QUOT           16     r16 ANCHOR_D
 220   start  r17 ANCHOR_Q     ext QUOT           16     r17 ANCHOR_Q
-221   start  r21 SEG_D        reg r21 SEG_D      22
-222   add    r22 SEG_Q        reg r22 SEG_Q      22     r23 SEG_SQ
+221   start  r21 SEG_D        reg r21 SEG_D      20
+222   add    r22 SEG_Q        reg r22 SEG_Q      20     r23 SEG_SQ
 223   start  r21 SEG_D        reg r16 ANCHOR_D   14
 224   add    r22 SEG_Q        reg r17 ANCHOR_Q   14     r24 NB
 225   start  ext RESULT       16                 0                       UNIT              SCALED
-226   start  r23 SEG_SQ       reg r20 C          14
-227   add    r24 NB           reg r24 NB         22     r18 DISC
+226   start  r23 SEG_SQ       reg r20 C          12
+227   add    r24 NB           reg r24 NB         18     r18 DISC
 257   start  ext RESULT       65536              16
-258   add    r24 NB           ext SIGN_NB        8      r25 W
+258   add    r24 NB           ext SIGN_NB        6      r25 W
 278   start  ext VREF_PD      65536              16
 279   add    r21 SEG_D        ext QUOT_LESS_ONE  24     r26 D_LIM
 280   start  ext VREF_PQ      65536              16
@@ -575,10 +575,12 @@ gets the rest, VLIM+. A positive request p = (``vref_pd``, ``vref_pq``)
 outside VLIM+ is moved along the segment from the anchor v_a = (``anchor_d``,
 ``anchor_q``) of imb_cc to the point where the segment crosses VLIM+. An
 anchor outside VLIM+, which only a transient gives, is first scaled
-radially onto it, and the segment then crosses VLIM+ at the scaled anchor
-itself, so the scaled anchor is applied. A request inside VLIM+ passes
-unchanged, and a radial limit of the total vector stays as a backstop. The
-segment and the scaling use the positive vector alone.
+radially onto it. The segment then leaves VLIM+ at the scaled anchor when
+the request lies outward of it, and otherwise at the far side of the
+circle, so the applied vector does not jump when the anchor crosses VLIM+.
+A request inside VLIM+ passes unchanged, and a radial limit of the total
+vector stays as a backstop. The segment and the scaling use the positive
+vector alone.
 
 #. The negative-sequence share is the magnitude of the base vector
    (``vbase_nd``, ``vbase_nq``), which imb_cc exports as its negative-sequence
@@ -606,16 +608,16 @@ segment and the scaling use the positive vector alone.
    VLIM+ in Q3.28 from step 186 (``VLIM_FINE``).
 #. Steps 215 to 220 form the segment ``d = p - v_s`` in r21 and r22
    (Q3.28), and replace r16 and r17 by -256 v_s.
-#. Steps 221 to 227 form ``SEG_SQ = |d|^2`` (Q12.20), ``NB = -b`` with
-   ``b = v_s . d`` (Q3.28) and ``DISC = |d|^2 c + b^2`` (Q12.20). The helper
-   takes the root of ``DISC`` from F+231, and steps 257 and 258 form
-   ``W = root + |b|``.
+#. Steps 221 to 227 form ``SEG_SQ = |d|^2`` (Q10.22), ``NB = -b`` with
+   ``b = v_s . d`` (Q3.28) and ``DISC = |d|^2 c + b^2`` (Q8.24). The helper
+   takes the root of ``DISC`` from F+231, which comes out in Q10.22, and
+   steps 257 and 258 form ``W = root + |b|`` in Q10.22.
 #. The helper divides from F+262. The quotient is ``t = c / W`` when b is
-   positive (r24 negative) and ``t = W / |d|^2`` otherwise, at most 1.0.
+   positive (r24 negative) and ``t = W / |d|^2`` otherwise, at most 1.0,
+   with c taken in Q10.22 (r20 shifted right by 6).
 #. Steps 278 to 281 form ``D_LIM = vref_pd + (t - 1) d_d`` and
-   ``Q_LIM = vref_pq + (t - 1) d_q``. When flag 7 is set, a t below 1.0
-   counts as 0 (``QUOT_LESS_ONE`` = -65536), which applies the scaled
-   anchor. Step 282 sets flag 6 when t is below 1.0.
+   ``Q_LIM = vref_pq + (t - 1) d_q``. Step 282 sets flag 6 when t is below
+   1.0.
 #. Steps 283 to 288 add (``D_LIM``, ``Q_LIM``) through the inverse Park to
    the negative sequence and the damping term of r11 and r12, which steps
    191 to 196 formed.
@@ -632,8 +634,9 @@ positive b, so the quotient never comes from a difference of two nearly
 equal terms. c is formed from the anchor before its scaling. An anchor
 inside VLIM+ keeps s = 1.0 exactly, so v_s = v_a. An anchor outside has
 ``VLIM+^2 - |v_a|^2`` negative, so c = 0, the value of the scaled anchor on
-the circle, and the quotient ``2 |b| / |d|^2`` (or 0 for a positive b)
-reaches 1.0 exactly when the request lies inside VLIM+. A request inside
+the circle. The quotient is then 0 for a positive b, which applies the
+scaled anchor, and ``2 |b| / |d|^2`` otherwise, which reaches 1.0 exactly
+when the request lies inside VLIM+. A request inside
 VLIM+ gives t of 1.0 or more, so the quotient saturates at 1.0,
 ``QUOT_LESS_ONE`` is 0 and the request passes exactly. With a zero anchor
 the limit is the radial scaling of the request onto VLIM+.
@@ -676,8 +679,8 @@ For example, with VLIM+ = 1.0 pu:
    * - (1.10, 0.30)
      - (0.30, 1.20)
      - 0.877
-     - 0 (the divide gives 0.598)
-     - (0.965, 0.263), the scaled anchor
+     - 0.598
+     - (0.567, 0.824)
    * - (1.10, 0.30)
      - (0.50, 0.20)
      - 0.877
@@ -703,14 +706,17 @@ vector.
 
 The words are sized for a VLIM+ below 1.5 pu and a request below 2 pu on
 each axis, the reset output limit of imb_cc. In that range the segment, b,
-c and the anchor stay inside the 8 pu of their Q3.28 words. Beyond it a
+c and the anchor stay inside the 8 pu of their Q3.28 words, ``|d|^2`` and
+``W`` inside the 32 pu that the divide accepts in Q10.22, and the
+discriminant inside the 128 pu^2 of Q8.24. Beyond it a
 word can saturate and the applied vector can leave VLIM+, and again the
 radial backstop bounds the total vector.
 
 The helper (``imb_mod_limit``) is one shift-subtract unit that either takes
 a root or divides, one result bit per clock. The root returns
-``floor(sqrt(R * 2^20))`` for the radicand R (a Q12.20 word), or 0 when R is
-negative, so the root of a Q12.20 radicand is a Q12.20 magnitude. Each root
+``floor(sqrt(R * 2^20))`` for the radicand R (a 32-bit word), or 0 when R is
+negative, so the root of a Q12.20 radicand is a Q12.20 magnitude and that
+of a Q8.24 radicand a Q10.22 magnitude. Each root
 takes 26 clocks, bringing down one bit pair of R followed by 20 zero bits
 per clock. The divide limits its numerator N and divisor D to
 [0, 2^27 - 1] (a negative one counts as 0) and returns
@@ -742,7 +748,7 @@ operands in its start clock.
      - step 257
    * - ``DIV_SEG``
      - F+262
-     - N = r20 >> 8 (c in Q12.20, arithmetic shift) and D = r25 (``W``) when r24 is negative, otherwise N = r25 and D = r23 (``SEG_SQ``)
+     - N = r20 >> 6 (c in Q10.22, arithmetic shift) and D = r25 (``W``) when r24 is negative, otherwise N = r25 and D = r23 (``SEG_SQ``)
      - steps 279 to 290
 
 The outcomes of the limit, and the cover properties at the end of imb_mod
@@ -763,9 +769,9 @@ that count them in the tick in which the applied limit is written, are:
      - flag 6 set, flag 7 clear, VLIM+ above 0
      - the crossing of the segment from v_a with VLIM+
      - ``c_lim_segment``
-   * - Scaled anchor
+   * - Segment from the scaled anchor
      - flags 6 and 7 set, VLIM+ above 0
-     - the anchor scaled onto VLIM+, v_s
+     - the point where the segment from v_s leaves VLIM+
      - ``c_lim_scaled``
    * - VLIM+ zero
      - r15 = 0
@@ -1027,7 +1033,7 @@ limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu):
 
 Every outcome of the limit table and both sides of the anchor must be
 reached. The last run of ``make test-mod`` measured a largest difference of
-6.2e-4 pu fed back to imb_cc against the float model at a VLIM+ of 0.02 pu,
+6.1e-4 pu fed back to imb_cc against the float model at a VLIM+ of 0.02 pu,
 1.05e-5 pu at the VLIM+ of the other vectors, and 1.2e-6 pu in the shares.
 
 The control-datapath harness (``make test-ctrl_random``) compares three runs

@@ -48,7 +48,6 @@ module imb_mod
   localparam coef_t SIGN_PLUS = 18'sd1;
   localparam coef_t SIGN_MINUS = -18'sd1;
   localparam coef_t QUOT_ONE = 18'sd65536;
-  localparam int unsigned QUOT_ONE_BIT = 16;
 
   // Find the slot clocks of this unit
   localparam int unsigned CLOCK_RECIP_P = int'(CORDIC_SLOTS[MOD_SLOT_RECIP_P].offset);
@@ -274,7 +273,8 @@ module imb_mod
   // Start the roots and divides of the segment
   // The first divide takes the anchor magnitude straight from the helper
   // result. The second picks c / w or w / |d|^2 by the sign of b, which is the
-  // form without a difference of two near-equal terms.
+  // form without a difference of two near-equal terms, and takes all three in
+  // Q10.22.
   q_t   damp_bound;
   q_t   result;
   logic root_start;
@@ -303,7 +303,7 @@ module imb_mod
       num = regs[MOD_R_DISC];
       den = '0;
     end else if (b_positive) begin
-      num = regs[MOD_R_C] >>> 8;
+      num = regs[MOD_R_C] >>> 6;
       den = regs[MOD_R_W];
     end else begin
       num = regs[MOD_R_W];
@@ -360,9 +360,6 @@ module imb_mod
     b_ext[MOD_B_SIGN_C] = regs[MOD_R_LEVEL_C][Q_W-1] ? SIGN_PLUS : SIGN_MINUS;
     b_ext[MOD_B_QUOT] = result[COEF_W-1:0];
     b_ext[MOD_B_QUOT_LESS_ONE] = result[COEF_W-1:0] - QUOT_ONE;
-    if (flags[MOD_FL_SCALED] && !result[QUOT_ONE_BIT]) begin
-      b_ext[MOD_B_QUOT_LESS_ONE] = -QUOT_ONE;
-    end
     b_ext[MOD_B_SIGN_NB] = regs[MOD_R_NB][Q_W-1] ? SIGN_MINUS : SIGN_PLUS;
   end
 

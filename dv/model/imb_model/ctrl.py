@@ -569,8 +569,6 @@ class ModUnit(Unit):
         if index == 8:
             return self.quotient_b(0, number)
         if index == 9:
-            if self.engine.flags[7] and self.result(number) < self.QUOT_ONE:
-                return -self.QUOT_ONE
             return self.quotient_b(self.QUOT_ONE, number)
         if index == 10:
             return -1 if self.regs[self.NB] < 0 else 1
@@ -625,7 +623,7 @@ class ModUnit(Unit):
             self.start_helper(clock, "root", self.root(regs[self.RAD]))
         elif clock == starts["DIV_SEG"]:
             if regs[self.NB] < 0:
-                c = regs[self.C] / 256 if self.exact else regs[self.C] >> 8
+                c = regs[self.C] / 64 if self.exact else regs[self.C] >> 6
                 value = self.divide(c, regs[self.W])
             else:
                 value = self.divide(regs[self.W], regs[self.SEG_SQ])

@@ -40,7 +40,7 @@ CASES = PHASES + ("outer ticks", "|V+| below 0.9 pu", "|V-| above 0.05 pu",
                   "unbalanced and limited", "limit applied",
                   "limit released with a reversed error", "host references",
                   "outer references")
-LIMITS = ("limit none", "limit segment", "limit scaled anchor",
+LIMITS = ("limit none", "limit segment", "limit segment from the scaled anchor",
           "limit VLIM+ zero", "limit radial backstop", "limit compare backstop")
 CUTS = ("cut voltage limit", "cut current limit alone", "cut current limit won",
         "cut on host references", "cut on outer references")

@@ -51,8 +51,8 @@ ANCHORS = ("inside", "outside")
 def positive_limit(request, anchor, limit):
     """Float limit of the positive vector inside VLIM+: (d, q, scaled, limited, margins).
 
-    The request moves towards the anchor to where the segment crosses VLIM+.
-    An anchor outside VLIM+ is scaled radially onto it and taken as the point.
+    The request moves towards the anchor, scaled radially onto VLIM+ first,
+    to where the segment leaves VLIM+.
     """
     magnitude = math.hypot(*anchor)
     scale = 1.0 if magnitude <= limit else limit / magnitude
@@ -63,9 +63,7 @@ def positive_limit(request, anchor, limit):
     c = max(0.0, limit ** 2 - base[0] ** 2 - base[1] ** 2)
     outside = math.hypot(*request) > limit
     t = 1.0
-    if outside and magnitude > limit:
-        t = 0.0
-    elif outside and length > 0:
+    if outside and length > 0:
         t = min(1.0, (math.sqrt(b * b + length * c) - b) / length)
     margins = [abs(math.hypot(*request) - limit), abs(magnitude - limit)]
     return (base[0] + t * d[0], base[1] + t * d[1], magnitude > limit, outside, margins)
