@@ -812,10 +812,11 @@ module imb_cc
   else $error("imb_cc: outer reference read at step %0d while not valid", pc);
 
   // Keep the feasible limit of each cut and the shares it was built from
-  // VLIM' of a cut may exceed the VLIM+ that imb_mod then applies only by
-  // the rise of the negative-sequence share and of the damping share from
-  // the tick before the cut to the tick after it, and by the fall of the
-  // link from the hold to the VLIM of the tick after it.
+  // VLIM' of a cut made after a running tick may exceed the VLIM+ that
+  // imb_mod then applies only by the rise of the negative-sequence share and
+  // of the damping share from the tick before the cut to the tick after it,
+  // and by the fall of the link from the hold to the VLIM of the tick after
+  // it. A cut after a stopped tick leaves the damping share out on purpose.
   longint vlim_cut_seen;
   longint hold_seen;
   longint vn_seen;
@@ -834,7 +835,7 @@ module imb_cc
         hold_seen <= longint'($signed(regs[CC_R_LINK_HOLD]));
         vn_seen <= longint'($signed(i_mod_exp.vn_share));
         damp_seen <= longint'($signed(i_mod_exp.damp_share));
-        vlim_kept <= k_ff_seen_r;
+        vlim_kept <= k_ff_seen_r && run_r;
       end
       if (i_apex) begin
         vlim_armed <= 1'b0;

@@ -234,6 +234,7 @@ localparam logic [4:0] CC_F_SIGN_UQ_N = {FL_SIGN, 3'(CC_FL_UQ_N_NEG)};
 localparam int CC_ONE = 65536;
 localparam int CC_MINUS_ONE = -65536;
 localparam int CC_ZERO = 0;
+localparam int CC_MINUS_SIXTEENTH = -4096;
 localparam int CC_TWO_THIRDS = 87381;
 localparam int CC_MINUS_THIRD = -43691;
 localparam int CC_INV_SQRT3 = 75674;
@@ -587,9 +588,9 @@ localparam step_t CC_CUT_TABLE[CC_CUT_N_STEPS] = '{
      25: cc_step(1, A_EXT,  CC_A_REF_NQ,        B_IMM,  CC_ONE,             9,              CC_R_REF_NQ,         0,          CC_P_ALWAYS,  CC_F_NONE),
     // keep the reciprocal of |Z|^2
      26: cc_step(1, A_ONE,  0,                  B_EXT,  CC_B_SCALE,         6,              CC_R_ADM,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    // square of the negative-sequence reference
-     27: cc_step(1, A_REG,  CC_R_REF_ND,        B_REG,  CC_R_REF_ND,        20,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     28: cc_step(0, A_REG,  CC_R_REF_NQ,        B_REG,  CC_R_REF_NQ,        20,             CC_R_RAD_NEG,        0,          CC_P_ALWAYS,  CC_F_NONE),
+    // square of the negative-sequence reference, times 2^8
+     27: cc_step(1, A_REG,  CC_R_REF_ND,        B_REG,  CC_R_REF_ND,        12,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     28: cc_step(0, A_REG,  CC_R_REF_NQ,        B_REG,  CC_R_REF_NQ,        12,             CC_R_RAD_NEG,        0,          CC_P_ALWAYS,  CC_F_NONE),
     // source voltage, minus d and q
      29: cc_step(1, A_EXT,  CC_A_VP_D,          B_IMM,  CC_MINUS_ONE,       16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      30: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_COEF, CC_K_R_G,           14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
@@ -646,7 +647,7 @@ localparam step_t CC_CUT_TABLE[CC_CUT_N_STEPS] = '{
      87: cc_step(0, A_REG,  CC_R_FEAS_Q,        B_REG,  CC_R_FEAS_Q,        20,             CC_R_RAD_FEAS,       0,          CC_P_ALWAYS,  CC_F_NONE),
     // current limit less the negative-sequence reference
      99: cc_step(1, A_EXT,  CC_A_IMAX,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-    100: cc_step(0, A_EXT,  CC_A_HELP,          B_IMM,  CC_MINUS_ONE,       16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+    100: cc_step(0, A_EXT,  CC_A_HELP,          B_IMM,  CC_MINUS_SIXTEENTH, 16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
     101: cc_step(0, A_ONE,  0,                  B_IMM,  CC_ILIM_ALLOW,      20,             CC_R_ILIM,           CC_LIM_POS, CC_P_ALWAYS,  CC_F_NONE),
     // references bounded by the current limit
     144: cc_step(1, A_REG,  CC_R_FEAS_D,        B_EXT,  CC_B_SCALE,         23,             CC_R_USED_D,         0,          CC_P_ALWAYS,  CC_F_NONE),

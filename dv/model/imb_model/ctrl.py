@@ -170,6 +170,7 @@ class CcUnit(Unit):
         self.cut_valid = 0
         self.anchor_valid = 0
         self.lag = 0
+        self.imax = 0
 
     def start(self, inputs):
         self.run_last_r = self.run_r
@@ -179,6 +180,7 @@ class CcUnit(Unit):
     def cut(self, inputs):
         """Run the cut schedule of the apex that starts the tick of these inputs."""
         self.bank = list(inputs.banks[self.name])
+        self.imax = to_signed(inputs.banks["outer"][self.OUTER_IMAX_WORD], 32)
         self.host_ref_r = outer_mode(inputs.outer_cfg) & 1
         self.help_ops = [(0, self.help_value(1 << 30))]
         self.volt_cut = 0
@@ -259,9 +261,9 @@ class CcUnit(Unit):
         cut_d, cut_q = regs[self.CUT_D], regs[self.CUT_Q]
         return cut_d, cut_q, int(cut_d != 0), int(cut_q != 0), self.cut_ilim, self.cut_valid
 
-    def anchor_exports(self):
-        """anchor_d, anchor_q and anchor_valid as imb_cc shows them."""
-        return self.regs[self.ANCHOR_D], self.regs[self.ANCHOR_Q], self.anchor_valid
+    def anchor(self):
+        """anchor_d and anchor_q as imb_cc exports them."""
+        return self.regs[self.ANCHOR_D], self.regs[self.ANCHOR_Q]
 
     def neg_filtered(self):
         """id_n_filt and iq_n_filt as imb_cc shows them."""
@@ -329,7 +331,7 @@ class CcUnit(Unit):
         if index == 21:
             return self.ctrl.mod.regs[ModUnit.VLIM]
         if index == 22:
-            return to_signed(self.ctrl.outer.coef(self.OUTER_IMAX_WORD), 32)
+            return self.imax
         if index == 23:
             return self.help_value(number + 1)
         if index in (24, 25):

@@ -184,7 +184,7 @@ class CutCheck:
         step_size = 0.0
         if self.run_before and (voltage or self.lag_before):
             used = complex(q_real(before[47]), q_real(before[48]))
-            gain = coef_real(bank[35], 17)
+            gain = max(coef_real(bank[35], 17), 2.0**-17)
             step = target - used
             rest = max(abs(step.real), abs(step.imag)) * (1 - gain)
             lag_edge = abs(rest - 2.0**-7)
