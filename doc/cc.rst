@@ -1313,8 +1313,8 @@ residual lies within 1e-3 pu of its threshold, and they count the voltage
 cut, the current bound alone and ``cut_ilim`` on host and outer references.
 On the three runs all 4,500 ticks match the integer model and the worst
 sample-to-shadow latency is 398 clocks. The largest difference of the cut
-from the law is 6.1e-4 pu over 4,068 compared ticks, with 429 ticks left
-out, and the voltage cut and ``cut_ilim`` are reached in 3,309 and 2,402
+from the law is 6.1e-4 pu over 4,069 compared ticks, with 428 ticks left
+out, and the voltage cut and ``cut_ilim`` are reached in 3,292 and 2,377
 ticks. The current bound alone is not reached, because the random frames
 give damping shares near VLIM, so the test fails that coverage check and is
 listed in dv/known_issues.txt.
@@ -1426,10 +1426,10 @@ listed in dv/known_issues.txt.
      - settles at -0.803 pu, peak -0.821 pu (2.6 % over)
    * - Largest difference of the cut from the law with the lag, first part
        of the ``cut`` case (bound 1e-3 pu)
-     - 1.50e-4 pu
+     - 1.64e-4 pu
    * - Cut in the first tick after a commit of ``r_g`` 0.02 and ``x_g`` 0.3
        pu alone, against the law
-     - (-0.08907, 0.50523) pu against (-0.08906, 0.50518) pu
+     - (-0.08706, 0.50293) pu against (-0.08705, 0.50287) pu
 
 The closed-loop cases use an inductive plant without grid impedance, so
 they check the structure and the signs, not the figures of the

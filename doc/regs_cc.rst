@@ -46,9 +46,9 @@ Word  Name            Format  Reset        Description
 30    ``r_g``         Q3.14   0x0000_0000  Grid resistance R_g of the cut, pu
 31    ``x_g``         Q3.14   0x0000_0000  Grid reactance X_g of the cut, pu
 32    ``v_margin``    Q12.20  0x0000_3958  Margin m of the feasible limit, pu (0.014)
-33    ``k_damp_fall`` Q1.17   0x0000_2000  Fall gain of the damping filter per tick (2^-4)
+33    ``k_damp_fall`` Q1.17   0x0000_0800  Fall gain of the damping filter per tick (2^-6)
 34    ``vlim_rise``   Q12.20  0x0000_0100  Rise of the link hold per tick, pu (2^-12)
-35    ``k_cut_lag``   Q1.17   0x0000_1000  Lag gain of the cut reference per tick (2^-5)
+35    ``k_cut_lag``   Q1.17   0x0000_0800  Lag gain of the cut reference per tick (2^-6)
 ====  ==============  ======  ===========  ================================================
 
 ``ki_ts`` and ``ki_ts_n`` have 18 fractional bits, so their range is
@@ -99,12 +99,13 @@ the last tick and rises by ``vlim_rise`` per tick, 0.039 pu over a half grid
 cycle at the reset value, so the 100 Hz ripple of an unbalanced link does
 not reach the reference. The damping filter rises at once to the damping
 share of the last tick and falls by ``k_damp_fall`` of its distance per
-tick, a time constant of 16 ticks (1 ms) at the reset value. A Q1.17 word
+tick, a time constant of 64 ticks (4 ms) at the reset value. A Q1.17 word
 covers [-1, 1), and only values between 0 and 1 are useful for
 ``k_damp_fall``.
 
 ``k_cut_lag`` sets how fast the reference in use follows the target of the
-cut, by ``k_cut_lag`` of the distance per tick, a time constant of 32 ticks
-at the reset value of 2^-5. The engine takes one minus the gain in Q1.17,
+cut, by ``k_cut_lag`` of the distance per tick, a time constant of 64 ticks
+at the reset value of 2^-6, which the loop model finds convergent at SCR 2
+and 3 with Z_g at 0. The engine takes one minus the gain in Q1.17,
 so values between 0 and 1 are useful. The reset values of words 33 to 35
 are those of the floating-point loop model (doc/tuning.rst).

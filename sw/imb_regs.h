@@ -1066,13 +1066,13 @@
 #define IMB_CC_BANK32_RESET                      0x00003958u
 #define IMB_CC_BANK32_WMASK                      0xFFFFFFFFu
 #define IMB_CC_BANK33                            0x584u
-#define IMB_CC_BANK33_RESET                      0x00002000u
+#define IMB_CC_BANK33_RESET                      0x00000800u
 #define IMB_CC_BANK33_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK34                            0x588u
 #define IMB_CC_BANK34_RESET                      0x00000100u
 #define IMB_CC_BANK34_WMASK                      0xFFFFFFFFu
 #define IMB_CC_BANK35                            0x58Cu
-#define IMB_CC_BANK35_RESET                      0x00001000u
+#define IMB_CC_BANK35_RESET                      0x00000800u
 #define IMB_CC_BANK35_WMASK                      0x0003FFFFu
 
 /* cc bank fields */
@@ -1080,7 +1080,7 @@
 #define IMB_CC_COEF_K_CUT_LAG_SHIFT              0u
 #define IMB_CC_COEF_K_CUT_LAG_WIDTH              32u
 #define IMB_CC_COEF_K_CUT_LAG_MASK               0xFFFFFFFFu
-#define IMB_CC_COEF_K_CUT_LAG_RESET              0x00001000u
+#define IMB_CC_COEF_K_CUT_LAG_RESET              0x00000800u
 #define IMB_CC_COEF_VLIM_RISE_ADDR               0x588u
 #define IMB_CC_COEF_VLIM_RISE_SHIFT              0u
 #define IMB_CC_COEF_VLIM_RISE_WIDTH              32u
@@ -1090,7 +1090,7 @@
 #define IMB_CC_COEF_K_DAMP_FALL_SHIFT            0u
 #define IMB_CC_COEF_K_DAMP_FALL_WIDTH            32u
 #define IMB_CC_COEF_K_DAMP_FALL_MASK             0xFFFFFFFFu
-#define IMB_CC_COEF_K_DAMP_FALL_RESET            0x00002000u
+#define IMB_CC_COEF_K_DAMP_FALL_RESET            0x00000800u
 #define IMB_CC_COEF_V_MARGIN_ADDR                0x580u
 #define IMB_CC_COEF_V_MARGIN_SHIFT               0u
 #define IMB_CC_COEF_V_MARGIN_WIDTH               32u

@@ -43,9 +43,9 @@ typedef struct packed {
 
 // Reset values, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
-  32'h0000_1000,
+  32'h0000_0800,
   32'h0000_0100,
-  32'h0000_2000,
+  32'h0000_0800,
   32'h0000_3958,
   32'h0000_0000,
   32'h0000_0000,
