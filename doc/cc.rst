@@ -55,7 +55,7 @@ Ports
      - in
      - logic
      - Carrier apex, one clock. Starts the cut. Must not be asserted while
-       the engine is busy, and F must follow it by at least 165 clocks.
+       the engine is busy, and F must follow it by at least 174 clocks.
    * - ``i_frame``
      - in
      - ``frame_t``
