@@ -489,7 +489,7 @@ class ModUnit(Unit):
 
     def anchor(self):
         """anchor_d and anchor_q of imb_cc."""
-        return self.ctrl.cc.anchor_exports()[:2]
+        return self.ctrl.cc.anchor()
 
     def root(self, radicand):
         if self.exact:

@@ -151,8 +151,8 @@ class Stub:
         regs = [0] * 64
         anchor_words = (0, 0)
 
-        def anchor_exports(self):
-            return self.anchor_words + (1,)
+        def anchor(self):
+            return self.anchor_words
 
     class Sync:
         cos_mod_cur = 0
