@@ -983,7 +983,7 @@ request.
 Verification
 ------------
 
-The unit test (``make test-mod``) drives imb_mod and imb_cordic with 128
+The unit test (``make test-mod``) drives imb_mod and imb_cordic with 132
 directed vectors, once from reset and once more with a reset in the middle
 of a tick before every seventh vector and a frame strobe in the first clock
 after it. The testbench drives the base vector (``vbase_nd``, ``vbase_nq``)
@@ -997,10 +997,12 @@ Every vector is checked in three ways:
   match bit for bit.
 * Against a floating-point model of the equations: compare values within 2
   clocks, the line voltages applied by the compare values within 2.5 clocks
-  of the larger half-link of the limited reference, the differences fed back
-  to imb_cc within 2e-4 pu, the three shares within 1e-4 pu, and the limit,
-  backstop, compare-saturation, ``LIMIT`` and ``SCALED`` flags equal to the
-  float ones wherever the float model is more than 1e-4 pu from a decision.
+  of the larger half-link of the limited reference, and the three shares
+  within 1e-4 pu. Where the request and the total vector lie more than 1e-4
+  pu from VLIM+ and VLIM, the differences fed back to imb_cc must be within
+  2e-4 pu and the limit, backstop, compare-saturation and ``LIMIT`` flags
+  equal to the float ones, and where the anchor also lies that far from
+  VLIM+, so must ``SCALED``.
   Each class of vector also names the outcome of the limit and the side of
   VLIM+ on which its anchor lies, which the float model must show. For a
   limited request the three bounds on the compare values, the line voltages
@@ -1024,6 +1026,8 @@ limit vectors add, on a link of 2 pu (VLIM = 1.1547 pu):
 * an anchor outside VLIM+ with the request beyond it, beside it and inside
   VLIM+, and one far outside (3.0, -2.0),
 * requests inside VLIM+, at its edge and equal to the anchor,
+* anchors 2e-5 pu inside and outside VLIM+ with the request on the far side,
+  where the applied vector must not jump,
 * a VLIM+ of about 0.02 pu left by a large base vector, with a zero anchor
   and with an anchor inside it,
 * both sequences and the damping term at the limit, with the base vector

@@ -241,6 +241,13 @@ module tb_mod;
     add_limit("inside_2", -1.1546, 0.0, 0.95, 0.1, 0.35);
     add_limit("inside_3", 0.95, 0.1, 0.95, 0.1, 0.75);
 
+    // Put the anchor on either side of VLIM+ with the request on the far side, and keep the
+    // total inside VLIM by a negative sequence of 0.05 pu
+    add_limit("edge_0", -0.9, 1.0, 1.10467, 0.0, 0.24, 0.05, 0.0, 0.05, 0.0);
+    add_limit("edge_1", -0.9, 1.0, 1.10471, 0.0, 0.24, 0.05, 0.0, 0.05, 0.0);
+    add_limit("edge_2", 0.2, -1.4, 0.55234, 0.95668, 0.51, 0.05, 0.0, 0.05, 0.0);
+    add_limit("edge_3", 0.2, -1.4, 0.55236, 0.95671, 0.51, 0.05, 0.0, 0.05, 0.0);
+
     // Leave a VLIM+ of about 0.02 pu, with a zero anchor and an anchor inside it
     add_limit("small_0", 0.6, 0.3, 0.0, 0.0, 0.18, 1.1347, 0.0, 1.1347, 0.0);
     add_limit("small_1", -0.2, 0.9, 0.01, 0.005, 0.66, 0.0, -1.1347, 0.0, -1.1347);

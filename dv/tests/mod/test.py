@@ -39,6 +39,7 @@ CLASS_RULES = {
     "inside": {"limit": 0, "sat": 0, "branch": "none", "anchor": "inside"},
     "both": {"limit": 1, "sat": 0, "branch": "segment"},
     "small": {"limit": 1, "branch": "segment", "anchor": "inside"},
+    "edge": {"limit": 1, "sat": 0},
     "zero": {"limit": 1, "branch": "zero"},
     "backstop_neg": {"branch": "none"},
 }
@@ -65,8 +66,10 @@ def positive_limit(request, anchor, limit):
     t = 1.0
     if outside and length > 0:
         t = min(1.0, (math.sqrt(b * b + length * c) - b) / length)
-    margins = [abs(math.hypot(*request) - limit), abs(magnitude - limit)]
-    return (base[0] + t * d[0], base[1] + t * d[1], magnitude > limit, outside, margins)
+    margins = [abs(math.hypot(*request) - limit)]
+    anchor_margin = abs(magnitude - limit)
+    return (base[0] + t * d[0], base[1] + t * d[1], magnitude > limit, outside, margins,
+            anchor_margin)
 
 
 def expect(case, t_half):
@@ -84,7 +87,7 @@ def expect(case, t_half):
     limit = max(0.0, vlim - vn_share - damp_bound)
 
     # move the request towards the anchor
-    d_lim, q_lim, scaled, outside, margins = positive_limit(
+    d_lim, q_lim, scaled, outside, margins, anchor_margin = positive_limit(
         (d, q), (case["vad"], case["vaq"]), limit)
     if limit == 0.0:
         branch = "zero"
@@ -127,6 +130,7 @@ def expect(case, t_half):
     rounding = C_ROUNDING / limit if outside and 0.0 < limit else 0.0
     result = {"rounding": rounding, "limit": int(vector_limit), "zclamp": int(zclamp), "cmp": [], "upper": [],
               "phase": [], "sat": 0, "requested": phases, "margin": min(margins),
+              "anchor_margin": anchor_margin,
               "branch": branch, "anchor": "outside" if scaled else "inside",
               "backstop": int(backstop), "dv": (dv_d, dv_q), "positive": int(outside),
               "scaled": int(scaled), "shares": (vn_share, damp_bound, limit)}
@@ -282,10 +286,11 @@ def main():
                     if backstop_seen != want["backstop"]:
                         error(f"{name}: radial backstop {backstop_seen}, "
                               f"expected {want['backstop']}")
-                    for bit, key in ((6, "positive"), (7, "scaled")):
-                        if (flags_seen >> bit) & 1 != want[key]:
-                            error(f"{name}: flag {bit} {(flags_seen >> bit) & 1}, "
-                                  f"expected {want[key]} ({key})")
+                    if (flags_seen >> 6) & 1 != want["positive"]:
+                        error(f"{name}: flag 6 {(flags_seen >> 6) & 1}, "
+                              f"expected {want['positive']}")
+                    if want["anchor_margin"] > FLAG_MARGIN and (flags_seen >> 7) & 1 != want["scaled"]:
+                        error(f"{name}: flag 7 {(flags_seen >> 7) & 1}, expected {want['scaled']}")
                     for axis, value in zip("dq", want["dv"]):
                         difference = abs(dv_seen["dq".index(axis)] - value)
                         worst_dv = max(worst_dv, difference)
