@@ -1319,6 +1319,10 @@ ticks. The current bound alone is not reached, because the random frames
 give damping shares near VLIM, so the test fails that coverage check and is
 listed in dv/known_issues.txt.
 
+The whole-chip profile (``make test-top_profile``), in which F follows the
+apex by 6 R + 16 clocks of the modulator, passes with a largest latency of
+398 clocks.
+
 .. list-table::
    :header-rows: 1
 
