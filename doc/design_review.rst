@@ -556,3 +556,24 @@ row says so.
        import floor (``cut_night_floor``) rise from 1,294 to 1,554 V.
      - ``make test-top_cut_sag1ph``, ``make test-top_cut_jump20``, ``make
        test-outer``, ``make test-model_ride`` (``cut_sag1ph``)
+   * - 46
+     - The link steps from 2 x 650 V to 2 x 540 V while the stage exports,
+       or the grid sits at 1.1 pu, so v+d lies above VLIM+ although the cut
+       of imb_cc has made the reference feasible. The d priority of row 32
+       keeps d up to v+d and cuts q to zero, the d integrator holds its
+       request above VLIM+ through its error, and the current drifts along
+       the limit (0.78 pu from the current of the rule) or the export
+       collapses to 0.40 pu. Any rule that does not know where the current
+       must settle leaves such a second equilibrium.
+     - high
+     - Within VLIM+ a positive request outside the circle moves along the
+       segment towards the anchor of imb_cc, the steady-state voltage of the
+       reference in use, to where the segment leaves VLIM+. An anchor
+       outside VLIM+ is first scaled radially onto it, so the applied vector
+       does not jump when the anchor crosses the circle. This replaces the
+       d priority of row 32 and the import reserve of row 27, since the cut
+       carries the import of the DC-link loop. The shadow load moves from
+       F+411 to F+398.
+     - ``make test-mod`` (segment, scaled-anchor and edge vectors), ``make
+       test-ctrl_random`` (latency 398 clocks), ``make test-top_cut_hold``,
+       ``make test-top_cut_highgrid``
