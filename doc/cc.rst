@@ -92,8 +92,9 @@ Ports
    * - ``i_host_ref``
      - in
      - logic
-     - ``OUTER_MODE.HOST_REF``. Sampled at the apex. 1 takes the references
-       from the bank instead of imb_outer.
+     - ``OUTER_MODE.HOST_REF``. Sampled at the apex, and used by the cut
+       and both controllers of the tick. 1 takes the references from the
+       bank instead of imb_outer.
    * - ``i_vlim``, ``i_vlim_valid``
      - in
      - ``q_t``, logic
@@ -193,8 +194,10 @@ imb_regs swaps the active bank and imb_outer moves its references to the
 current copy at the apex, in the clock before the first read of the cut.
 The whole tick of imb_cc ends about 6 R + 190 clocks after the apex, well
 before the next apex at every OSR and T_HALF that the measurement allows.
-The bank, the outer references and ``OUTER_MODE`` are therefore constant
-from the cut to the end of the frame. ``cut_tick`` is the ``ref_tick`` of
+The bank and the outer references are therefore constant from the cut to
+the end of the frame. ``OUTER_MODE`` is a plain register that you can write
+at any time, so the side logic latches ``HOST_REF`` at the apex, and a write
+between the apex and F takes effect at the next apex. ``cut_tick`` is the ``ref_tick`` of
 the current copy, which changes only at an apex, when ``cut_valid`` falls.
 
 The export values are the engine registers themselves, so they hold their
@@ -1376,7 +1379,8 @@ apex by 6 R + 16 clocks of the modulator, passes with a largest latency of
        ``k_ff`` moves nothing
    * - ``refs``
      - References from imb_outer and from the bank, and ``i_host_ref``
-       sampled at F
+       sampled at the apex, with a change during the frame left for the
+       next tick
    * - ``damping``
      - A capacitor current at the fundamental in both sequences, matched to
        the grid voltage, over 40 angles and frequencies from 0.96 to 1.04 pu:

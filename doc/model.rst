@@ -142,9 +142,10 @@ You replay a tick log with::
    python3 -m imb_model.compare --bound PATH/tick.log
 
 The reader accepts the records of doc/testbench.rst (``T``, ``F``, ``P``,
-``B``, ``C``, ``X``, ``K``, ``R``, ``S``, ``L``, ``Y``, ``E``). Any other
+``B``, ``C``, ``A``, ``X``, ``K``, ``R``, ``S``, ``L``, ``Y``, ``E``). Any other
 line, a repeated record in one tick, or a record before the first ``T`` is
-an error.
+an error. imb_cc takes its reference source for the tick from ``A``, the
+``OUTER_MODE`` of the apex, and from ``C`` only in a log without ``A``.
 The comparison fails on:
 
 * a tick without an ``R`` record for every unit that ran, an ``S`` record,

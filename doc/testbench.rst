@@ -327,6 +327,10 @@ prefix unless noted:
    * - ``C <w0> .. <w11>``
      - at F
      - ``u_ctrl.i_outer_cfg``
+   * - ``A <mode>``
+     - at F
+     - word 0 of ``u_ctrl.i_outer_cfg`` (``OUTER_MODE``) as it was at the
+       last apex, the reference source of imb_cc in the tick
    * - ``X <id_p> <iq_p> <id_n> <iq_n> <valid>``
      - at F
      - ``u_ctrl.o_outer_exp``, the references that imb_cc reads in the tick

@@ -12,6 +12,7 @@ module imb_tb_tick_log
 ) (
     input logic                                     i_clk,
     input logic                                     i_start,
+    input logic                                     i_apex,
     input frame_t                                   i_frame,
     input logic                                     i_run,
     input logic                                     i_tripped,
@@ -65,6 +66,13 @@ module imb_tb_tick_log
   int unsigned trip_events = 0;
   int unsigned change_events = 0;
   logic tripped_last = 1'b0;
+
+  // OUTER_MODE as imb_cc latches it at the apex, for the cut and the PI
+  logic [31:0] mode_apex = '0;
+
+  always @(posedge i_clk) begin
+    if (i_apex) mode_apex <= i_outer_cfg[0];
+  end
 
   task automatic open_log(string path);
     fd = $fopen(path, "w");
@@ -173,6 +181,7 @@ module imb_tb_tick_log
         line = "C";
         for (int i = 0; i < OUTER_CFG_WORDS; i++) line = {line, $sformatf(" %08x", i_outer_cfg[i])};
         put(line);
+        put($sformatf("A %08x", mode_apex));
         put($sformatf(
             "X %08x %08x %08x %08x %0d",
             i_outer_exp.id_p_ref,

@@ -111,6 +111,7 @@ module imb_tb_top;
   imb_tb_tick_log u_log (
       .i_clk        (clk),
       .i_start      (u_dut.u_ctrl.i_start),
+      .i_apex       (u_dut.u_ctrl.i_apex),
       .i_frame      (u_dut.u_ctrl.i_frame),
       .i_run        (u_dut.u_ctrl.i_run),
       .i_tripped    (u_dut.u_ctrl.i_tripped),

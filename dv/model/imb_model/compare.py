@@ -24,7 +24,8 @@ def tick_inputs(tick):
         raise LogError(f"tick {tick.number} (line {tick.line}): no {', '.join(missing)}")
     return TickInputs(raw=tick.raw, norm=tick.norm, run=tick.run, outer_phase=tick.outer_phase,
                       t_half=tick.t_half, banks=tick.banks, tripped=tick.tripped,
-                      outer_cfg=tick.outer_cfg, tripped_changes=tick.tripped_changes)
+                      outer_cfg=tick.outer_cfg, tripped_changes=tick.tripped_changes,
+                      apex_mode=tick.apex_mode)
 
 
 def check_latency(ticks, limit=LATENCY_MAX):

@@ -23,6 +23,7 @@ class TickInputs:
     tripped: int = 0
     outer_cfg: list = None
     tripped_changes: list = field(default_factory=list)
+    apex_mode: int = None
 
 
 @dataclass
@@ -38,6 +39,13 @@ class TickOutputs:
 def outer_mode(cfg):
     """OUTER_MODE word of the configuration region, 0 when none is given."""
     return cfg[0] if cfg else 0
+
+
+def apex_mode(inputs):
+    """OUTER_MODE as imb_cc latched it at the apex, or at F for a log without it."""
+    if inputs.apex_mode is not None:
+        return inputs.apex_mode
+    return outer_mode(inputs.outer_cfg)
 
 
 def norm_fields(norm):
@@ -181,7 +189,7 @@ class CcUnit(Unit):
         """Run the cut schedule of the apex that starts the tick of these inputs."""
         self.bank = list(inputs.banks[self.name])
         self.imax = to_signed(inputs.banks["outer"][self.OUTER_IMAX_WORD], 32)
-        self.host_ref_r = outer_mode(inputs.outer_cfg) & 1
+        self.host_ref_r = apex_mode(inputs) & 1
         self.help_ops = [(0, self.help_value(1 << 30))]
         self.volt_cut = 0
         self.cut_ilim = 0

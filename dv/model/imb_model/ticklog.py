@@ -27,6 +27,7 @@ class Tick:
     sync_flags: int = None
     tripped: int = 0
     outer_cfg: list = None
+    apex_mode: int = None
     outer_exp: tuple = None
     supervisor: tuple = None
     tripped_changes: list = field(default_factory=list)
@@ -103,6 +104,11 @@ def read_log(path):
                     raise LogError(f"line {line_number}: C needs {N_CFG} fields")
                 _once(tick, "outer_cfg", line_number)
                 tick.outer_cfg = [_hex(a, line_number) for a in args]
+            elif kind == "A":
+                if len(args) != 1:
+                    raise LogError(f"line {line_number}: A needs 1 field")
+                _once(tick, "apex_mode", line_number)
+                tick.apex_mode = _hex(args[0], line_number)
             elif kind == "X":
                 if len(args) != 5:
                     raise LogError(f"line {line_number}: X needs 5 fields")
@@ -148,6 +154,8 @@ def format_tick(number, inputs, out, latency=None):
     for unit in UNITS:
         lines.append(f"B {unit} " + " ".join(f"{word:08x}" for word in inputs.banks[unit]))
     lines.append("C " + " ".join(f"{word:08x}" for word in inputs.outer_cfg))
+    if inputs.apex_mode is not None:
+        lines.append(f"A {inputs.apex_mode:08x}")
     for clock, value in inputs.tripped_changes:
         lines.append(f"K {clock} {value}")
     if out.outer_exp is not None:

@@ -130,6 +130,7 @@ module tb_ctrl_random;
   imb_tb_tick_log u_log (
       .i_clk(clk),
       .i_start(start),
+      .i_apex(apex),
       .i_frame(frame),
       .i_run(run),
       .i_tripped(tripped),
