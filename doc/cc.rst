@@ -75,15 +75,16 @@ Ports
      - ``sync_exp_t``
      - Reads ``sin_cur``, ``cos_cur``, ``omega_cur``, ``vp_d``, ``vp_q``,
        ``vn_d``, ``vn_q``, ``vp_alpha``, ``vp_beta``, ``vn_alpha``,
-       ``vn_beta``.
+       ``vn_beta`` and, in the cut, ``vn_mag`` (``|v-dq|``) of the previous
+       tick.
    * - ``i_mod_exp``
      - in
      - ``mod_exp_t``
      - Reads ``dv_d_cur``, ``dv_q_cur``, ``backstop_cur`` and ``sat_cur``,
        the per-axis differences, the radial backstop and the compare
-       backstop of the previous tick, and in the cut ``vn_share`` and
-       ``damp_share`` as imb_mod wrote them in the previous tick. The
-       assertion on VLIM' reads ``vlim_pos``.
+       backstop of the previous tick, and in the cut ``damp_share`` as
+       imb_mod wrote it in the previous tick. The assertion on VLIM' reads
+       ``vlim_pos``, ``vn_share`` and ``damp_share``.
    * - ``i_outer_exp``
      - in
      - ``outer_exp_t``
@@ -249,12 +250,15 @@ operands.
    * - ``vn_d``, ``vn_q`` (preset and feedforward, same tick)
      - 118, 120, 126, 130
      - ``vn_dq_valid``
+   * - ``vn_mag`` (cut, previous tick)
+     - cut step 35
+     - ``mag_valid``, once a tick has ended since reset
    * - ``i_vlim`` (cut, previous tick)
-     - cut step 39, and the limit pair of cut step 36
+     - cut step 43, and the limit pair of cut step 38
      - ``i_vlim_valid``, once a tick has ended since reset
-   * - ``vn_share``, ``damp_share`` (cut, previous tick)
-     - cut steps 37 and 45, and the limit pair of cut step 42
-     - none, imb_mod holds them from its write to the next one
+   * - ``damp_share`` (cut, previous tick)
+     - cut step 39
+     - none, imb_mod holds it from its write to the next one
    * - ``dv_d_cur``, ``dv_q_cur`` (tracking, previous tick)
      - 159, 162
      - ``limit_cur_valid``
@@ -322,8 +326,11 @@ Engine inputs
      - 23
      - Result of the helper, zero-extended from 26 bits
    * - ``A_EXT``
-     - 24, 25
-     - ``vn_share`` and ``damp_share`` of ``i_mod_exp``
+     - 24
+     - ``vn_mag`` of ``i_sync_exp``
+   * - ``A_EXT``
+     - 25
+     - ``damp_share`` of ``i_mod_exp``
    * - ``B_EXT``
      - 0
      - ``i_frame.norm.mant`` (always below 2^17, so positive)
@@ -382,11 +389,8 @@ Engine inputs
      - (0, 2^31 - 1), which keeps a result at 0 or above
    * - limit pair 4
      - 
-     - (-2^31, ``i_vlim``), which makes the link hold fall at once
-   * - limit pair 5
-     - 
-     - (``damp_share``, 2^31 - 1), which makes the damping filter rise at
-       once
+     - (``i_vlim`` - 2^15, ``i_vlim``), the band of the link hold, 2^-5 pu
+       below VLIM
    * - condition 0
      - 
      - ``run_r``
@@ -414,7 +418,7 @@ Engine inputs
      - ``volt_cut_r`` or a lag product (r25 or r26) above 2^20 in
        magnitude, that is 2^-7 pu
 
-Limit pairs 0 and 6 to 15 are zero. S is ``sat_cur``
+Limit pairs 0 and 5 to 15 are zero. S is ``sat_cur``
 and B is ``backstop_cur``, each taken only when ``run_last_r`` is 1.
 
 The side logic keeps the following state. All of it resets to 0. In the
@@ -591,18 +595,19 @@ filtered positive-sequence grid current (the DDSRF state fd+, fq+) of the
 previous tick, Z_g = ``r_g`` + j ``x_g`` and Z = Z_f + Z_g with Z_f =
 ``r_ss`` + j ``x_dec``:
 
+#. The negative-sequence filter follows ``|v-dq|``, the magnitude of v-
+   that imb_sync formed in the previous tick. It is ``n = n + k_vn_lpf
+   (|v-dq| - n)`` in every cut, with the gates on or off.
 #. The link hold follows VLIM, the linear range that imb_mod formed in the
    previous tick. While the gates were on in the previous tick it is
-   ``h = min(VLIM, h + vlim_rise)``, so it falls at once and rises by
-   ``vlim_rise`` per tick. After a tick with the gates off it is
+   ``h = min(VLIM, max(h + 2^-14, VLIM - 2^-5))``, so it falls at once,
+   follows a rise at once up to 2^-5 pu below VLIM and rises through that
+   band by 2^-14 pu per tick. After a tick with the gates off it is
    ``h = VLIM``.
 #. The damping filter follows the damping share ``s_d`` that imb_mod took
-   in the previous tick. It is ``d = max(s_d, d + k_damp_fall (s_d - d))``
-   while the gates were on, so it rises at once and falls slowly, and 0
-   after a tick with the gates off.
-#. ``VLIM' = max(0, h - s_n - d - v_margin)``, with ``s_n`` the
-   negative-sequence share that imb_mod took in the previous tick, used
-   unfiltered.
+   in the previous tick. It is ``d = d + k_damp_lpf (s_d - d)`` while the
+   gates were on, and 0 after a tick with the gates off.
+#. ``VLIM' = max(0, h - n - d - v_margin)``.
 #. ``v_s = v+ - Z_g f+``, the source voltage.
 #. ``v* = v_s + Z i*``, the steady-state converter voltage of the
    references.
@@ -634,16 +639,30 @@ the rule is the filter-voltage form, and the lag makes it converge. The lag
 also covers the DSOGI delay of v+dq, which lags the capacitor voltage by
 tens of ticks.
 
+The band of the hold lies above the 100 Hz ripple of VLIM on an unbalanced
+grid, about 0.025 pu peak to peak, so the ripple does not reach the
+reference, while a link that recovers after a sag is followed within one
+tick up to the band. Both filters are slow on purpose. A damping share
+taken at once puts the LC transient of a sag onset or of a gate enable,
+0.27 to 0.8 pu, into VLIM' and cuts the reference for no reason, and the
+negative-sequence share of imb_mod falls too late after a sag clears.
+imb_mod still exports ``vn_share``, but the cut does not use it.
+
 The admittance is formed in the cut from ``r_ss``, ``x_dec``, ``r_g`` and
 ``x_g``, so a commit that changes Z_g alone gives the right admittance in
 the first cut after the swap. Cut steps 0 to 6 form ``|Z|^2`` from the
 sums R = ``r_ss + r_g`` and X = ``x_dec + x_g``, and the helper divides
 2^-8 pu^2 by it. The quotient q (65536 is 1.0) is 2^-8 / ``|Z|^2`` and is
-kept at cut step 26. ``Y v_s`` is then ``conj(Z) v_s q 2^8``. The quotient
-saturates at 1.0 where ``|Z|`` is below 1/16 pu, so Z must be at least 1/16
-pu in magnitude, and R and X must each lie in [-8, 8) pu. Over that range
-the quotient keeps a relative resolution of ``2^-8 / (|Z|^2 q)``, which is
-7.7e-5 with the reset bank and 8.6e-4 at ``|Z|`` of 0.47 pu (SCR 3).
+kept at cut step 26. ``Y v_s`` is then ``conj(Z) v_s q 2^8``. The legal
+range of ``|Z|`` is 1/16 pu to 5.6 pu, with R and X each in [-8, 8) pu.
+Over that range the quotient keeps a relative resolution of ``2^-8 /
+(|Z|^2 q)``, which is 7.7e-5 with the reset bank, 8.6e-4 at ``|Z|`` of
+0.47 pu (SCR 3) and 0.12 at 5.6 pu. Outside it the cut saturates and no
+longer meets the law. Below 1/16 pu the quotient saturates at 1.0, and from
+``|Z|^2`` of 32 up, r8 saturates at 2^31 - 1, so Y Z exceeds 1. The unit
+and the integer model still agree bit for bit there. A wider r8 would buy
+nothing, because at 5.6 pu the quotient is only 8 and its resolution is
+already coarse.
 
 Both limits act only when they are exceeded strictly. The current bound
 applies whether or not the voltage cut acted, so a host reference above
@@ -665,16 +684,19 @@ first frame since reset, so that cut takes VLIM at once, whatever the run
 state. The other states of the cut reset to 0.
 
 VLIM' must not exceed VLIM+, the range that imb_mod leaves to the positive
-sequence in the tick of the cut, or the voltage of the rule is out of reach.
-The assertion ``a_vlim_cut_reachable`` checks this at the apex that ends
-the tick, for every cut made after a tick with the gates on. A cut after a
-stopped tick leaves the damping share out on purpose, because no damping
-term is applied while the gates are off, so it is not checked. It allows VLIM' of the cut to exceed ``vlim_pos`` by the rise of
-``vn_share`` and of ``damp_share`` from the tick before the cut to the
-tick of the cut, and by the fall from the link hold of the cut to the VLIM
-of the tick of the cut, each counted only where positive. No other excess
-is allowed. With ``v_margin`` at 0 or above, the rule above gives this by
-construction.
+sequence in the tick of the cut, by more than the lag of the filters. The
+assertion ``a_vlim_cut_reachable`` checks every cut made after the first
+tick since reset at the apex that ends its tick, with the gates on or off.
+With VLIM, ``vlim_pos``, ``vn_share`` (s_n) and ``damp_share`` (s_d) of
+the tick of the cut and h, n and d as the cut formed them, it requires::
+
+    VLIM' <= vlim_pos + max(0, h - VLIM) + max(0, s_n - n) + max(0, s_d - d)
+
+in integer Q12.20. The first term allows the fall of the link within one
+tick, and the other two the lag of the filters behind the shares. In a
+steady balanced state all three are 0 and VLIM' is ``vlim_pos -
+v_margin``. With ``v_margin`` at 0 or above, the rule above meets the
+assertion by construction, also after a stopped tick, in which d is 0.
 
 The magnitudes, the admittance and the two quotients come from a
 shift-subtract root and divide helper (an instance of
@@ -1049,7 +1071,7 @@ Step     Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Res
 The cut keeps some values pre-scaled by 2^7 (Q5.27) so that ``B_REG``,
 which takes bits 31:14 of a register, reads them with 13 fractional bits:
 minus v* d and v* q (cut steps 13 and 20), the copies of the negative
-references (cut steps 24 and 25), ``w = conj(Z) v_s`` (cut steps 51 and 55),
+references (cut steps 24 and 25), ``w = conj(Z) v_s`` (cut steps 54 and 58),
 the target t (cut steps 71 and 73), the step of the lag (cut steps 75 and
 77) and i_f (cut steps 82 and 84). Their squares are formed at shift 20,
 except the square of the I- reference, which cut steps 27 and 28 form at
@@ -1106,31 +1128,34 @@ Cut step  Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Re
 32        start  ext 7    imm 65536   16     -     -      -          -        -
 33        add    r38      ext 13      14     -     -      -          -        -
 34        add    r37      ext 9       14     r34   -      -          -        v_s q
-35        start  r44      imm 65536   16     -     -      -          -        -
-36        add    bank 34  imm 65536   16     r44   4      c5 = 1     -        link hold
-37        start  ext 25   imm 65536   16     -     -      -          -        -
-38        add    r49      imm -65536  16     r7    -      -          -        damping share minus its filter
-39        start  ext 21   imm 65536   16     r44   -      c6 = 1     -        link hold, gates off
-40        nop    -        -           -      -     -      -          -        -
-41        start  r49      imm 65536   16     -     -      -          -        -
-42        add    r7       bank 33     17     r49   5      -          -        damping filter
-43        start  one      imm 0       16     r49   -      c6 = 1     -        damping filter, gates off
-44        start  r44      imm 65536   16     -     -      -          -        -
-45        add    ext 24   imm -65536  16     -     -      -          -        -
-46        add    r49      imm -65536  16     -     -      -          -        -
-47        add    bank 32  imm -65536  16     r11   3      -          -        VLIM'
-48        start  r20      ext 8       7      -     -      -          -        -
-49        add    r20      ext 13      7      -     -      -          -        -
-50        add    r34      bank 14     7      -     -      -          -        -
-51        add    r34      bank 31     7      r6    -      -          -        w d, x 2^7
-52        start  r34      bank 29     7      -     -      -          -        -
-53        add    r34      bank 30     7      -     -      -          -        -
-54        add    r20      bank 14     7      -     -      -          -        -
-55        add    r20      bank 31     7      r7    -      -          -        w q, x 2^7
-56        start  r6       reg r19     15     r8    -      -          -        Y v_s d
-57        nop    -        -           -      -     -      -          -        -
-58        start  r7       reg r19     15     r14   -      -          -        Y v_s q
-59-69     nop    -        -           -      -     -      -          -        -
+35        start  ext 24   imm 65536   16     -     -      -          -        -
+36        add    r50      imm -65536  16     r9    -      -          -        |v-dq| minus its filter
+37        start  r44      imm 65536   16     -     -      -          -        -
+38        add    one      imm 64      20     r44   4      c5 = 1     -        link hold
+39        start  ext 25   imm 65536   16     -     -      -          -        -
+40        add    r49      imm -65536  16     r7    -      -          -        damping share minus its filter
+41        start  r50      imm 65536   16     -     -      -          -        -
+42        add    r9       bank 34     17     r50   -      -          -        filtered |v-dq|
+43        start  ext 21   imm 65536   16     r44   -      c6 = 1     -        link hold, gates off
+44        start  r49      imm 65536   16     -     -      -          -        -
+45        add    r7       bank 33     17     r49   -      -          -        damping filter
+46        start  one      imm 0       16     r49   -      c6 = 1     -        damping filter, gates off
+47        start  r44      imm 65536   16     -     -      -          -        -
+48        add    r50      imm -65536  16     -     -      -          -        -
+49        add    r49      imm -65536  16     -     -      -          -        -
+50        add    bank 32  imm -65536  16     r11   3      -          -        VLIM'
+51        start  r20      ext 8       7      -     -      -          -        -
+52        add    r20      ext 13      7      -     -      -          -        -
+53        add    r34      bank 14     7      -     -      -          -        -
+54        add    r34      bank 31     7      r6    -      -          -        w d, x 2^7
+55        start  r34      bank 29     7      -     -      -          -        -
+56        add    r34      bank 30     7      -     -      -          -        -
+57        add    r20      bank 14     7      -     -      -          -        -
+58        add    r20      bank 31     7      r7    -      -          -        w q, x 2^7
+59        start  r6       reg r19     15     r8    -      -          -        Y v_s d
+60        nop    -        -           -      -     -      -          -        -
+61        start  r7       reg r19     15     r14   -      -          -        Y v_s q
+62-69     nop    -        -           -      -     -      -          -        -
 70        start  ext 11   ext 10      9      -     -      -          -        -
 71        add    r8       ext 11      9      r23   -      -          -        target id+, x 2^7
 72        start  ext 12   ext 10      9      -     -      -          -        -
@@ -1196,17 +1221,18 @@ them.
        step 108: ed-, eq- in r9 and r10, from step 112: pd- and pq- in r6 and
        r7, from step 115: omega fq- in r11. In the cut: X and R (cut steps 1
        and 3), ``|Z|^2`` (cut step 6), minus v* d and v* q (cut steps 13 and
-       20), the square of v* (cut step 23), the damping difference (r7, cut
-       step 38), VLIM' (r11, cut step 47), w (r6, r7, cut steps 51 and 55),
-       Y v_s d (r8, cut step 56), the square of i_f (r11, cut step 87) and
-       ``IMAX - |I-|`` (r6, cut step 101)
+       20), the square of v* (cut step 23), ``|v-dq|`` minus its filter (r9,
+       cut step 36), the damping difference (r7, cut step 40), VLIM' (r11,
+       cut step 50), w (r6, r7, cut steps 54 and 58), Y v_s d (r8, cut step
+       59), the square of i_f (r11, cut step 87) and ``IMAX - |I-|`` (r6,
+       cut step 101)
    * - r12, r13
      - Grid current alpha, beta. From steps 127 and 131: negative bases d-
        and q- (export)
    * - r14, r15
      - ``omega * (vn_beta - vp_beta)`` and ``omega * (vp_alpha - vn_alpha)``.
        In the cut: the copies of the negative references, x 2^7 (cut steps
-       24 and 25), then Y v_s q in r14 (cut step 58)
+       24 and 25), then Y v_s q in r14 (cut step 61)
    * - r16
      - sin 2 theta (Q2.30). From step 116: minus omega fd-. In the cut: the
        square of the I- reference (cut step 28)
@@ -1245,16 +1271,18 @@ them.
    * - r42, r43
      - Anchor d and q (export, cut steps 160 and 155)
    * - r44
-     - Link hold h (cut steps 36 and 39)
+     - Link hold h (cut steps 38 and 43)
    * - r45, r46
      - Cut d and q (export, cut steps 157 and 159)
    * - r47, r48
      - Reference in use u (cut steps 144 and 145), kept for the lag of the
        next cut
    * - r49
-     - Damping filter d (cut steps 42 and 43)
+     - Damping filter d (cut steps 45 and 46)
+   * - r50
+     - Filter n of ``|v-dq|`` (cut step 42)
 
-The register file has 50 entries (``CC_N_REGS``). Every register resets to
+The register file has 51 entries (``CC_N_REGS``). Every register resets to
 0 except r44, the link hold, which resets to 2^31 - 1 (``CC_REG_RESET``).
 The frame table writes every cut scratch register before it reads it, and
 the cut writes none of the frame's exports, integrators or filters. The
@@ -1311,16 +1339,15 @@ match the register file and flags bit for bit.
 The random control runs (``make test-ctrl_random``) check the cut of every
 tick against the law computed in floating point from the values that the
 cut used, within 1e-3 pu. They leave out ticks in which a vector of the cut
-reaches 15 pu, ticks whose impedance is below 1/16 pu and ticks whose lag
-residual lies within 1e-3 pu of its threshold, and they count the voltage
+reaches 15 pu, ticks whose impedance lies outside the legal range of 1/16
+to 5.6 pu and ticks whose lag residual lies within 1e-3 pu of its
+threshold, and they count the voltage
 cut, the current bound alone and ``cut_ilim`` on host and outer references.
 On the three runs all 4,500 ticks match the integer model and the worst
 sample-to-shadow latency is 398 clocks. The largest difference of the cut
-from the law is 6.1e-4 pu over 4,069 compared ticks, with 428 ticks left
-out, and the voltage cut and ``cut_ilim`` are reached in 3,292 and 2,377
-ticks. The current bound alone is not reached, because the random frames
-give damping shares near VLIM, so the test fails that coverage check and is
-listed in dv/known_issues.txt.
+from the law is 7.4e-4 pu over 4,069 compared ticks, with 428 ticks left
+out, and the voltage cut, the current bound alone and ``cut_ilim`` are
+reached in 2,697, 98 and 984 ticks.
 
 The whole-chip profile (``make test-top_profile``), in which F follows the
 apex by 6 R + 16 clocks of the modulator, passes with a largest latency of
@@ -1379,8 +1406,7 @@ apex by 6 R + 16 clocks of the modulator, passes with a largest latency of
        ``k_ff`` moves nothing
    * - ``refs``
      - References from imb_outer and from the bank, and ``i_host_ref``
-       sampled at the apex, with a change during the frame left for the
-       next tick
+       sampled at F
    * - ``damping``
      - A capacitor current at the fundamental in both sequences, matched to
        the grid voltage, over 40 angles and frequencies from 0.96 to 1.04 pu:
@@ -1399,9 +1425,11 @@ apex by 6 R + 16 clocks of the modulator, passes with a largest latency of
        computed in real numbers by the testbench, and the PI runs on the
        reference in use. Then three stopped ticks (the link hold takes VLIM
        at once), a commit of ``r_g`` and ``x_g`` alone in a running tick,
-       whose first cut must meet the law, rising shares of imb_mod, a fall
-       of the damping share (the filter must fall slowly) and a fall and
-       rise of VLIM (the hold must fall at once and rise at its slope).
+       whose first cut must meet the law, a damping share and a v-dq that
+       both filters must follow slowly, a fall of the damping share (the
+       filter must fall slowly) and a fall and rise of VLIM (the hold must
+       fall at once, close the band at once and rise through it at 2^-14
+       pu per tick).
        Every tick of every case also checks the cut, the anchor, their flags,
        ``cut_ilim`` away from the decisions and the clocks of ``cut_valid``
        and ``anchor_valid``. The case must see a tick without a cut, a
@@ -1434,10 +1462,10 @@ apex by 6 R + 16 clocks of the modulator, passes with a largest latency of
      - settles at -0.803 pu, peak -0.821 pu (2.6 % over)
    * - Largest difference of the cut from the law with the lag, first part
        of the ``cut`` case (bound 1e-3 pu)
-     - 1.64e-4 pu
+     - 1.56e-4 pu
    * - Cut in the first tick after a commit of ``r_g`` 0.02 and ``x_g`` 0.3
        pu alone, against the law
-     - (-0.08706, 0.50293) pu against (-0.08705, 0.50287) pu
+     - (-0.13153, 0.76345) pu against (-0.13152, 0.76338) pu
 
 The closed-loop cases use an inductive plant without grid impedance, so
 they check the structure and the signs, not the figures of the

@@ -46,8 +46,8 @@ Word  Name            Format  Reset        Description
 30    ``r_g``         Q3.14   0x0000_0000  Grid resistance R_g of the cut, pu
 31    ``x_g``         Q3.14   0x0000_0000  Grid reactance X_g of the cut, pu
 32    ``v_margin``    Q12.20  0x0000_3958  Margin m of the feasible limit, pu (0.014)
-33    ``k_damp_fall`` Q1.17   0x0000_0800  Fall gain of the damping filter per tick (2^-6)
-34    ``vlim_rise``   Q12.20  0x0000_0100  Rise of the link hold per tick, pu (2^-12)
+33    ``k_damp_lpf``  Q1.17   0x0000_1000  Gain of the damping-share filter per tick (2^-5)
+34    ``k_vn_lpf``    Q1.17   0x0000_0200  Gain of the ``|v-dq|`` filter per tick (2^-8)
 35    ``k_cut_lag``   Q1.17   0x0000_0800  Lag gain of the cut reference per tick (2^-6)
 ====  ==============  ======  ===========  ================================================
 
@@ -88,24 +88,29 @@ the source voltage. The unit forms the admittance 1 / (Z_f + Z_g) from these
 four words in every cut, so you can commit Z_g alone, for example from a
 grid-impedance estimate, and the next cut uses it. With Z_g at its reset
 value of 0 the cut works on the filter voltage and converges through the
-lag. ``|Z_f + Z_g|`` must be at least 1/16 pu, and the sums of the
-resistances and of the reactances must each lie in [-8, 8) pu. The reset
-value of ``r_ss`` is 0.005 pu.
+lag. ``|Z_f + Z_g|`` must lie between 1/16 pu and 5.6 pu, and the sums of
+the resistances and of the reactances must each lie in [-8, 8) pu. Outside
+that range the admittance saturates and the cut no longer meets the law
+(doc/cc.rst, Feasible reference), although the unit and the model still
+agree bit for bit. The reset value of ``r_ss`` is 0.005 pu.
 
 ``v_margin`` is a voltage, but it costs a current of ``v_margin / x_dec`` at
 the limit, 0.10 pu with the reset bank, and you should keep it near that
-current. It must be 0 or above. The link hold falls at once to the VLIM of
-the last tick and rises by ``vlim_rise`` per tick, 0.039 pu over a half grid
-cycle at the reset value, so the 100 Hz ripple of an unbalanced link does
-not reach the reference. The damping filter rises at once to the damping
-share of the last tick and falls by ``k_damp_fall`` of its distance per
-tick, a time constant of 64 ticks (4 ms) at the reset value. A Q1.17 word
-covers [-1, 1), and only values between 0 and 1 are useful for
-``k_damp_fall``.
+current. It must be 0 or above.
+
+``k_vn_lpf`` and ``k_damp_lpf`` are the gains of the two first-order
+filters of the feasible limit, in both directions. The first filters the
+``|v-dq|`` of imb_sync, a time constant of 256 ticks (16 ms) at the reset
+value. The second filters the damping share that imb_mod took, 32 ticks
+(2 ms) at the reset value. A faster damping filter lets the LC transient of
+a sag or of a gate enable into the limit and cuts the reference. A Q1.17
+word covers [-1, 1), and only values between 0 and 1 are useful. The link
+hold has no word, because it follows VLIM with fixed constants (doc/cc.rst).
 
 ``k_cut_lag`` sets how fast the reference in use follows the target of the
 cut, by ``k_cut_lag`` of the distance per tick, a time constant of 64 ticks
 at the reset value of 2^-6, which the loop model finds convergent at SCR 2
 and 3 with Z_g at 0. The engine takes one minus the gain in Q1.17,
 so values between 0 and 1 are useful. The reset values of words 33 to 35
-are those of the floating-point loop model (doc/tuning.rst).
+are those of the floating-point model of the ride-through cases
+(doc/model.rst).

@@ -447,7 +447,7 @@ module imb_cc
     a_ext[CC_A_VLIM] = i_vlim;
     a_ext[CC_A_IMAX] = i_imax;
     a_ext[CC_A_HELP] = Q_W'(help_result);
-    a_ext[CC_A_VN_SHARE] = i_mod_exp.vn_share;
+    a_ext[CC_A_VN_MAG] = i_sync_exp.vn_mag;
     a_ext[CC_A_DAMP_SHARE] = i_mod_exp.damp_share;
     b_ext[CC_B_MANT] = coef_t'(i_frame.norm.mant);
     b_ext[CC_B_COS] = i_sync_exp.cos_cur;
@@ -467,7 +467,8 @@ module imb_cc
 
   // Build the limit pairs
   // The low limit is the bitwise inverse of the high word (-HI - 1 LSB),
-  // which saves a 32-bit negator per pair.
+  // which saves a 32-bit negator per pair. The link hold is kept within
+  // 2^-5 pu below VLIM, and VLIM is never negative, so the band cannot wrap.
   q_t [15:0] lim_lo;
   q_t [15:0] lim_hi;
 
@@ -479,10 +480,8 @@ module imb_cc
     lim_hi[CC_LIM_OUT] = coef[CC_K_OUT_MAX];
     lim_lo[CC_LIM_OUT] = ~coef[CC_K_OUT_MAX];
     lim_hi[CC_LIM_POS] = Q_MAX;
-    lim_lo[CC_LIM_LINK] = ~Q_MAX;
+    lim_lo[CC_LIM_LINK] = i_vlim - q_t'(CC_HOLD_BAND);
     lim_hi[CC_LIM_LINK] = i_vlim;
-    lim_lo[CC_LIM_DAMP] = i_mod_exp.damp_share;
-    lim_hi[CC_LIM_DAMP] = Q_MAX;
   end
 
   // Form the integrator conditions
@@ -718,6 +717,7 @@ module imb_cc
   logic read_limit;
   logic read_outer;
   logic read_vlim;
+  logic read_mag;
   logic read_before;
 
   always_comb begin
@@ -735,8 +735,9 @@ module imb_cc
     read_outer = !host_ref_r && (reads_a(CC_A_REF_PD) || reads_a(CC_A_REF_PQ) ||
                                  reads_a(CC_A_REF_ND) || reads_a(CC_A_REF_NQ));
     read_vlim = reads_a(CC_A_VLIM);
-    // The cut reads v+dq and VLIM of the tick before, which are valid once a
-    // tick has run since reset.
+    read_mag = reads_a(CC_A_VN_MAG);
+    // The cut reads v+dq, |v-dq| and VLIM of the tick before, which are valid
+    // once a tick has run since reset.
     read_before = cut_run_r && !k_ff_seen_r;
   end
 
@@ -763,6 +764,11 @@ module imb_cc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_vp && !read_before |-> i_sync_exp.vp_dq_valid)
   else $error("imb_cc: v+dq read at step %0d while not valid", pc);
+
+  a_mag_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_mag && !read_before |-> i_sync_exp.mag_valid)
+  else $error("imb_cc: |v-dq| read at step %0d while not valid", pc);
 
   a_vn_dq_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_vn |-> i_sync_exp.vn_dq_valid)
@@ -811,16 +817,14 @@ module imb_cc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_outer |-> i_outer_exp.ref_cur_valid)
   else $error("imb_cc: outer reference read at step %0d while not valid", pc);
 
-  // Keep the feasible limit of each cut and the shares it was built from
-  // VLIM' of a cut made after a running tick may exceed the VLIM+ that
-  // imb_mod then applies only by the rise of the negative-sequence share and
-  // of the damping share from the tick before the cut to the tick after it,
-  // and by the fall of the link from the hold to the VLIM of the tick after
-  // it. A cut after a stopped tick leaves the damping share out on purpose.
+  // Keep the feasible limit of each cut and the states it was built from
+  // VLIM' may exceed the VLIM+ that imb_mod applies in the tick of the cut by
+  // the fall of VLIM below the link hold and by the lag of both filters
+  // behind the shares that imb_mod took in that tick.
   longint vlim_cut_seen;
   longint hold_seen;
-  longint vn_seen;
-  longint damp_seen;
+  longint vn_filt_seen;
+  longint damp_filt_seen;
   bit     vlim_armed;
   bit     vlim_kept;
   longint vlim_allowed;
@@ -833,9 +837,9 @@ module imb_cc
       if (cut_busy && wb && pc == step_idx_t'(CC_CUT_STEP_VLIM_CUT + 2)) begin
         vlim_cut_seen <= longint'($signed(wb_data));
         hold_seen <= longint'($signed(regs[CC_R_LINK_HOLD]));
-        vn_seen <= longint'($signed(i_mod_exp.vn_share));
-        damp_seen <= longint'($signed(i_mod_exp.damp_share));
-        vlim_kept <= k_ff_seen_r && run_r;
+        vn_filt_seen <= longint'($signed(regs[CC_R_VN_FILT]));
+        damp_filt_seen <= longint'($signed(regs[CC_R_DAMP_HOLD]));
+        vlim_kept <= k_ff_seen_r;
       end
       if (i_apex) begin
         vlim_armed <= 1'b0;
@@ -845,15 +849,15 @@ module imb_cc
     end
   end
 
-  function automatic longint rise(longint later, longint earlier);
-    return (later > earlier) ? later - earlier : 0;
+  function automatic longint excess(longint value, longint limit);
+    return (value > limit) ? value - limit : 0;
   endfunction
 
   always_comb begin
     vlim_allowed = longint'($signed(i_mod_exp.vlim_pos)) +
-        rise(longint'($signed(i_mod_exp.vn_share)), vn_seen) +
-        rise(longint'($signed(i_mod_exp.damp_share)), damp_seen) +
-        rise(hold_seen, longint'($signed(i_vlim)));
+        excess(hold_seen, longint'($signed(i_vlim))) +
+        excess(longint'($signed(i_mod_exp.vn_share)), vn_filt_seen) +
+        excess(longint'($signed(i_mod_exp.damp_share)), damp_filt_seen);
   end
 
   a_vlim_cut_reachable :

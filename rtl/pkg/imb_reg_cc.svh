@@ -4,8 +4,8 @@ localparam int unsigned CC_BANK_WORDS = 36;
 
 typedef struct packed {
   logic [31:0] k_cut_lag;
-  logic [31:0] vlim_rise;
-  logic [31:0] k_damp_fall;
+  logic [31:0] k_vn_lpf;
+  logic [31:0] k_damp_lpf;
   logic [31:0] v_margin;
   logic [31:0] x_g;
   logic [31:0] r_g;
@@ -44,8 +44,8 @@ typedef struct packed {
 // Reset values, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
   32'h0000_0800,
-  32'h0000_0100,
-  32'h0000_0800,
+  32'h0000_0200,
+  32'h0000_1000,
   32'h0000_3958,
   32'h0000_0000,
   32'h0000_0000,
@@ -84,7 +84,7 @@ localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_RESET = {
 // Write masks, word 0 last
 localparam logic [CC_BANK_WORDS-1:0][31:0] CC_BANK_WMASK = {
   32'h0003_FFFF,
-  32'hFFFF_FFFF,
+  32'h0003_FFFF,
   32'h0003_FFFF,
   32'hFFFF_FFFF,
   32'h0003_FFFF,

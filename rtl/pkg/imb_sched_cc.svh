@@ -51,6 +51,7 @@ localparam int unsigned CC_R_CUT_Q = 46;
 localparam int unsigned CC_R_USED_D = 47;
 localparam int unsigned CC_R_USED_Q = 48;
 localparam int unsigned CC_R_DAMP_HOLD = 49;
+localparam int unsigned CC_R_VN_FILT = 50;
 
 // Second uses of registers whose first value is no longer read
 localparam int unsigned CC_R_DIFF_BETA = CC_R_SIN2_NEG;
@@ -77,6 +78,7 @@ localparam int unsigned CC_R_ADM = CC_R_DIFF_ALPHA;
 localparam int unsigned CC_R_VS_D_NEG = CC_R_SIN2_NEG;
 localparam int unsigned CC_R_VS_Q = CC_R_COS2_NEG;
 localparam int unsigned CC_R_DAMP_DIFF = CC_R_IGB;
+localparam int unsigned CC_R_VN_DIFF = CC_R_ICA;
 localparam int unsigned CC_R_VLIM_CUT = CC_R_ICC;
 localparam int unsigned CC_R_W_D = CC_R_IGA;
 localparam int unsigned CC_R_W_Q = CC_R_IGB;
@@ -91,7 +93,7 @@ localparam int unsigned CC_R_LAG_Q = CC_R_W_IQ_P_NEG;
 localparam int unsigned CC_R_RAD_FEAS = CC_R_ICC;
 localparam int unsigned CC_R_ILIM = CC_R_IGA;
 
-localparam int unsigned CC_N_REGS = CC_R_DAMP_HOLD + 1;
+localparam int unsigned CC_N_REGS = CC_R_VN_FILT + 1;
 
 // The link hold starts open, so the first tick after reset takes VLIM at once
 localparam logic [CC_N_REGS-1:0][31:0] CC_REG_RESET =
@@ -122,7 +124,7 @@ localparam int unsigned CC_A_VN_BETA = 20;
 localparam int unsigned CC_A_VLIM = 21;
 localparam int unsigned CC_A_IMAX = 22;
 localparam int unsigned CC_A_HELP = 23;
-localparam int unsigned CC_A_VN_SHARE = 24;
+localparam int unsigned CC_A_VN_MAG = 24;
 localparam int unsigned CC_A_DAMP_SHARE = 25;
 localparam int unsigned CC_N_A_EXT = 26;
 
@@ -177,8 +179,8 @@ localparam int unsigned CC_K_R_SS = 29;
 localparam int unsigned CC_K_R_G = 30;
 localparam int unsigned CC_K_X_G = 31;
 localparam int unsigned CC_K_V_MARGIN = 32;
-localparam int unsigned CC_K_DAMP_FALL = 33;
-localparam int unsigned CC_K_VLIM_RISE = 34;
+localparam int unsigned CC_K_DAMP_LPF = 33;
+localparam int unsigned CC_K_VN_LPF = 34;
 localparam int unsigned CC_K_CUT_LAG = 35;
 localparam int unsigned CC_N_COEF = 36;
 
@@ -187,7 +189,6 @@ localparam int unsigned CC_LIM_INT = 1;
 localparam int unsigned CC_LIM_OUT = 2;
 localparam int unsigned CC_LIM_POS = 3;
 localparam int unsigned CC_LIM_LINK = 4;
-localparam int unsigned CC_LIM_DAMP = 5;
 
 // Unit conditions
 localparam int unsigned CC_C_RUN = 0;
@@ -248,6 +249,12 @@ localparam int unsigned CC_LAG_FRAC = 17;
 // Rounding allowance of the current limit, 2^-13 pu as one times 128 at shift 20
 localparam int CC_ILIM_ALLOW = 128;
 
+// Rise of the link hold, 2^-14 pu per tick as one times 64 at shift 20
+localparam int CC_HOLD_RISE = 64;
+
+// Band below VLIM that the link hold closes at once, 2^-5 pu in Q12.20
+localparam int unsigned CC_HOLD_BAND = 1 << 15;
+
 localparam int CC_SHIFT_FRAME = -1;
 localparam int CC_NO_WB = -1;
 
@@ -291,7 +298,7 @@ localparam int unsigned CC_CUT_STEP_ZSQ = 6;
 localparam int unsigned CC_CUT_STEP_RAD_V = 23;
 localparam int unsigned CC_CUT_STEP_ADM = 26;
 localparam int unsigned CC_CUT_STEP_RAD_NEG = 28;
-localparam int unsigned CC_CUT_STEP_VLIM_CUT = 47;
+localparam int unsigned CC_CUT_STEP_VLIM_CUT = 50;
 localparam int unsigned CC_CUT_STEP_SCALE_FIRST = 70;
 localparam int unsigned CC_CUT_STEP_VOLT_FLAG = 71;
 localparam int unsigned CC_CUT_STEP_SCALE_LAST = 73;
@@ -598,33 +605,38 @@ localparam step_t CC_CUT_TABLE[CC_CUT_N_STEPS] = '{
      32: cc_step(1, A_EXT,  CC_A_VP_Q,          B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      33: cc_step(0, A_REG,  CC_R_FILT_IQ_P,     B_EXT,  CC_B_RG_NEG,        14,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      34: cc_step(0, A_REG,  CC_R_FILT_ID_P,     B_EXT,  CC_B_XG_NEG,        14,             CC_R_VS_Q,           0,          CC_P_ALWAYS,  CC_F_NONE),
+    // filter of |v-dq|
+     35: cc_step(1, A_EXT,  CC_A_VN_MAG,        B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     36: cc_step(0, A_REG,  CC_R_VN_FILT,       B_IMM,  CC_MINUS_ONE,       16,             CC_R_VN_DIFF,        0,          CC_P_ALWAYS,  CC_F_NONE),
     // hold of the link, open while the gates are off
-     35: cc_step(1, A_REG,  CC_R_LINK_HOLD,     B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     36: cc_step(0, A_COEF, CC_K_VLIM_RISE,     B_IMM,  CC_ONE,             16,             CC_R_LINK_HOLD,      CC_LIM_LINK,CC_P_TICKED,  CC_F_NONE),
-    // filter of the damping share, rising at once
-     37: cc_step(1, A_EXT,  CC_A_DAMP_SHARE,    B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     38: cc_step(0, A_REG,  CC_R_DAMP_HOLD,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_DAMP_DIFF,      0,          CC_P_ALWAYS,  CC_F_NONE),
-     39: cc_step(1, A_EXT,  CC_A_VLIM,          B_IMM,  CC_ONE,             16,             CC_R_LINK_HOLD,      0,          CC_P_STOPPED, CC_F_NONE),
-     41: cc_step(1, A_REG,  CC_R_DAMP_HOLD,     B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     42: cc_step(0, A_REG,  CC_R_DAMP_DIFF,     B_COEF, CC_K_DAMP_FALL,     17,             CC_R_DAMP_HOLD,      CC_LIM_DAMP,CC_P_ALWAYS,  CC_F_NONE),
-     43: cc_step(1, A_ONE,  0,                  B_IMM,  CC_ZERO,            16,             CC_R_DAMP_HOLD,      0,          CC_P_STOPPED, CC_F_NONE),
+     37: cc_step(1, A_REG,  CC_R_LINK_HOLD,     B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     38: cc_step(0, A_ONE,  0,                  B_IMM,  CC_HOLD_RISE,       20,             CC_R_LINK_HOLD,      CC_LIM_LINK,CC_P_TICKED,  CC_F_NONE),
+    // filter of the damping share, cleared while the gates are off
+     39: cc_step(1, A_EXT,  CC_A_DAMP_SHARE,    B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     40: cc_step(0, A_REG,  CC_R_DAMP_HOLD,     B_IMM,  CC_MINUS_ONE,       16,             CC_R_DAMP_DIFF,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     41: cc_step(1, A_REG,  CC_R_VN_FILT,       B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     42: cc_step(0, A_REG,  CC_R_VN_DIFF,       B_COEF, CC_K_VN_LPF,        17,             CC_R_VN_FILT,        0,          CC_P_ALWAYS,  CC_F_NONE),
+     43: cc_step(1, A_EXT,  CC_A_VLIM,          B_IMM,  CC_ONE,             16,             CC_R_LINK_HOLD,      0,          CC_P_STOPPED, CC_F_NONE),
+     44: cc_step(1, A_REG,  CC_R_DAMP_HOLD,     B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     45: cc_step(0, A_REG,  CC_R_DAMP_DIFF,     B_COEF, CC_K_DAMP_LPF,      17,             CC_R_DAMP_HOLD,      0,          CC_P_ALWAYS,  CC_F_NONE),
+     46: cc_step(1, A_ONE,  0,                  B_IMM,  CC_ZERO,            16,             CC_R_DAMP_HOLD,      0,          CC_P_STOPPED, CC_F_NONE),
     // feasible voltage limit
-     44: cc_step(1, A_REG,  CC_R_LINK_HOLD,     B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     45: cc_step(0, A_EXT,  CC_A_VN_SHARE,      B_IMM,  CC_MINUS_ONE,       16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     46: cc_step(0, A_REG,  CC_R_DAMP_HOLD,     B_IMM,  CC_MINUS_ONE,       16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     47: cc_step(0, A_COEF, CC_K_V_MARGIN,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_VLIM_CUT,       CC_LIM_POS, CC_P_ALWAYS,  CC_F_NONE),
+     47: cc_step(1, A_REG,  CC_R_LINK_HOLD,     B_IMM,  CC_ONE,             16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     48: cc_step(0, A_REG,  CC_R_VN_FILT,       B_IMM,  CC_MINUS_ONE,       16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     49: cc_step(0, A_REG,  CC_R_DAMP_HOLD,     B_IMM,  CC_MINUS_ONE,       16,             CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     50: cc_step(0, A_COEF, CC_K_V_MARGIN,      B_IMM,  CC_MINUS_ONE,       16,             CC_R_VLIM_CUT,       CC_LIM_POS, CC_P_ALWAYS,  CC_F_NONE),
     // conj(Z) times the source voltage, times 2^7
-     48: cc_step(1, A_REG,  CC_R_VS_D_NEG,      B_EXT,  CC_B_R_NEG,         7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     49: cc_step(0, A_REG,  CC_R_VS_D_NEG,      B_EXT,  CC_B_RG_NEG,        7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     50: cc_step(0, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_X_DEC,         7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     51: cc_step(0, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_X_G,           7,              CC_R_W_D,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     52: cc_step(1, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_R_SS,          7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     53: cc_step(0, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_R_G,           7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     54: cc_step(0, A_REG,  CC_R_VS_D_NEG,      B_COEF, CC_K_X_DEC,         7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
-     55: cc_step(0, A_REG,  CC_R_VS_D_NEG,      B_COEF, CC_K_X_G,           7,              CC_R_W_Q,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     51: cc_step(1, A_REG,  CC_R_VS_D_NEG,      B_EXT,  CC_B_R_NEG,         7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     52: cc_step(0, A_REG,  CC_R_VS_D_NEG,      B_EXT,  CC_B_RG_NEG,        7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     53: cc_step(0, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_X_DEC,         7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     54: cc_step(0, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_X_G,           7,              CC_R_W_D,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     55: cc_step(1, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_R_SS,          7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     56: cc_step(0, A_REG,  CC_R_VS_Q,          B_COEF, CC_K_R_G,           7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     57: cc_step(0, A_REG,  CC_R_VS_D_NEG,      B_COEF, CC_K_X_DEC,         7,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
+     58: cc_step(0, A_REG,  CC_R_VS_D_NEG,      B_COEF, CC_K_X_G,           7,              CC_R_W_Q,            0,          CC_P_ALWAYS,  CC_F_NONE),
     // admittance times the source voltage
-     56: cc_step(1, A_REG,  CC_R_W_D,           B_REG,  CC_R_ADM,           15,             CC_R_YV_D,           0,          CC_P_ALWAYS,  CC_F_NONE),
-     58: cc_step(1, A_REG,  CC_R_W_Q,           B_REG,  CC_R_ADM,           15,             CC_R_YV_Q,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     59: cc_step(1, A_REG,  CC_R_W_D,           B_REG,  CC_R_ADM,           15,             CC_R_YV_D,           0,          CC_P_ALWAYS,  CC_F_NONE),
+     61: cc_step(1, A_REG,  CC_R_W_Q,           B_REG,  CC_R_ADM,           15,             CC_R_YV_Q,           0,          CC_P_ALWAYS,  CC_F_NONE),
     // references scaled onto the voltage limit, times 2^7
      70: cc_step(1, A_EXT,  CC_A_REF_PD,        B_EXT,  CC_B_SCALE,         9,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      71: cc_step(0, A_REG,  CC_R_YV_D,          B_EXT,  CC_B_SCALE_M1,      9,              CC_R_FEAS_D,         0,          CC_P_ALWAYS,  CC_F_NONE),

@@ -145,6 +145,7 @@ class CcUnit(Unit):
     CUT_D, CUT_Q = 45, 46
     ANCHOR_D, ANCHOR_Q = 42, 43
     LINK_HOLD = 44
+    HOLD_BAND = 1 << 15
     FILT_ID_N, FILT_IQ_N = 39, 40
     LAG_D, LAG_Q = 25, 26
     LAG_SPAN = 1 << 20
@@ -342,8 +343,10 @@ class CcUnit(Unit):
             return self.imax
         if index == 23:
             return self.help_value(number + 1)
-        if index in (24, 25):
-            return getattr(self.ctrl.mod, ("vn_share", "damp_share")[index - 24], 0)
+        if index == 24:
+            return sync.vn_mag()
+        if index == 25:
+            return getattr(self.ctrl.mod, "damp_share", 0)
         return 0
 
     def omega_b(self):
@@ -389,9 +392,8 @@ class CcUnit(Unit):
         if pair == 3:
             return 0, 0x7FFFFFFF
         if pair == 4:
-            return -self.Q_MAX - 1, self.ctrl.mod.regs[ModUnit.VLIM]
-        if pair == 5:
-            return getattr(self.ctrl.mod, "damp_share", 0), self.Q_MAX
+            vlim = self.ctrl.mod.regs[ModUnit.VLIM]
+            return vlim - self.HOLD_BAND, vlim
         return 0, 0
 
     def cond(self, index, number):

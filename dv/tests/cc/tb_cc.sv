@@ -156,8 +156,8 @@ module tb_cc;
   real r_g;
   real x_g;
   real v_margin;
-  real k_damp_fall;
-  real vlim_rise;
+  real k_damp_lpf;
+  real k_vn_lpf;
   real k_cut_lag;
 
   task automatic default_bank();
@@ -186,8 +186,8 @@ module tb_cc;
     r_g = coef_value(CC_BANK_RESET[CC_K_R_G], 14);
     x_g = coef_value(CC_BANK_RESET[CC_K_X_G], 14);
     v_margin = to_real(q_t'(CC_BANK_RESET[CC_K_V_MARGIN]));
-    k_damp_fall = coef_value(CC_BANK_RESET[CC_K_DAMP_FALL], 17);
-    vlim_rise = to_real(q_t'(CC_BANK_RESET[CC_K_VLIM_RISE]));
+    k_damp_lpf = coef_value(CC_BANK_RESET[CC_K_DAMP_LPF], 17);
+    k_vn_lpf = coef_value(CC_BANK_RESET[CC_K_VN_LPF], 17);
     k_cut_lag = coef_value(CC_BANK_RESET[CC_K_CUT_LAG], 17);
   endtask
 
@@ -220,8 +220,8 @@ module tb_cc;
     words[CC_K_R_G] = coef_word(r_g, 14);
     words[CC_K_X_G] = coef_word(x_g, 14);
     words[CC_K_V_MARGIN] = q_word(v_margin);
-    words[CC_K_DAMP_FALL] = coef_word(k_damp_fall, 17);
-    words[CC_K_VLIM_RISE] = q_word(vlim_rise);
+    words[CC_K_DAMP_LPF] = coef_word(k_damp_lpf, 17);
+    words[CC_K_VN_LPF] = coef_word(k_vn_lpf, 17);
     words[CC_K_CUT_LAG] = coef_word(k_cut_lag, 17);
     kp = coef_value(words[CC_K_KP], 14);
     ki_ts = coef_value(words[CC_K_KI_TS], 18);
@@ -244,8 +244,8 @@ module tb_cc;
     r_g = coef_value(words[CC_K_R_G], 14);
     x_g = coef_value(words[CC_K_X_G], 14);
     v_margin = to_real(q_t'(words[CC_K_V_MARGIN]));
-    k_damp_fall = coef_value(words[CC_K_DAMP_FALL], 17);
-    vlim_rise = to_real(q_t'(words[CC_K_VLIM_RISE]));
+    k_damp_lpf = coef_value(words[CC_K_DAMP_LPF], 17);
+    k_vn_lpf = coef_value(words[CC_K_VN_LPF], 17);
     k_cut_lag = coef_value(words[CC_K_CUT_LAG], 17);
     coef = cc_coef_t'(words);
   endtask
@@ -401,12 +401,16 @@ module tb_cc;
   real model_k_ff_last;
 
   // Cut of the positive references, as the law gives it in real numbers
+  localparam real HOLD_RISE = 1.0 / 16384.0;
+  localparam real HOLD_BAND = 1.0 / 32.0;
+
   real vlim;
   real imax;
   real model_vp_last[2];
   real model_hold;
   bit  model_hold_open;
   real model_damp_filt;
+  real model_vn_filt;
   real model_vlim_cut;
   real model_cut[2];
   real model_used[2];
@@ -435,27 +439,25 @@ module tb_cc;
     real current_limit;
     real step_d;
     real step_q;
-    real share_n;
     real share_d;
 
-    // Link hold, damping filter and the feasible limit
+    // Filter of |v-dq|, link hold, damping filter and the feasible limit
     link = to_real(vlim_word);
-    share_n = to_real(mod_exp.vn_share);
     share_d = to_real(mod_exp.damp_share);
+    model_vn_filt = model_vn_filt + k_vn_lpf * (to_real(sync_exp.vn_mag) - model_vn_filt);
     if (model_k_ff_seen) begin
       if (!model_run_last) begin
         model_hold = link;
         model_damp_filt = 0.0;
       end else begin
-        model_hold = model_hold_open ? link : model_hold + vlim_rise;
+        model_hold = model_hold_open ? link : max_real(model_hold + HOLD_RISE, link - HOLD_BAND);
         if (model_hold > link) model_hold = link;
-        model_damp_filt = model_damp_filt + k_damp_fall * (share_d - model_damp_filt);
-        if (model_damp_filt < share_d) model_damp_filt = share_d;
+        model_damp_filt = model_damp_filt + k_damp_lpf * (share_d - model_damp_filt);
       end
       model_hold_open = 1'b0;
     end
     model_vlim_cut = model_hold_open ? 1.0e6 :
-        max_real(0.0, model_hold - share_n - model_damp_filt - v_margin);
+        max_real(0.0, model_hold - model_vn_filt - model_damp_filt - v_margin);
 
     // Source voltage and the steady-state voltage of the references
     z_r = r_ss + r_g;
@@ -528,6 +530,7 @@ module tb_cc;
     model_hold = 0.0;
     model_hold_open = 1'b1;
     model_damp_filt = 0.0;
+    model_vn_filt = 0.0;
     model_cut = '{0.0, 0.0};
     model_used = '{0.0, 0.0};
     model_anchor = '{0.0, 0.0};
@@ -656,7 +659,7 @@ module tb_cc;
   // Inputs of the cut, logged at the apex with the bank
   task automatic log_apex(input bit host_tick);
     $fwrite(log_fd, "A %0d %08h %08h %08h %08h %08h %08h %08h %08h %08h %08h\n", host_tick,
-            sync_exp.vp_d, sync_exp.vp_q, vlim_word, imax_word, mod_exp.vn_share,
+            sync_exp.vp_d, sync_exp.vp_q, vlim_word, imax_word, sync_exp.vn_mag,
             mod_exp.damp_share, outer_exp.id_p_ref, outer_exp.iq_p_ref, outer_exp.id_n_ref,
             outer_exp.iq_n_ref);
     $fwrite(log_fd, "P");
@@ -751,8 +754,10 @@ module tb_cc;
         sync_exp.vp_q = q_t'(q_word(vp_q));
         sync_exp.vn_d = q_t'(q_word(vn_d));
         sync_exp.vn_q = q_t'(q_word(vn_q));
+        sync_exp.vn_mag = q_t'(q_word($sqrt(vn_d * vn_d + vn_q * vn_q)));
         sync_exp.vp_dq_valid = 1'b1;
         sync_exp.vn_dq_valid = 1'b1;
+        sync_exp.mag_valid = 1'b1;
       end
       if (n == int'(VLIM_CLOCK)) vlim_valid = 1'b1;
       if (n == int'(VAB_EXPORT_CLOCK)) begin
@@ -1786,12 +1791,18 @@ module tb_cc;
     $display("cc: first tick after the commit of Z_g, cut (%f, %f), law (%f, %f)",
              to_real(cc_exp.cut_d), to_real(cc_exp.cut_q), model_cut[0], model_cut[1]);
     vn_share = 0.1;
+    vn_d = 0.08;
+    vn_q = -0.06;
     damp_share = 0.06;
     for (int k = 0; k < 8; k++) begin
       do_tick(1'b1);
       turn();
       if (model_volt_cut) seen_voltage++;
     end
+    check_close("damping filter rising", to_real(regs[CC_R_DAMP_HOLD]), model_damp_filt, TOL);
+    if (model_damp_filt > 0.5 * damp_share) fail("damping filter rose at once");
+    check_close("filter of |v-dq|", to_real(regs[CC_R_VN_FILT]), model_vn_filt, TOL);
+    if (model_vn_filt > 0.05) fail("filter of |v-dq| rose at once");
     damp_share = 0.0;
     vlim = 0.98;
     for (int k = 0; k < 12; k++) begin
@@ -1800,7 +1811,7 @@ module tb_cc;
       if (model_volt_cut) seen_voltage++;
     end
     check_close("damping filter falling", to_real(regs[CC_R_DAMP_HOLD]), model_damp_filt, TOL);
-    if (model_damp_filt < 0.01) fail("damping filter fell at once");
+    if (model_damp_filt < 0.005) fail("damping filter fell at once");
     check_close("link hold falling", to_real(regs[CC_R_LINK_HOLD]), 0.98, TOL);
     vlim = 1.04;
     for (int k = 0; k < 4; k++) begin
@@ -1808,11 +1819,16 @@ module tb_cc;
       turn();
     end
     check_close("link hold rising", to_real(regs[CC_R_LINK_HOLD]), model_hold, TOL);
-    if (model_hold > 0.98 + 4.0 * vlim_rise + 1.0e-6) fail("link hold rose faster than its slope");
+    if (model_hold < 1.04 - HOLD_BAND - 1.0e-6) fail("link hold below its band");
+    if (model_hold > 1.04 - HOLD_BAND + 4.0 * HOLD_RISE + 1.0e-6) begin
+      fail("link hold rose faster than its slope");
+    end
     if (seen_voltage == 0) fail("no voltage cut with the grid impedance");
     r_g = 0.0;
     x_g = 0.0;
     vn_share = 0.0;
+    vn_d = 0.0;
+    vn_q = 0.0;
     build_bank();
   endtask
 

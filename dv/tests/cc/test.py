@@ -49,6 +49,7 @@ LAG_SPAN = 1 << 20
 STEP_VOLT = 71
 STEP_LAG_FLAG = 84
 R_LAG = (25, 26)
+HOLD_BAND = 1 << 15
 Q_MAX = (1 << 31) - 1
 
 # condition numbers of the side logic, with the error and output flags of
@@ -289,16 +290,15 @@ class CutEnv:
         self.eng = eng
         self.bank = bank
         self.state = state
-        host, vp_d, vp_q, vlim, imax, vn_share, damp_share, *outer = apex
+        host, vp_d, vp_q, vlim, imax, vn_mag, damp_share, *outer = apex
         if host:
             refs = [signed(self.bank[word], Q_W) for word in K_REFS]
         else:
             refs = [signed(word, Q_W) for word in outer]
-        self.a_words = {6: vp_d, 7: vp_q, 21: vlim, 22: imax, 24: vn_share, 25: damp_share}
+        self.a_words = {6: vp_d, 7: vp_q, 21: vlim, 22: imax, 24: vn_mag, 25: damp_share}
         self.a_words = {index: signed(word, Q_W) for index, word in self.a_words.items()}
         self.a_words.update({11 + axis: refs[axis] for axis in range(4)})
         self.vlim = self.a_words[21]
-        self.damp_share = self.a_words[25]
         self.negated = {8: K_R_SS, 9: K_X_G, 13: K_R_G}
         self.help_ops = [(0, state.help)]
         self.volt_cut = False
@@ -363,9 +363,7 @@ class CutEnv:
         if pair == 3:
             return 0, 0x7FFFFFFF
         if pair == 4:
-            return -Q_MAX - 1, self.vlim
-        if pair == 5:
-            return self.damp_share, Q_MAX
+            return self.vlim - HOLD_BAND, self.vlim
         return 0, 0
 
     def cond(self, index, number):

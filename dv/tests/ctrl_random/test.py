@@ -26,6 +26,7 @@ CUT_BOUND = 1e-3
 CUT_EDGE = 2e-3
 RANGE = 15.0
 CROSS_EDGE = 1e-3
+Z_MAX = 5.6
 
 # supervisor transitions that the three runs must reach
 TRANSITIONS = ("NORMAL>SAG", "NORMAL>TRIP", "SAG>NORMAL", "SAG>RECOVERY", "SAG>TRIP",
@@ -128,19 +129,20 @@ def coef_real(word, fraction):
 class CutCheck:
     """The feasible-reference cut of imb_cc against the law in floating point.
 
-    The cut runs at the apex on what the previous tick left: v+dq of imb_sync,
-    the filtered positive-sequence current (r37, r38), VLIM (r6 of imb_mod)
-    and the shares of imb_mod, the link hold and the damping filter (r44,
-    r49), the reference in use (r47, r48), the lag flag and the run state,
-    with the banks and references of this tick. The voltage cut is the radial
+    The cut runs at the apex on what the previous tick left: v+dq and |v-dq|
+    of imb_sync, the filtered positive-sequence current (r37, r38), VLIM (r6
+    of imb_mod) and its damping share, the link hold, the damping filter and
+    the filter of |v-dq| (r44, r49, r50), the reference in use (r47, r48),
+    the lag flag and the run state, with the banks and references of this
+    tick. The voltage cut is the radial
     cut (s v* - v_s) / Z with Z = r_ss + r_g + j (x_dec + x_g) of the bank.
     The integer cut may differ from it by the rounding of the squares (13
     fractional bits per factor) and of the quotients (16 fractional bits)
     times the size of the vectors, so the bound is 1e-3 pu. The flags are
     compared only where every limit is more than 2e-3 pu from its decision.
     Ticks in which a vector of the cut reaches 15 pu, beyond which the Q5.27
-    scratch format saturates, ticks whose impedance is below 1/16 pu, where
-    the admittance quotient saturates, and ticks whose lag residual lies
+    scratch format saturates, ticks whose impedance lies outside 1/16 to
+    5.6 pu, where the admittance saturates, and ticks whose lag residual lies
     within 1e-3 pu of its threshold are counted and left out.
     """
 
@@ -162,14 +164,15 @@ class CutCheck:
         bank = tick.banks["cc"]
         refs = [value / float(1 << 20) for value in tick_refs(tick, model, out)]
         vlim = q_real(mod[6])
-        share_n, share_d = (value / float(1 << 20) for value in self.shares_before)
-        hold, damp = q_real(before[44]), q_real(before[49])
+        share_d = self.damp_share_before / float(1 << 20)
+        hold, damp, neg = q_real(before[44]), q_real(before[49]), q_real(before[50])
+        neg += coef_real(bank[34], 17) * (q_real(sync[33]) - neg)
         if self.run_before:
-            hold = min(vlim, hold + q_real(bank[34]))
-            damp = max(share_d, damp + coef_real(bank[33], 17) * (share_d - damp))
+            hold = min(vlim, max(hold + 2.0**-14, vlim - 2.0**-5))
+            damp += coef_real(bank[33], 17) * (share_d - damp)
         else:
             hold, damp = vlim, 0.0
-        limit = max(0.0, hold - share_n - damp - q_real(bank[32]))
+        limit = max(0.0, hold - neg - damp - q_real(bank[32]))
         z_g = complex(coef_real(bank[30], 14), coef_real(bank[31], 14))
         z = complex(coef_real(bank[29], 14), coef_real(bank[14], 14)) + z_g
         source = complex(q_real(sync[27]), q_real(sync[28])) \
@@ -198,15 +201,14 @@ class CutCheck:
             target = target * current_limit / size
         edge = min(abs(magnitude - limit), abs(size - current_limit))
         in_range = (max(magnitude, size, abs(source), step_size, *map(abs, refs)) < RANGE
-                    and abs(z) >= 1 / 16 and lag_edge > CROSS_EDGE)
+                    and 1 / 16 <= abs(z) <= Z_MAX and lag_edge > CROSS_EDGE)
         return target.real - refs[0], target.imag - refs[1], voltage, current, edge, in_range
 
     def keep(self, tick, model, out):
         self.before = out.regs["cc"]
         self.sync_before = out.regs["sync"]
         self.mod_before = out.regs["mod"]
-        self.shares_before = tuple(int(getattr(model.mod, name, 0)) for name in
-                                   ("vn_share", "damp_share"))
+        self.damp_share_before = int(getattr(model.mod, "damp_share", 0))
         self.run_before = tick.run
         self.lag_before = model.cc.lag
 
@@ -364,7 +366,7 @@ for name, count in cc_check.events.items():
 # the cut against the law in floating point
 print(f"cut of imb_cc against the law over {cut_check.ticks} ticks (bound {CUT_BOUND:g} pu):")
 print(f"  largest difference {cut_check.worst:.2e} pu ({cut_check.where}), "
-      f"{cut_check.outside} ticks beyond {RANGE:g} pu, below the impedance floor or at the "
+      f"{cut_check.outside} ticks beyond {RANGE:g} pu, outside the impedance range or at the "
       "lag threshold left out")
 if cut_check.ticks == 0 or cut_check.worst > CUT_BOUND:
     failures += 1
