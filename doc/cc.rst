@@ -671,7 +671,8 @@ both limits acted. The two limits then leave no common point on the line
 of the radial cut, the current limit wins, and the vector limit of imb_mod
 does the rest. ``cut_d_act`` and ``cut_q_act`` are set when the exported
 cut of their axis is not zero. Every step of the cut runs whatever the run
-state, so the hold and the filter follow the link while the gates are off.
+state, so the hold follows the link and the filter of ``|v-dq|`` the grid
+while the gates are off.
 The lag does not act after a tick with the gates off, so the reference in
 use at the gate enable is the cut of the references of that tick. Otherwise
 a reference that was in use while the stage was stopped (for example an
