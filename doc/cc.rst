@@ -597,7 +597,12 @@ previous tick, Z_g = ``r_g`` + j ``x_g`` and Z = Z_f + Z_g with Z_f =
 
 #. The negative-sequence filter follows ``|v-dq|``, the magnitude of v-
    that imb_sync formed in the previous tick. It is ``n = n + k_vn_lpf
-   (|v-dq| - n)`` in every cut, with the gates on or off.
+   (|v-dq| - n)`` while the gates were on in the previous tick, and
+   ``n = |v-dq|`` after a tick with the gates off. The filter must not carry
+   the |v-dq| of the PLL lock into the gate enable, because that share cuts
+   a zero reference towards absorbing before the gates are on. VLIM' of a
+   cut after a tick with the gates off still takes the filtered value,
+   because the filter is loaded after VLIM' is formed (cut step 62).
 #. The link hold follows VLIM, the linear range that imb_mod formed in the
    previous tick. While the gates were on in the previous tick it is
    ``h = min(VLIM, max(h + 2^-14, VLIM - 2^-5))``, so it falls at once,
@@ -1156,7 +1161,8 @@ Cut step  Op     A        B           Shift  Dest  Clamp  Predicate  Flag     Re
 59        start  r6       reg r19     15     r8    -      -          -        Y v_s d
 60        nop    -        -           -      -     -      -          -        -
 61        start  r7       reg r19     15     r14   -      -          -        Y v_s q
-62-69     nop    -        -           -      -     -      -          -        -
+62        start  ext 24   imm 65536   16     r50   -      c6 = 1     -        filtered |v-dq|, gates off
+63-69     nop    -        -           -      -     -      -          -        -
 70        start  ext 11   ext 10      9      -     -      -          -        -
 71        add    r8       ext 11      9      r23   -      -          -        target id+, x 2^7
 72        start  ext 12   ext 10      9      -     -      -          -        -

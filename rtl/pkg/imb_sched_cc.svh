@@ -637,6 +637,8 @@ localparam step_t CC_CUT_TABLE[CC_CUT_N_STEPS] = '{
     // admittance times the source voltage
      59: cc_step(1, A_REG,  CC_R_W_D,           B_REG,  CC_R_ADM,           15,             CC_R_YV_D,           0,          CC_P_ALWAYS,  CC_F_NONE),
      61: cc_step(1, A_REG,  CC_R_W_Q,           B_REG,  CC_R_ADM,           15,             CC_R_YV_Q,           0,          CC_P_ALWAYS,  CC_F_NONE),
+    // filter of |v-dq| follows it while the gates are off
+     62: cc_step(1, A_EXT,  CC_A_VN_MAG,        B_IMM,  CC_ONE,             16,             CC_R_VN_FILT,        0,          CC_P_STOPPED, CC_F_NONE),
     // references scaled onto the voltage limit, times 2^7
      70: cc_step(1, A_EXT,  CC_A_REF_PD,        B_EXT,  CC_B_SCALE,         9,              CC_NO_WB,            0,          CC_P_ALWAYS,  CC_F_NONE),
      71: cc_step(0, A_REG,  CC_R_YV_D,          B_EXT,  CC_B_SCALE_M1,      9,              CC_R_FEAS_D,         0,          CC_P_ALWAYS,  CC_F_NONE),

@@ -459,6 +459,9 @@ module tb_cc;
     model_vlim_cut = model_hold_open ? 1.0e6 :
         max_real(0.0, model_hold - model_vn_filt - model_damp_filt - v_margin);
 
+    // Load the filter of |v-dq| after a tick with the gates off
+    if (model_k_ff_seen && !model_run_last) model_vn_filt = to_real(sync_exp.vn_mag);
+
     // Source voltage and the steady-state voltage of the references
     z_r = r_ss + r_g;
     z_x = x_dec + x_g;
@@ -1707,6 +1710,7 @@ module tb_cc;
   task automatic case_cut();
     int seen_none;
     int seen_voltage;
+    real vn_filt_before;
     int seen_current;
     int seen_ilim;
     real worst;
@@ -1794,6 +1798,7 @@ module tb_cc;
     vn_d = 0.08;
     vn_q = -0.06;
     damp_share = 0.06;
+    vn_filt_before = model_vn_filt;
     for (int k = 0; k < 8; k++) begin
       do_tick(1'b1);
       turn();
@@ -1802,7 +1807,9 @@ module tb_cc;
     check_close("damping filter rising", to_real(regs[CC_R_DAMP_HOLD]), model_damp_filt, TOL);
     if (model_damp_filt > 0.5 * damp_share) fail("damping filter rose at once");
     check_close("filter of |v-dq|", to_real(regs[CC_R_VN_FILT]), model_vn_filt, TOL);
-    if (model_vn_filt > 0.05) fail("filter of |v-dq| rose at once");
+    if (model_vn_filt - vn_filt_before > 0.5 * (0.1 - vn_filt_before)) begin
+      fail("filter of |v-dq| rose at once");
+    end
     damp_share = 0.0;
     vlim = 0.98;
     for (int k = 0; k < 12; k++) begin
