@@ -135,6 +135,13 @@ because it runs the length of the longer table from either start, and
 at least 208 at the smallest OSR of 32, so the cut has ended before every
 frame, and an elaboration check fails if the cut table grows past that.
 
+The cut starts only at an apex that follows a frame (and at the first apex
+after reset). When a frame is missing, for example before the watchdog
+trips, the next apex starts no cut, and the cut of the earlier apex, its
+reference source (``OUTER_MODE.HOST_REF`` latched at that apex), its flags
+and its anchor stay in force until the next frame. Each tick of the units
+therefore sees exactly one step of the filters of VLIM'.
+
 A valid bit of the frame exports is cleared in the clock after F and set in
 the clock after the write-back of its step, so a consumer step j may read
 the value when j is at least the export step plus three. The cut and the

@@ -128,10 +128,29 @@ module imb_cc
     end
   end
 
+  // Start the cut only at an apex that follows a frame
+  // An apex without its frame (a missing frame before the watchdog trips)
+  // would step the filters of the cut twice for one tick of the units, so
+  // the cut of the earlier apex stays in force until the next frame.
+  logic frame_seen_r;
+  logic cut_apex;
+
+  assign cut_apex = i_apex && frame_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_seen_r <= 1'b1;
+    end else if (i_start) begin
+      frame_seen_r <= 1'b1;
+    end else if (i_apex) begin
+      frame_seen_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       host_ref_r <= 1'b0;
-    end else if (i_apex) begin
+    end else if (cut_apex) begin
       host_ref_r <= i_host_ref;
     end
   end
@@ -140,7 +159,7 @@ module imb_cc
   logic cut_run_r;
   logic cut_next;
 
-  assign cut_next = i_apex || (cut_run_r && !i_start);
+  assign cut_next = cut_apex || (cut_run_r && !i_start);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -533,7 +552,7 @@ module imb_cc
   logic             eng_start;
   logic             eng_done;
 
-  assign eng_start = i_start || i_apex;
+  assign eng_start = i_start || cut_apex;
   assign o_done = eng_done && !cut_run_r;
 
   imb_eng #(
@@ -610,7 +629,7 @@ module imb_cc
     if (!i_rst_n) begin
       cut_valid_r    <= 1'b0;
       anchor_valid_r <= 1'b0;
-    end else if (i_apex) begin
+    end else if (cut_apex) begin
       cut_valid_r    <= 1'b0;
       anchor_valid_r <= 1'b0;
     end else begin
@@ -629,7 +648,7 @@ module imb_cc
     if (!i_rst_n) begin
       volt_cut_r <= 1'b0;
       cut_ilim_r <= 1'b0;
-    end else if (i_apex) begin
+    end else if (cut_apex) begin
       volt_cut_r <= 1'b0;
       cut_ilim_r <= 1'b0;
     end else if (cut_busy && pc == step_idx_t'(CC_CUT_STEP_VOLT_FLAG)) begin
@@ -841,7 +860,7 @@ module imb_cc
         damp_filt_seen <= longint'($signed(regs[CC_R_DAMP_HOLD]));
         vlim_kept <= k_ff_seen_r;
       end
-      if (i_apex) begin
+      if (cut_apex) begin
         vlim_armed <= 1'b0;
       end else if (i_start) begin
         vlim_armed <= vlim_kept;
@@ -862,7 +881,7 @@ module imb_cc
 
   a_vlim_cut_reachable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apex && vlim_armed |-> vlim_cut_seen <= vlim_allowed)
+    cut_apex && vlim_armed |-> vlim_cut_seen <= vlim_allowed)
   else $error("imb_cc: VLIM' %0d above the allowance %0d", vlim_cut_seen, vlim_allowed);
 
   // Outputs stay inside the output clamp
