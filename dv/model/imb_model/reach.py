@@ -19,10 +19,10 @@ from .ride import V_BASE, Grid, reset_bank
 
 
 def rule_of(vc, links, reference, bank, imax=1.0):
-    """Current of the rule for each magnitude of the filter voltage and its link, and its
-    derivative by that magnitude (the current limit is taken as not acting)."""
-    allowed = np.maximum(0.0, bank.k_lim * links / V_BASE - bank.v_damp - bank.v_margin)
-    impedance = complex(bank.r_ss, bank.x_dec)
+    """Current of the rule with Z_g 0 for each magnitude of the filter voltage and its link,
+    and its derivative by that magnitude (the current limit is taken as not acting)."""
+    allowed = np.maximum(0.0, bank.k_lim * links / V_BASE - bank.v_margin)
+    impedance = bank.z_filter
     v_star = vc + impedance * reference
     size = np.abs(v_star)
     cut = size > allowed
@@ -148,15 +148,15 @@ def highgrid_case(bank):
     low = rc.STEP_HIGH_VLIM * V_BASE / bank.k_lim
     steps = int((rc.STEP_HIGH_FROM - low) / 2) + 1
     links = [rc.STEP_HIGH_FROM - (rc.STEP_HIGH_FROM - low) * min(k + 1, steps) / steps
-             for k in range(steps + rc.STEP_HIGH_TICKS)]
-    return stage.plant, grid, links, 1.0 + 0j, steps + rc.STEP_HIGH_FIRST
+             for k in range(steps + rc.STEP_HOLD_TICKS)]
+    return stage.plant, grid, links, 1.0 + 0j, steps + rc.STEP_HOLD_FIRST
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--iterations", type=int, default=2000)
     args = parser.parse_args()
-    bank = replace(reset_bank(), **rc.MOD_WORDS)
+    bank = replace(reset_bank(), r_g=0.0, x_g=0.0)
     for name, case in (("cut_hold_top", hold_case), ("cut_highgrid_top", highgrid_case)):
         started = time.time()
         plant, grid, links, reference, first = case(bank)

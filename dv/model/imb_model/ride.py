@@ -8,7 +8,7 @@ import numpy as np
 from scipy import linalg
 
 from .loop import F_BASE, OMEGA_BASE, TS
-from .outer import TRIP, OuterFloat, OuterInputs, q_value
+from .outer import KI_ONE, TRIP, OuterFloat, OuterInputs, coef_value, q_value
 
 # testbench bases
 V_BASE = 563.3826
@@ -25,16 +25,13 @@ PKG = Path(__file__).resolve().parents[3] / "rtl" / "pkg"
 
 # reset values of the feasible-reference words, in pu, with r_ss and x_dec as their words give them
 R_SS = 0x52 / 2.0**14
-X_SS = 0x8F6 / 2.0**14
 V_MARGIN = 0.014
-V_DAMP = 0.02
-K_VN_LPF = 2.0**-8
+K_DAMP_FALL = 2.0**-6
+VLIM_RISE = 2.0**-12
 I_FLOOR = 0.04
+REF_STEP = 2.0**-4
 K_CUT_LAG = 2.0**-6
 CUT_LAG_END = 2.0**-7
-CUT_RETURN = 2
-CUT_DEEPEN = 4
-
 
 def signed18(word):
     word &= 0x3FFFF
@@ -78,17 +75,7 @@ def sync_words(text):
 
 @dataclass
 class Bank:
-    """Every gain of the control law in real units.
-
-    ``law`` selects the control law: "shared" (the law of the design: the
-    damping magnitude and the negative base vector taken from VLIM first, d
-    kept up to the grid voltage, then q, then the rest of d, the radial
-    backstop, the preset, the k_ff move and the damping term without its
-    fundamental), "proposed" (the angle-keeping vector limit with the preset,
-    the k_ff move and the damping term without its fundamental),
-    "architecture" (plain d priority inside VLIM+ with |v-| taken from VLIM)
-    or "previous" (angle-keeping limit, integrators zeroed while stopped).
-    """
+    """Every gain of the control law in real units."""
 
     # imb_cc
     kp: float = 1.0
@@ -102,6 +89,7 @@ class Bank:
     ki_ts_n: float = 2.0**-10
     k_lpf: float = 0x70F / 2.0**17
     k_track: float = 2.0**-10
+    c_f: float = 0.05
 
     # imb_sync
     pll_kp: float = 3.770
@@ -116,39 +104,33 @@ class Bank:
     lock_ticks: int = 160
     los_ticks: int = 1600
 
-    # imb_mod, the last two are words of the architecture's limit in real units
+    # imb_mod
     k_lim: float = 75674 / 2.0**17
-    damp_max: float = math.inf
-    import_reserve: float = 0.0
-
-    # filter capacitance for the damping term of the proposed law
-    c_f: float = 0.05
 
     # feasible references of imb_cc
-    feasible: bool = True
     r_ss: float = R_SS
-    g_ss: float = R_SS / (R_SS**2 + X_SS**2)
-    b_ss: float = -X_SS / (R_SS**2 + X_SS**2)
+    r_g: float = 0.0
+    x_g: float = 0.0
     v_margin: float = V_MARGIN
-    v_damp: float = V_DAMP
-    k_vn_lpf: float = K_VN_LPF
+    k_damp_fall: float = K_DAMP_FALL
+    vlim_rise: float = VLIM_RISE
     k_cut_lag: float = K_CUT_LAG
 
-    # lead on v+dq for the cut, a model-only word that the design leaves at 0
-    x_lead: float = 0.0
-
-    # limit of the positive vector in a tick of the cut: "priority" (the design) or
-    # "segment" (the point between the voltage of the rule and the request, model only)
-    cut_limit: str = "priority"
-
-    # import floor of imb_outer
+    # import floor and clamp-skip step of imb_outer
     i_floor: float = I_FLOOR
-
-    law: str = "shared"
+    ref_step: float = REF_STEP
 
     # imb_outer bank and configuration words
     outer_bank: list = field(default_factory=list)
     outer_cfg: list = field(default_factory=list)
+
+    @property
+    def z_filter(self):
+        return complex(self.r_ss, self.x_dec)
+
+    @property
+    def z_grid(self):
+        return complex(self.r_g, self.x_g)
 
 
 def named_words(text, struct, reset):
@@ -168,23 +150,22 @@ def named_words(text, struct, reset):
 
 
 # words of the feasible references: bank, field, conversion
-CUT_WORDS = (("cc", "r_ss", "coef"), ("cc", "g_ss", "adm"), ("cc", "b_ss", "adm"),
-             ("cc", "v_margin", "q20"), ("cc", "v_damp", "q20"), ("cc", "k_vn_lpf", "lpf"),
-             ("cc", "k_cut_lag", "lpf"), ("outer", "i_floor", "q20"))
+CUT_WORDS = (("cc", "r_ss", "coef"), ("cc", "r_g", "coef"), ("cc", "x_g", "coef"),
+             ("cc", "v_margin", "q20"), ("cc", "k_damp_fall", "lpf"), ("cc", "vlim_rise", "q20"),
+             ("cc", "k_cut_lag", "lpf"), ("outer", "i_floor", "q20"), ("outer", "ref_step", "q20"))
 
 
 def cut_words(pkg=PKG):
     """The feasible-reference words that the register package holds, in real units.
 
-    A word that the package does not hold yet is left out, so the caller
-    keeps the value of the model and can say so.
+    A word that the package does not hold by this name is left out, so the
+    caller keeps the value of the model and can say so.
     """
     texts = {"cc": ((pkg / "imb_reg_cc.svh").read_text(), "cc_coef_t", "CC_BANK_RESET"),
              "outer": ((pkg / "imb_reg_outer.svh").read_text(), "outer_coef_t",
                        "OUTER_BANK_RESET")}
     named = {bank: named_words(*item) for bank, item in texts.items()}
-    convert = {"coef": lambda w: signed18(w) / 2.0**14, "adm": lambda w: signed18(w) / 2.0**12,
-               "q20": q20,
+    convert = {"coef": lambda w: signed18(w) / 2.0**14, "q20": q20,
                "lpf": lambda w: signed18(w) / 2.0**17}
     return {name: convert[kind](named[bank][name])
             for bank, name, kind in CUT_WORDS if name in named[bank]}
@@ -205,7 +186,7 @@ def reset_bank(pkg=PKG):
         k_d=coef(cc[16]), int_max=q20(cc[17]), out_max=q20(cc[18]), kp_n=coef(cc[21]),
         ki_ts_n=signed18(cc[22]) / 2.0**18, k_lpf=signed18(cc[25]) / 2.0**17,
         k_track=coef(cc[27]), c_f=signed18(cc[28]) / 2.0**18,
-        k_lim=signed18(mod[4]) / 2.0**17, import_reserve=q20(mod[6]),
+        k_lim=signed18(mod[4]) / 2.0**17,
         pll_kp=signed18(sync["kp"]) / 2.0**14, pll_ki=signed18(sync["ki"]) / 2.0**22,
         freq_lo=q20(sync["freq_lo"]), freq_hi=q20(sync["freq_hi"]),
         dsogi_k=signed18(sync["dsogi_k"]) / 2.0**14, pj_lim=q20(sync["pj_lim"]),
@@ -418,48 +399,25 @@ class Sync:
         return park, modulation, omega_prev
 
 
-def limit_priority(request, vlim, reserve):
-    """d priority inside VLIM+, with the import reserve for q."""
-    d, q = request.real, request.imag
-    if d * d + q * q <= vlim * vlim:
-        return request
-    if q < 0.0 and reserve > 0.0:
-        q_keep = max(q, -min(reserve, vlim))
-        d_new = math.copysign(min(abs(d), math.sqrt(vlim * vlim - q_keep * q_keep)), d)
-    else:
-        d_new = max(-vlim, min(vlim, d))
-    q_new = math.copysign(min(abs(q), math.sqrt(max(0.0, vlim * vlim - d_new * d_new))), q)
-    return complex(d_new, q_new)
+def limit_anchor(request, vlim, anchor):
+    """Point where the segment from the anchor to the request crosses VLIM+.
 
-
-def limit_shared(request, vlim, reserve, grid_d):
-    """d kept up to the grid voltage, then q, then the rest of d."""
-    d, q = request.real, request.imag
-    if d * d + q * q <= vlim * vlim:
-        return request
-    q_keep = min(-q, max(reserve, 0.0), vlim) if q < 0.0 else 0.0
-    floor = min(max(d, 0.0), max(grid_d, 0.0), math.sqrt(max(0.0, vlim * vlim - q_keep * q_keep)))
-    q_new = math.copysign(min(abs(q), math.sqrt(max(0.0, vlim * vlim - floor * floor))), q)
-    s_d = math.sqrt(max(0.0, vlim * vlim - q_new * q_new))
-    return complex(max(-s_d, min(s_d, d)), q_new)
-
-
-def limit_segment(request, vlim, rule):
-    """Point of the segment from the voltage of the rule to the request on VLIM+."""
+    An anchor outside VLIM+ is scaled onto it first, which is then the point.
+    """
     if abs(request) <= vlim:
         return request
-    if abs(rule) >= vlim:
-        return rule * vlim / abs(rule)
-    step = request - rule
-    along = (rule * step.conjugate()).real
+    if abs(anchor) >= vlim:
+        return anchor * vlim / abs(anchor) if abs(anchor) > 0 else 0j
+    step = request - anchor
+    along = (anchor * step.conjugate()).real
     square = abs(step) ** 2
-    t = (-along + math.sqrt(along * along - square * (abs(rule) ** 2 - vlim * vlim))) / square
-    return rule + t * step
+    t = (-along + math.sqrt(along * along - square * (abs(anchor) ** 2 - vlim * vlim))) / square
+    return anchor + t * step
 
 
 @dataclass
 class Cut:
-    """Feasible positive-sequence reference of one tick and its flags."""
+    """Feasible positive-sequence reference of one tick, its flags and its anchor."""
 
     reference: complex = 0j
     size: complex = 0j
@@ -467,47 +425,42 @@ class Cut:
     ilim: bool = False
     vlim: float = 0.0
     lagged: bool = False
+    anchor: complex = 0j
 
     @property
     def active(self):
         return self.size != 0
 
 
-def feasible_reference(ref_pos, ref_neg, vp, vlim, vn_filtered, imax, bank, before=None,
+def feasible_reference(ref_pos, ref_neg, v_source, vlim_cut, imax, bank, before=None,
                        lagging=False, running=True):
     """Cut a positive-sequence reference to what the link can drive and IMAX allows.
 
-    vp is v+dq of the previous tick, vn_filtered the filtered |v-dq|, before
-    the reference that the PI used in the previous tick and lagging whether
-    that reference was still following a cut. While the gates are off
-    (running false) the cut passes without the lag, so that the gate enable
-    starts from the cut of its own references.
+    v_source is the source voltage seen through Z_g, vlim_cut VLIM' of this
+    tick, before the reference in use of the previous tick and lagging
+    whether it was still following a cut. While the gates are off (running
+    false) the cut passes without the lag, so that the gate enable starts
+    from the cut of its own references.
     """
-    vlim_cut = max(0.0, vlim - vn_filtered - bank.v_damp - bank.v_margin)
-    admittance = complex(bank.g_ss, bank.b_ss)
-    v_star = vp + complex(bank.r_ss, bank.x_dec) * ref_pos
+    impedance = bank.z_filter + bank.z_grid
+    v_star = v_source + impedance * ref_pos
 
     # scale v* radially onto VLIM'
-    reference = ref_pos
+    target = ref_pos
     voltage = abs(v_star) > vlim_cut
     if voltage:
         v_cut = vlim_cut / abs(v_star) * v_star
-        reference = (v_cut - vp) * admittance
+        target = (v_cut - v_source) / impedance
 
-    # follow the cut and the return from it through a lag, slowest towards more voltage
+    # follow the cut and the return from it through the lag
+    reference = target
     lagged = voltage and not running
-    if running and bank.k_cut_lag > 0 and before is not None and (voltage or lagging):
-        target = reference
-        step = target - before
-        if not voltage:
-            gain = CUT_RETURN * bank.k_cut_lag
-        elif step.real * v_cut.imag - step.imag * v_cut.real > 0:
-            gain = bank.k_cut_lag
-        else:
-            gain = CUT_DEEPEN * bank.k_cut_lag
-        reference = before + min(1.0, gain) * step
+    if running and before is not None and (voltage or lagging):
+        reference = before + bank.k_cut_lag * (target - before)
         lagged = voltage or max(abs(target.real - reference.real),
                                 abs(target.imag - reference.imag)) > CUT_LAG_END
+        if not lagged:
+            reference = target
 
     # bound by IMAX - |I-|, the current limit winning
     i_lim = max(0.0, imax - abs(ref_neg))
@@ -515,7 +468,30 @@ def feasible_reference(ref_pos, ref_neg, vp, vlim, vn_filtered, imax, bank, befo
     if abs(reference) > i_lim:
         reference *= i_lim / abs(reference)
         ilim = voltage
-    return Cut(reference, reference - ref_pos, voltage, ilim, vlim_cut, lagged)
+    return Cut(reference, reference - ref_pos, voltage, ilim, vlim_cut, lagged,
+               v_source + impedance * reference)
+
+
+class Limit:
+    """VLIM' of the cut, from quantities of the previous tick only."""
+
+    def __init__(self):
+        self.hold = 0.0
+        self.damp = 0.0
+
+    def tick(self, vlim_before, vn_share, damp_share, bank, running):
+        """Step the link hold and the damping filter; returns VLIM'."""
+        # The damping term is not applied while the gates are off, so an LC ring left by a
+        # trip must not count.
+        if not running:
+            self.hold, self.damp = vlim_before, 0.0
+        else:
+            self.hold = min(vlim_before, self.hold + bank.vlim_rise)
+            if damp_share >= self.damp:
+                self.damp = damp_share
+            else:
+                self.damp += bank.k_damp_fall * (damp_share - self.damp)
+        return max(0.0, self.hold - vn_share - self.damp - bank.v_margin)
 
 
 def clamp(z, limit):
@@ -535,9 +511,6 @@ class Control:
         self.f_pos = 0j
         self.f_neg = 0j
         self.track = 0j
-        self.scale = 1.0
-        self.v_pos_prev = 0j
-        self.v_neg_prev = 0j
         self.backstop = False
         self.limited = False
         self.refs = (0.0, 0.0, 0.0, 0.0)
@@ -546,10 +519,14 @@ class Control:
         self.modulation = 0.0
         self.k_ff_used = bank.k_ff
         self.i_pos = self.i_neg = self.i_park = 0j
-        self.vn_filtered = 0.0
+        self.limit = Limit()
+        self.vlim_before = 0.0
+        self.vn_share = 0.0
+        self.damp_share = 0.0
+        self.vlim_pos = 0.0
         self.cut = Cut()
         self.ref_used = 0j
-        self.v_rule = 0j
+        self.outer_seen = (0.0, 0.0, 0.0)
 
     def commit(self, bank):
         self.bank = bank
@@ -558,18 +535,14 @@ class Control:
     def tick(self, vc, ig, ic, vdc):
         """One tick from the sampled channels; returns the applied alpha-beta voltage."""
         b = self.bank
-        shared = b.law == "shared"
-        proposed = b.law in ("proposed", "shared")
-        previous = b.law == "previous"
-        angle_keeping = b.law not in ("architecture", "shared")
 
         # move the references of the last outer tick at the apex
         if self.refs_next is not None:
             self.refs = self.refs_next
             self.refs_next = None
 
-        # keep v+dq and |v-dq| of the previous tick for the cut
-        vp_before, vn_before = self.sync.vp, abs(self.sync.vn)
+        # keep v+dq and the filtered i+ of the previous tick for the cut
+        v_source = self.sync.vp - b.z_grid * self.f_pos
 
         # run imb_sync
         park, modulation_next, omega = self.sync.tick(clarke(vc))
@@ -581,52 +554,36 @@ class Control:
         i_pos = i_ab * rot - self.f_neg * rot * rot
         i_neg = i_ab * np.conj(rot) - self.f_pos * np.conj(rot * rot)
 
-        # form the damping term, without the fundamental in the proposed law
-        damp = b.k_d * (i_ab - clarke(ic))
-        if proposed:
-            damp += b.k_d * 1j * b.c_f * omega * (self.sync.pos_ab - self.sync.neg_ab)
-        if not angle_keeping and not shared and abs(damp) > b.damp_max:
-            damp *= b.damp_max / abs(damp)
+        # form the damping term without its fundamental
+        damp = b.k_d * (i_ab - clarke(ic) + 1j * b.c_f * omega
+                        * (self.sync.pos_ab - self.sync.neg_ab))
 
-        # form the errors
+        # make the positive-sequence reference feasible
         refs = self.host_refs if self.host_refs is not None else self.refs
         ref_pos = complex(refs[0], refs[1])
         ref_neg = complex(refs[2], refs[3])
+        vlim_cut = self.limit.tick(self.vlim_before, self.vn_share, self.damp_share, b, self.run)
+        imax = q_value(b.outer_bank[6]) if b.outer_bank else 1.0
+        self.cut = feasible_reference(ref_pos, ref_neg, v_source, vlim_cut, imax, b,
+                                      self.ref_used, self.cut.lagged, self.run)
+        ref_pos = self.cut.reference
+        self.ref_used = ref_pos
 
-        # make the positive-sequence reference feasible
-        self.vn_filtered += b.k_vn_lpf * (vn_before - self.vn_filtered)
-        if b.feasible:
-            imax = q_value(b.outer_bank[6]) if b.outer_bank else 1.0
-            # lead v+dq by the current that the DSOGI does not show yet (model only)
-            v_seen = vp_before + 1j * b.x_lead * (self.ref_used - self.f_pos)
-            self.cut = feasible_reference(ref_pos, ref_neg, v_seen, b.k_lim * vdc,
-                                          self.vn_filtered, imax, b, self.ref_used,
-                                          self.cut.lagged, self.run)
-            ref_pos = self.cut.reference
-            self.v_rule = v_seen + complex(b.r_ss, b.x_dec) * ref_pos
-        else:
-            self.cut = Cut(ref_pos)
+        # form the errors
         e_pos = ref_pos - i_pos
         e_neg = ref_neg - i_neg
         p_neg = ref_neg - self.f_neg
 
-        self.ref_used = ref_pos
-
         # move the integrators by a k_ff change
-        if b.k_ff != self.k_ff_used and not previous:
+        if b.k_ff != self.k_ff_used:
             self.x_pos += (self.k_ff_used - b.k_ff) * vp
             self.x_neg += (self.k_ff_used - b.k_ff) * vn
         self.k_ff_used = b.k_ff
 
         # integrate, or preset while the gates are off
         if not self.run:
-            self.x_pos = 0j if previous else (1 - b.k_ff) * vp
-            self.x_neg = 0j if previous else (1 - b.k_ff) * vn
-        elif angle_keeping:
-            self.x_pos = clamp(self.x_pos + b.ki_ts * e_pos
-                               + b.k_track * (self.scale - 1) * self.v_pos_prev, b.int_max)
-            self.x_neg = clamp(self.x_neg + b.ki_ts_n * e_neg
-                               + b.k_track * (self.scale - 1) * self.v_neg_prev, b.int_max)
+            self.x_pos = (1 - b.k_ff) * vp
+            self.x_neg = (1 - b.k_ff) * vn
         else:
             self.x_pos = clamp(self.x_pos + b.ki_ts * e_pos + b.k_track * self.track, b.int_max)
             if not self.backstop:
@@ -639,32 +596,23 @@ class Control:
         self.f_pos += b.k_lpf * (i_pos - self.f_pos)
         self.f_neg += b.k_lpf * (i_neg - self.f_neg)
 
-        # limit the vector as imb_mod does
+        # share VLIM and limit the positive vector towards the anchor, as imb_mod does
         vlim = b.k_lim * vdc
         rot_m = np.exp(1j * TURN * self.modulation)
         requested = v_pos * rot_m + v_neg * np.conj(rot_m) + damp
-        if angle_keeping:
-            self.scale = min(1.0, vlim / abs(requested)) if abs(requested) > 0 else 1.0
-            self.v_pos_prev, self.v_neg_prev = v_pos, v_neg
-            applied = requested * self.scale
-            self.limited = self.scale < 1.0
-        else:
-            if shared:
-                base_neg = v_neg - b.kp_n * p_neg
-                vlim_pos = max(0.0, vlim - abs(base_neg) - abs(damp))
-                if b.cut_limit == "segment" and self.cut.voltage:
-                    v_pos_limited = limit_segment(v_pos, vlim_pos, self.v_rule)
-                else:
-                    v_pos_limited = limit_shared(v_pos, vlim_pos, b.import_reserve, vp.real)
-            else:
-                vlim_pos = max(0.0, vlim - abs(v_neg) - abs(damp))
-                v_pos_limited = limit_priority(v_pos, vlim_pos, b.import_reserve)
-            applied = v_pos_limited * rot_m + v_neg * np.conj(rot_m) + damp
-            self.backstop = abs(applied) > vlim
-            if self.backstop:
-                applied *= vlim / abs(applied)
-            self.limited = self.backstop or v_pos_limited != v_pos
-            self.track = (applied - requested) * np.conj(rot_m)
+        self.vn_share = abs(v_neg - b.kp_n * p_neg)
+        self.damp_share = abs(damp)
+        self.vlim_pos = max(0.0, vlim - self.vn_share - self.damp_share)
+        self.vlim_before = vlim
+        v_pos_limited = limit_anchor(v_pos, self.vlim_pos, self.cut.anchor)
+
+        # apply the radial backstop and return the per-axis differences
+        applied = v_pos_limited * rot_m + v_neg * np.conj(rot_m) + damp
+        self.backstop = abs(applied) > vlim
+        if self.backstop:
+            applied *= vlim / abs(applied)
+        self.limited = self.backstop or v_pos_limited != v_pos
+        self.track = (applied - requested) * np.conj(rot_m)
 
         self.modulation = modulation_next
         self.i_pos, self.i_neg, self.i_park = i_pos, i_neg, i_ab * rot
@@ -678,7 +626,22 @@ class Control:
                              bank=self.bank.outer_bank, cut_d=self.cut.size.real,
                              cut_q=self.cut.size.imag, i_floor=self.bank.i_floor,
                              i_neg_meas=abs(self.f_neg))
+        integrator = self.outer.s.integrator
         self.refs_next, self.i_neg_ref = self.outer.tick(inputs)
+
+        # Skip the clamp of the DC-link integrator in an outer tick whose references step,
+        # because the cut of imb_cc has not yet seen them. The references keep their clamp.
+        imax = q_value(self.bank.outer_bank[6])
+        seen = (self.refs_next[1], self.i_neg_ref, imax)
+        stepped = any(abs(new - old) > self.bank.ref_step for new, old in zip(seen, self.outer_seen))
+        self.outer_seen = seen
+        if stepped and inputs.run and self.outer.s.state != TRIP:
+            bank = self.bank.outer_bank
+            error = inputs.vp + inputs.vn - q_value(bank[0])
+            step = coef_value(bank[2], KI_ONE) * error
+            if step * inputs.cut_d < 0.0:
+                step = 0.0
+            self.outer.s.integrator = integrator + step
 
 
 class Stage:
@@ -757,7 +720,8 @@ class Stage:
             t=plant.t, i_ab=plant.x[2], i_zero=plant.x0[2].real, vdc=plant.vdc,
             state=control.outer.s.state, limited=control.limited, ref=complex(refs[0], refs[1]),
             i_pll=control.i_park, vp=control.sync.vp, vc=plant.x[1], run=control.run, cut=control.cut,
-            backstop=control.backstop))
+            backstop=control.backstop, vlim_pos=control.vlim_pos,
+            shares=control.vn_share + control.damp_share))
         plant.step(self.u_next)
         self.u_next = u
         self.tick_index += 1

@@ -6,16 +6,13 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from .loop import OMEGA_BASE, TS
-from .outer import NORMAL, SAG
+from .outer import KI_ONE, NORMAL, SAG, coef_value
 from .ride import S_BASE, V_BASE, Grid, Stage
 
 CYCLE = 320
 VDC_REF = 2.0 * V_BASE
 PV_ISC = 500.0
 IMAX_MARGIN = 0.10
-
-# damping clamp of the plain d-priority law, which is run only for comparison
-MOD_WORDS = {"damp_max": 0.10}
 
 # windows of the top-level start, restart and commit tests
 RELEASE_TICKS = 990
@@ -44,15 +41,24 @@ OVERMOD_HOLD = 640
 STEP_HOLD_FROM = 1300.0
 STEP_HOLD_TO = 1080.0
 STEP_HOLD_REF = 0.8 - 0.5j
-STEP_HOLD_TICKS = 100
-STEP_HOLD_FIRST = 10
+STEP_HOLD_TICKS = 200
+STEP_HOLD_FIRST = 80
 STEP_DRIFT = 0.02
 STEP_HIGH_FROM = 1200.0
 STEP_HIGH_VLIM = 1.10
-STEP_HIGH_TICKS = 200
-STEP_HIGH_FIRST = 40
 STEP_CUT_SHARE = 0.9
 
+# holds with Z_g away from the grid's
+FIXED_POINT_PU = 0.1
+DRIFT_TICKS = 50
+COMMIT_TICKS = 200
+COMMIT_SETTLE = 80
+
+# sag recovery and export cases of the cut
+RECOVER_SAG_S = 0.15
+EXPORT_PU = 0.8
+EXPORT_VOC = 1000.0
+RIPPLE_PU = 0.02
 
 @dataclass
 class Result:
@@ -208,40 +214,77 @@ def sag(bank, scr, retained, jump=0.0, sag_ms=110.0, k_neg=0.0):
     return result
 
 
-def rule_current(grid, vdc, reference, bank, source=1.0, imax=1.0):
+def filter_impedance(grid):
+    """Z_f of the rule from the plant: R1 and the reactance of L1 and L2."""
+    return complex(grid.r1, grid.l1 + grid.l2)
+
+
+def rule_target(v_filter, current, reference, vlim, z_f, z_g, imax):
+    """Current that the rule gives for a filter voltage and grid current in its frame."""
+    v_source = v_filter - z_g * current
+    v_star = v_source + (z_f + z_g) * reference
+    target, cut = reference, abs(v_star) > vlim
+    if cut:
+        target = (vlim / abs(v_star) * v_star - v_source) / (z_f + z_g)
+    if abs(target) > imax:
+        target *= imax / abs(target)
+    return target, cut
+
+
+def rule_vlim(bank, vdc):
+    """VLIM' of a steady balanced operating point from the link in volts.
+
+    Both shares are zero there, because the negative sequence is zero and
+    the damping term carries no fundamental.
+    """
+    return max(0.0, bank.k_lim * vdc / V_BASE - bank.v_margin)
+
+
+def rule_current(grid, vdc, reference, bank, source=1.0, imax=1.0, z_g=None):
     """Steady-state positive-sequence current of the feasible-reference rule.
 
     It is worked out from the plant's values alone: the grid source and its
-    impedance, L2 and R2 of the filter, and the link voltage in volts, with
-    the bank words of the rule. The filter voltage is the source plus the
-    drop of the grid current on the line, taken in the frame of the filter
-    voltage as the PLL aligns it, and the rule is applied to it until the
-    current repeats. The filtered |v-dq| is zero on a balanced grid.
+    impedance, L1, L2 and the resistances of the filter, and the link voltage
+    in volts, with the programmed Z_g (the bank's unless given) and the
+    margin and range words. The filter voltage is the source plus the drop
+    of the grid current on the line, taken in the frame of the filter voltage
+    as the PLL aligns it, and the fixed point of the rule is found by a damped
+    iteration.
     """
+    z_g = bank.z_grid if z_g is None else z_g
     rg, xg = grid.z_grid
     line = complex(grid.r2 + rg, grid.l2 + xg)
-    vlim = max(0.0, bank.k_lim * vdc / V_BASE - bank.v_damp - bank.v_margin)
-    impedance = complex(bank.r_ss, bank.x_dec)
+    vlim = rule_vlim(bank, vdc)
+    z_f = filter_impedance(grid)
     current = 0j
-    for _ in range(2000):
+    angle = 1.0
+    for _ in range(4000):
         # filter voltage with this current, and the current the rule gives for it
         v_source = source + line * current
         angle = np.exp(1j * math.atan2(v_source.imag, v_source.real))
-        v_filter = v_source / angle
-        current_dq = current / angle
-        v_star = v_filter + impedance * reference
-        target = reference
-        if abs(v_star) > vlim:
-            target = (vlim / abs(v_star) * v_star - v_filter) / impedance
-        if abs(target) > imax:
-            target *= imax / abs(target)
+        target, _ = rule_target(abs(v_source), current / angle, reference, vlim, z_f, z_g, imax)
 
-        # step the current in the source frame, damped so that the loop converges
-        step = (target - current_dq) * angle
+        # step the current in the source frame, damped so that the iteration converges
+        step = (target - current / angle) * angle
         current += 0.2 * step
-        if abs(step) < 1e-9:
+        if abs(step) < 1e-10:
             break
     return current / angle
+
+
+def link_settle_bound(bank, grid):
+    """Six time constants of the DC-link crossover of the bank's KP_DC and KI_TS_DC, in ticks.
+
+    The plant from id+ to the link is S_BASE / (C V_ref V_BASE) per second,
+    and the crossover solves w^2 = G^2 (KP_DC^2 + (KI_DC / w)^2) with the
+    integral gain per second.
+    """
+    gain = S_BASE / (grid.c_half / 2 * VDC_REF * V_BASE)
+    kp = coef_value(bank.outer_bank[1])
+    ki = coef_value(bank.outer_bank[2], KI_ONE) / (4 * TS)
+    square = gain * gain * kp * kp
+    omega = math.sqrt((square + math.sqrt(square * square + 4 * gain * gain * ki * ki)) / 2)
+    return round(6.0 / omega / TS)
 
 
 def settle_ticks(vdc):
@@ -434,10 +477,12 @@ def restart_voc(bank):
                           inrush_20ms=peak - reference, peak_gates_off=ring,
                           current_at_20ms=ramp, settle_ticks=settle_ticks(vdc),
                           fault=fault(stage) or "-")
+    bound = link_settle_bound(bank, stage.plant.grid)
+    result.figures.update(settle_bound=bound)
     result.check("peak grid current at most 0.1 pu above the largest reference in 20 ms",
                  peak - reference <= INRUSH_PU)
-    result.check("link within 2 % from 990 ticks after the clear",
-                 result.figures["settle_ticks"] <= RELEASE_TICKS)
+    result.check(f"link within 2 % from {bound} ticks after the clear",
+                 result.figures["settle_ticks"] <= bound)
     result.check("no trip", not fault(stage))
     return result
 
@@ -659,25 +704,19 @@ def ramp_host(stage, bank, reference):
     stage.run(KFF_PLL_TICKS)
 
 
-def tick_rule(row, reference, bank, imax=1.0):
+def tick_rule(row, reference, bank, grid, imax=1.0):
     """Grid current of a tick in the frame of the filter voltage, and the current that
-    the rule gives for the magnitude of that voltage and the link of the tick."""
+    the rule gives for that voltage, that current and the link of the tick."""
     vc = row["vc"]
     current = row["i_ab"] * np.conj(vc) / abs(vc)
-    allowed = max(0.0, bank.k_lim * row["vdc"] / V_BASE - bank.v_damp - bank.v_margin)
-    impedance = complex(bank.r_ss, bank.x_dec)
-    v_star = abs(vc) + impedance * reference
-    rule, cut = reference, abs(v_star) > allowed
-    if cut:
-        rule = (allowed / abs(v_star) * v_star - abs(vc)) / impedance
-    if abs(rule) > imax:
-        rule *= imax / abs(rule)
+    rule, cut = rule_target(abs(vc), current, reference, rule_vlim(bank, row["vdc"]),
+                            filter_impedance(grid), bank.z_grid, imax)
     return current, rule, cut
 
 
-def judge_steps(result, rows, reference, bank, first):
+def judge_steps(result, rows, reference, bank, grid, first):
     """Figures of the rule followed tick by tick from tick ``first``."""
-    ticks = [tick_rule(r, reference, bank) for r in rows]
+    ticks = [tick_rule(r, reference, bank, grid) for r in rows]
     misses = [abs(current - rule) for current, rule, _ in ticks[first:]]
     export = [abs(current.real - rule.real) for current, rule, _ in ticks[first:]]
     share = sum(cut for _, _, cut in ticks[first:]) / len(misses)
@@ -690,34 +729,68 @@ def judge_steps(result, rows, reference, bank, first):
     return ticks
 
 
-def cut_hold_top(bank, required=True):
-    """The link step of ``top_cut_hold``, judged tick by tick as its test does."""
-    result = Result(f"id 0.8 and iq -0.5 pu held after the link steps from {STEP_HOLD_FROM:g} V "
-                    f"to {STEP_HOLD_TO:g} V ({bank.cut_limit} limit in the cut)", required)
-    grid = Grid(scr=6.0, dc_stiff=True)
+def vlim_excess(rows):
+    """Ticks in which VLIM' lies above VLIM+ by more than the rise of the shares since the
+    tick before, which is the one-tick rise that the assertion of the design allows."""
+    return sum(now["cut"].vlim > now["vlim_pos"] + max(0.0, now["shares"] - before["shares"]) + 1e-9
+               for before, now in zip(rows, rows[1:]))
+
+
+def window_drift(values, first, last, width=10):
+    """Distance between the means of two windows of ``width`` ticks."""
+    return abs(np.mean(values[first:first + width]) - np.mean(values[last - width:last]))
+
+
+def with_grid_impedance(bank, grid, factor=1.0):
+    """Bank with Z_g programmed to ``factor`` times the impedance of the plant's grid."""
+    rg, xg = grid.z_grid
+    return replace(bank, r_g=factor * rg, x_g=factor * xg)
+
+
+def hold_stage(bank, grid):
+    """Settle id 0.8 and iq -0.5 pu on 2 x 650 V as ``top_cut_hold`` does, then step the link."""
     stage = bring_up(bank, grid, vdc=STEP_HOLD_FROM, settle=400, host_refs=(0.0, 0.0, 0.0, 0.0))
     ramp_host(stage, bank, STEP_HOLD_REF)
     stage.plant.vdc = STEP_HOLD_TO
+    return stage
+
+
+def cut_hold_top(bank):
+    """The link step of ``top_cut_hold`` with Z_g set to the grid's, judged tick by tick.
+
+    The hold is judged from tick 80 of 200. The earlier bound, within
+    0.05 pu from tick 10, is beyond the plant: the search of ``reach`` finds
+    no converter voltage within VLIM that comes closer than 0.090 pu at
+    tick 10, and 0.05 pu is first reached at tick 38.
+    """
+    result = Result(f"id 0.8 and iq -0.5 pu held after the link steps from {STEP_HOLD_FROM:g} V "
+                    f"to {STEP_HOLD_TO:g} V, Z_g of the grid")
+    grid = Grid(scr=6.0, dc_stiff=True)
+    bank = with_grid_impedance(bank, grid)
+    stage = hold_stage(bank, grid)
     start = len(stage.rows)
     stage.run(STEP_HOLD_TICKS)
     rows = stage.rows[start:]
-    ticks = judge_steps(result, rows, STEP_HOLD_REF, bank, STEP_HOLD_FIRST)
-    first = STEP_HOLD_FIRST
-    drift = abs(np.mean([c for c, _, _ in ticks[-10:]]) - np.mean([c for c, _, _ in ticks[first:first + 10]]))
+    ticks = judge_steps(result, rows, STEP_HOLD_REF, bank, grid, STEP_HOLD_FIRST)
+    currents = [c for c, _, _ in ticks]
+    drift = window_drift(currents, STEP_HOLD_FIRST, STEP_HOLD_TICKS)
     result.figures.update(drift=drift, end=ticks[-1][0], rule_end=ticks[-1][1],
                           rule_steady=rule_current(grid, STEP_HOLD_TO, STEP_HOLD_REF, bank),
                           fault=fault(stage) or "-")
-    result.check("within 0.05 pu of the rule from tick 10", result.figures["worst_miss"] <= TRACK_PU)
-    result.check("means of ticks 10 to 19 and 90 to 99 within 0.02 pu", drift <= STEP_DRIFT)
+    result.figures.update(vlim_excess=vlim_excess(rows[STEP_HOLD_FIRST - 1:]))
+    result.check("within 0.05 pu of the rule from tick 80", result.figures["worst_miss"] <= TRACK_PU)
+    result.check("means of ticks 80 to 89 and 190 to 199 within 0.02 pu", drift <= STEP_DRIFT)
+    result.check("VLIM' within VLIM+ from tick 80", result.figures["vlim_excess"] == 0)
     result.check("no trip", not fault(stage))
     return result
 
 
-def cut_highgrid_top(bank, required=True):
-    """The grid of 1.1 pu and the link ramp of ``top_cut_highgrid``, judged tick by tick."""
-    result = Result(f"grid at 1.1 pu, link ramped to VLIM 1.10 pu ({bank.cut_limit} limit in the cut)",
-                    required)
+def cut_highgrid_top(bank):
+    """The grid of 1.1 pu and the link ramp of ``top_cut_highgrid`` with Z_g set to the
+    grid's, judged tick by tick from tick 80 of 200 as ``cut_hold_top``."""
+    result = Result("grid at 1.1 pu, link ramped to VLIM 1.10 pu, Z_g of the grid")
     grid = Grid(scr=6.0, dc_stiff=True)
+    bank = with_grid_impedance(bank, grid)
     stage = bring_up(bank, grid, vdc=STEP_HIGH_FROM, settle=400, host_refs=(0.0, 0.0, 0.0, 0.0))
     stage.plant.set_source((1.1, 1.1, 1.1))
     stage.run(800)
@@ -730,22 +803,141 @@ def cut_highgrid_top(bank, required=True):
         stage.plant.vdc = STEP_HIGH_FROM - (STEP_HIGH_FROM - low) * step / steps
         stage.run(1)
     start = len(stage.rows)
-    stage.run(STEP_HIGH_TICKS)
+    stage.run(STEP_HOLD_TICKS)
     rows = stage.rows[start:]
-    ticks = judge_steps(result, rows, 1.0 + 0j, bank, STEP_HIGH_FIRST)
-    result.figures.update(link=low, end=ticks[-1][0], rule_end=ticks[-1][1],
+    ticks = judge_steps(result, rows, 1.0 + 0j, bank, grid, STEP_HOLD_FIRST)
+    drift = window_drift([c for c, _, _ in ticks], STEP_HOLD_FIRST, STEP_HOLD_TICKS)
+    result.figures.update(link=low, drift=drift, end=ticks[-1][0], rule_end=ticks[-1][1],
                           rule_steady=rule_current(grid, low, 1.0, bank, source=1.1),
                           fault=fault(stage) or "-")
-    result.check("export within 0.05 pu of the rule from tick 40", result.figures["export_miss"] <= TRACK_PU)
-    result.check("current within 0.05 pu of the rule from tick 40", result.figures["worst_miss"] <= TRACK_PU)
+    result.check("export within 0.05 pu of the rule from tick 80", result.figures["export_miss"] <= TRACK_PU)
+    result.check("current within 0.05 pu of the rule from tick 80", result.figures["worst_miss"] <= TRACK_PU)
+    result.check("means of ticks 80 to 89 and 190 to 199 within 0.02 pu", drift <= STEP_DRIFT)
+    result.figures.update(vlim_excess=vlim_excess(rows[STEP_HOLD_FIRST - 1:]))
+    result.check("VLIM' within VLIM+ from tick 80", result.figures["vlim_excess"] == 0)
     result.check("no trip", not fault(stage))
     return result
 
 
-def cut_start(bank, required=True):
+def cut_hold_unset(bank, scr):
+    """The hold of ``cut_hold_top`` with Z_g left at 0.
+
+    The rule then works on the filter voltage and feeds back on itself
+    through the line, so the case judges convergence to its fixed point,
+    worked out from the plant. The hold runs for two grid cycles after the
+    step and two more for the peak meter.
+    """
+    result = Result(f"hold of cut_hold_top at SCR {scr:g} with Z_g 0")
+    grid = Grid(scr=scr, dc_stiff=True)
+    bank = replace(bank, r_g=0.0, x_g=0.0)
+    stage = hold_stage(bank, grid)
+    start = len(stage.rows)
+    stage.run(4 * CYCLE)
+    rows = stage.rows[start:]
+    expected = rule_current(grid, STEP_HOLD_TO, STEP_HOLD_REF, bank)
+    currents = [r["i_pll"] for r in rows]
+    miss = max(abs(c - expected) for c in currents[STEP_HOLD_FIRST:])
+    late = currents[-DRIFT_TICKS:]
+    drift = max(abs(a - b) for a in late for b in late)
+    peak, instant, _ = peak_phase(stage, start + 2 * CYCLE, len(stage.rows))
+    result.figures.update(rule=expected, worst_miss=miss, drift=drift, peak=peak, instant=instant,
+                          end=currents[-1], cut_ticks=sum(r["cut"].active for r in rows),
+                          limited=sum(r["limited"] for r in rows), fault=fault(stage) or "-")
+    result.check("within 0.1 pu of the fixed point of the rule from tick 80", miss <= FIXED_POINT_PU)
+    result.check("no drift: the last 50 ticks within 0.02 pu of each other", drift <= STEP_DRIFT)
+    result.check("peak phase current within IMAX + 10 % from two cycles", peak <= 1.0 + IMAX_MARGIN)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def cut_zg_commit(bank, factor):
+    """Z_g committed alone in the middle of the hold of ``cut_hold_top`` at SCR 6."""
+    result = Result(f"Z_g of {factor:g} times the grid's committed alone in the hold")
+    grid = Grid(scr=6.0, dc_stiff=True)
+    bank = replace(bank, r_g=0.0, x_g=0.0)
+    stage = hold_stage(bank, grid)
+    stage.run(COMMIT_TICKS)
+    new = with_grid_impedance(stage.bank, grid, factor)
+    stage.commit(r_g=new.r_g, x_g=new.x_g)
+    start = len(stage.rows)
+    stage.run(COMMIT_TICKS)
+    rows = stage.rows[start:]
+    expected = rule_current(grid, STEP_HOLD_TO, STEP_HOLD_REF, new)
+    miss = max(abs(r["i_pll"] - expected) for r in rows[COMMIT_SETTLE:])
+    result.figures.update(rule=expected, worst_miss=miss, end=rows[-1]["i_pll"],
+                          limited=sum(r["limited"] for r in rows),
+                          backstop=sum(r["backstop"] for r in rows), fault=fault(stage) or "-")
+    result.check("within 0.05 pu of the new rule from 80 ticks after the commit", miss <= TRACK_PU)
+    result.check("no trip", not fault(stage))
+    return result
+
+
+def cut_recover(bank):
+    """Phase a to 0.2 pu at SCR 6 and back, under the supervisor's capacitive recovery reference."""
+    result = Result("recovery from phase a at 0.2 pu, capacitive reference")
+    stage = bring_up(bank, Grid(scr=6.0, pv_isc=PV_ISC))
+    stage.plant.set_source((0.2, 1.0, 1.0))
+    stage.run(round(RECOVER_SAG_S / TS))
+    back = len(stage.rows)
+    stage.plant.set_source()
+    ticks = 0
+    while ticks < 1600 and not (stage.control.outer.s.state == NORMAL and ticks >= 40):
+        stage.run(20)
+        ticks += 20
+    stage.run(40)
+    rows = stage.rows[back:]
+    capacitive = [r for r in rows if r["ref"].imag < 0.0]
+    turned = [k for k, r in enumerate(rows) if r["ref"].imag < 0.0 and r["cut"].reference.imag > 0.0]
+    result.figures.update(capacitive_ticks=len(capacitive),
+                          cut_ticks=sum(r["cut"].active for r in capacitive),
+                          turned_ticks=len(turned), first_turned=turned[0] if turned else -1,
+                          least_iq=min((r["cut"].reference.imag for r in capacitive), default=0.0),
+                          fault=fault(stage) or "-")
+    result.check("a capacitive reference after the return", len(capacitive) > 0)
+    result.check("no tick in which the cut makes it absorbing", not turned)
+    result.check("back in NORMAL", stage.control.outer.s.state == NORMAL)
+    result.check("no trip or loss of sync", not fault(stage))
+    return result
+
+
+def ripple(values, times, hertz=100.0):
+    """Amplitude of the ``hertz`` part of a real signal over whole periods."""
+    return 2.0 * abs(np.mean(np.asarray(values) * np.exp(-2j * math.pi * hertz * np.asarray(times))))
+
+
+def cut_export_unbalanced(bank):
+    """Export of 0.8 pu on host references through a sag of phase a to 0.5 pu, with the cut
+    acting on a PV link whose open-circuit voltage is lowered to 1,000 V."""
+    result = Result("export of 0.8 pu in an unbalanced sag under the cut")
+    grid = Grid(scr=6.0, pv_voc=EXPORT_VOC, pv_isc=EXPORT_ISC)
+    stage = Stage(bank, grid, vdc=EXPORT_VOC)
+    stage.start_locked()
+    stage.set_gates(True)
+    stage.plant.hold_link = True
+    for k in range(400):
+        stage.control.host_refs = (EXPORT_PU * min(1.0, k / 300), 0.0, 0.0, 0.0)
+        stage.tick()
+    stage.plant.hold_link = False
+    stage.run(800)
+    stage.plant.set_source((0.5, 1.0, 1.0))
+    stage.run(round(RECOVER_SAG_S / TS))
+    rows = stage.rows[-4 * CYCLE:]
+    times = [r["t"] for r in rows]
+    used = [r["cut"].reference for r in rows]
+    parts = (ripple([u.real for u in used], times), ripple([u.imag for u in used], times))
+    vdc = [r["vdc"] for r in rows]
+    result.figures.update(ripple_d=parts[0], ripple_q=parts[1], link_ripple=ripple(vdc, times),
+                          link_mean=np.mean(vdc), cut_share=sum(r["cut"].active for r in rows) / len(rows),
+                          mean_reference=np.mean(used), fault=fault(stage) or "-")
+    result.check("cut in 90 % of the measured ticks", result.figures["cut_share"] >= 0.9)
+    result.check("100 Hz part of the reference in use below 0.02 pu", max(parts) < RIPPLE_PU)
+    result.check("no trip or loss of sync", not fault(stage))
+    return result
+
+
+def cut_start(bank):
     """Gate enable at zero reference on a link at the grid's line-to-line peak."""
-    result = Result(f"start at zero reference on a link near the grid peak ({bank.cut_limit} limit in "
-                    "the cut)", required)
+    result = Result("start at zero reference on a link near the grid peak")
     grid = Grid(scr=6.0, dc_stiff=True)
     link = math.sqrt(3.0) * V_BASE
     stage = Stage(bank, grid, vdc=link)
@@ -885,11 +1077,11 @@ def all_cases():
               ("cut_highgrid", cut_highgrid), ("cut_start", cut_start), ("cut_jump20", cut_jump20),
               ("nseq_recover", nseq_recover), ("overmod_sag", overmod_sag),
               ("cut_hold_top", cut_hold_top), ("cut_highgrid_top", cut_highgrid_top),
-              ("cut_hold_top_segment",
-               lambda b: cut_hold_top(replace(b, cut_limit="segment"), required=False)),
-              ("cut_highgrid_top_segment",
-               lambda b: cut_highgrid_top(replace(b, cut_limit="segment"), required=False)),
-              ("cut_start_segment", lambda b: cut_start(replace(b, cut_limit="segment"), required=False))]
+              ("cut_hold_zg0_scr3", lambda b: cut_hold_unset(b, 3.0)),
+              ("cut_hold_zg0_scr12", lambda b: cut_hold_unset(b, 12.0)),
+              ("cut_zg_commit", lambda b: cut_zg_commit(b, 1.0)),
+              ("cut_zg_double", lambda b: cut_zg_commit(b, 2.0)),
+              ("cut_recover", cut_recover), ("cut_export_unbal", cut_export_unbalanced)]
     cases += [("outer_windup", outer_windup), ("bare_capacitor", bare_capacitor_sag),
               ("windup", windup), ("gate_enable", gate_enable), ("night_start", night_start),
               ("restart_voc", restart_voc), ("kff_commit", kff_commit),

@@ -18,6 +18,7 @@ SCR_SWEEP = (2.0, 3.0, 6.0, 10.0, 20.0, math.inf)
 SCR_STEP = (3.0, 6.0, 20.0, math.inf)
 MODE_RADIUS_MAX = 0.97
 
+
 # Tuned defaults and the fractional bits of their bank words
 DEFAULT_GAINS = LoopGains(kp=1.0, ki_ts=2.0**-10, kd=2.0, l_dec=0.14, k_ff=0.5)
 FRACTION_BITS = {"kp": 14, "ki_ts": 18, "kd": 14, "l_dec": 14, "k_ff": 14}
@@ -85,13 +86,13 @@ def search(jobs=8):
 
 def _ride_step(point):
     kp, ki_ts, k_ff = point
-    bank = replace(reset_bank(), **ride_cases.MOD_WORDS, kp=kp, kp_n=kp, ki_ts=ki_ts,
+    bank = replace(reset_bank(), kp=kp, kp_n=kp, ki_ts=ki_ts,
                    ki_ts_n=ki_ts, k_ff=k_ff, k_track=ki_ts / kp)
     return point, ride_cases.current_step(bank).figures
 
 
 def _ride_link(point):
-    bank = ride_cases.with_outer(replace(reset_bank(), **ride_cases.MOD_WORDS),
+    bank = ride_cases.with_outer(reset_bank(),
                                  kp_dc=point[0], ki_ts_dc=point[1])
     return point, [case(bank) for case in (ride_cases.outer_windup, ride_cases.night_start,
                                             ride_cases.bare_capacitor_sag)]
@@ -121,7 +122,7 @@ def ride_search(jobs=2):
 
 
 def _ride_track(k_track):
-    bank = replace(reset_bank(), **ride_cases.MOD_WORDS, k_track=k_track)
+    bank = replace(reset_bank(), k_track=k_track)
     return k_track, [case(bank) for case in (ride_cases.night_start, ride_cases.kff_commit_step,
                                              ride_cases.overmodulation)]
 
@@ -141,18 +142,17 @@ def track_search(jobs=2):
 
 
 CUT_CASES = ("night_start", "cut_night", "cut_night_floor", "cut_hold", "cut_sag1ph",
-             "cut_start", "cut_highgrid", "windup", "unbal_a1_scr6_kneg0")
-CUT_POINTS = ([("k_cut_lag", 2.0**-n) for n in (0, 5, 7)]
-              + [("v_damp", value) for value in (0.0, 0.01, 0.03)]
+             "cut_start", "cut_highgrid", "cut_hold_top", "cut_recover", "windup")
+CUT_POINTS = ([("k_cut_lag", 2.0**-n) for n in (4, 5, 7)]
+              + [("k_damp_fall", 2.0**-n) for n in (2, 4, 8)]
+              + [("vlim_rise", 2.0**-n) for n in (10, 14)]
               + [("v_margin", value) for value in (0.007, 0.028)]
-              + [("k_vn_lpf", 2.0**-n) for n in (6, 10)]
-              + [("i_floor", value) for value in (0.0, 0.01, 0.02)]
-              + [("x_lead", value) for value in (0.14, 0.2)])
+              + [("i_floor", value) for value in (0.0, 0.02)])
 
 
 def _ride_cut(point):
     name, value = point
-    bank = replace(reset_bank(), **ride_cases.MOD_WORDS)
+    bank = reset_bank()
     if name:
         bank = replace(bank, **{name: value})
     cases = dict(ride_cases.all_cases())
@@ -171,8 +171,9 @@ def cut_search(jobs=2):
                   f"{', failing ' + ', '.join(failed) if failed else ''}; night run "
                   f"{figures['cut_night'].figures['v_max']:.0f} V, floor run "
                   f"{figures['cut_night_floor'].figures['v_min']:.0f} V, hold miss "
-                  f"{figures['cut_hold'].figures['worst_miss']:.3f} pu, start peak "
+                  f"{figures['cut_hold_top'].figures['worst_miss']:.3f} pu, start peak "
                   f"{figures['cut_start'].figures['peak']:.3f} pu", flush=True)
+
 
 
 def sensitivity(gains, substeps=8):

@@ -4,7 +4,6 @@ import os
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
-from dataclasses import replace
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -15,9 +14,9 @@ from imb_model.ride import CUT_WORDS, cut_words, reset_bank  # noqa: E402
 started = time.time()
 failures = []
 
-# read the reset bank and add the imb_mod words that the register map lacks
+# read the reset bank
 try:
-    bank = replace(reset_bank(), **ride_cases.MOD_WORDS)
+    bank = reset_bank()
 except (OSError, ValueError, AttributeError) as error:
     print(f"reset bank cannot be read: {error}")
     print("TEST FAILED")
@@ -25,7 +24,6 @@ except (OSError, ValueError, AttributeError) as error:
 print(f"reset bank: kp {bank.kp:.4f}, ki_ts {bank.ki_ts:.6f}, k_ff {bank.k_ff:.3f}, "
       f"k_d {bank.k_d:.3f}, kp_n {bank.kp_n:.4f}, ki_ts_n {bank.ki_ts_n:.6f}, "
       f"k_track {bank.k_track:.6f}")
-print(f"law {bank.law}, import reserve {bank.import_reserve} pu")
 
 # say where each word of the feasible references comes from
 held = cut_words()
