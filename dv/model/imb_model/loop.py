@@ -338,3 +338,137 @@ def simulate_recovery(params, gains, i_ref=-0.8j, v_limit=1.05, hold=100, ticks=
     if len(outside) and outside[-1] == len(seen) - 1:
         settle = math.inf
     return RecoveryResult(int(limited), float(start), overshoot, settle)
+
+
+class CutLoop(ClosedLoop):
+    """The current loop with the feasible-reference rule of imb_cc in front of it.
+
+    The feedforward and the rule see the filter-capacitor voltage through the
+    DSOGI, as imb_sync gives it, and the rule takes the source voltage
+    v_s = v+dq(k-1) - Z_g f+(k-1) with f+ the first-order filter of the grid
+    current. The reference in use follows the cut through the lag. The PLL is
+    ideal and the vector limit is left out, so the map is smooth wherever the
+    cut acts.
+    """
+
+    def __init__(self, params, gains, vlim, lag, z_f, z_g=0j, k_lpf=0x70F / 2.0**17, **kwargs):
+        super().__init__(params, gains, **kwargs)
+        self.vlim = vlim
+        self.lag = lag
+        self.z_f = z_f
+        self.z_g = z_g
+        self.k_lpf = k_lpf
+        self.used = 0j
+        self.v_before = 0j
+        self.v_seen = 0j
+        self.f_pos = 0j
+
+    def pack(self):
+        return np.concatenate([super().pack(), [self.used, self.v_seen, self.f_pos]])
+
+    def unpack(self, vector):
+        super().unpack(vector[:-3])
+        self.used, self.v_seen, self.f_pos = (complex(v) for v in vector[-3:])
+
+    def cut(self, i_ref):
+        """Reference in use of this tick from the previous tick's quantities."""
+        impedance = self.z_f + self.z_g
+        v_source = self.v_seen - self.z_g * self.f_pos
+        v_star = v_source + impedance * i_ref
+        target = i_ref
+        if abs(v_star) > self.vlim:
+            target = (self.vlim / abs(v_star) * v_star - v_source) / impedance
+        return self.used + self.lag * (target - self.used)
+
+    def control(self, i_ref, v_pcc, theta):
+        gains = self.gains
+        i1, vc, i2 = self.state
+        rot = np.exp(-1j * theta)
+        i_dq = i2 * rot
+        self.used = self.cut(i_ref)
+
+        # run the PI on the reference in use, feeding forward the filter voltage
+        v_ff = self.dsogi.update(vc) * rot
+        error = self.used - i_dq
+        self.integ += gains.ki_ts * error
+        v_dq = gains.kp * error + self.integ + 1j * gains.l_dec * i_dq + gains.k_ff * v_ff
+        angle = theta + self.mod_advance * OMEGA_BASE * self.ts
+
+        # keep v+dq and the filtered current for the next tick
+        self.v_seen = v_ff
+        self.f_pos += self.k_lpf * (i_dq - self.f_pos)
+        return v_dq * np.exp(1j * angle) - gains.kd * (i1 - i2)
+
+    def step_map(self, vector, i_ref, amplitude=1.0):
+        """One tick from a state in the grid frame, back in the grid frame."""
+        self.unpack(vector)
+        self.tick(0, i_ref, amplitude=amplitude)
+        rotate = np.full(len(vector), np.exp(-1j * OMEGA_BASE * self.ts))
+        rotate[3] = 1.0
+        rotate[-3:] = 1.0
+        return rotate * self.pack()
+
+
+def real_jacobian(function, vector, step=1e-7):
+    """Jacobian of a map of complex vectors in real coordinates (real parts first)."""
+    size = len(vector)
+    base = function(vector)
+    matrix = np.zeros((2 * size, 2 * size))
+    for column in range(2 * size):
+        delta = np.zeros(size, dtype=complex)
+        delta[column % size] = step if column < size else 1j * step
+        change = (function(vector + delta) - base) / step
+        matrix[:, column] = np.concatenate([change.real, change.imag])
+    return matrix
+
+
+def cut_fixed_point(loop, i_ref, amplitude=1.0, iterations=40):
+    """Fixed point of the loop with the cut acting, by Newton steps on the tick map."""
+    size = len(loop.pack())
+    vector = np.zeros(size, dtype=complex)
+    vector[-3] = i_ref
+    for _ in range(iterations):
+        residual = loop.step_map(vector, i_ref, amplitude) - vector
+        if np.max(np.abs(residual)) < 1e-11:
+            break
+        jacobian = real_jacobian(lambda v: loop.step_map(v, i_ref, amplitude), vector)
+        move = np.linalg.solve(jacobian - np.eye(2 * size),
+                               -np.concatenate([residual.real, residual.imag]))
+        vector = vector + move[:size] + 1j * move[size:]
+    return vector
+
+
+@dataclass
+class CutLoopResult:
+    radius: float
+    mode_radius: float
+    settle_ticks: int
+    current: complex
+
+
+def cut_response(params, gains, vlim, lag, z_f, z_g=0j, i_ref=0.8 - 0.5j, step=0.01, ticks=2000):
+    """How the rule converges around its fixed point with the cut acting.
+
+    Gives the largest pole radius of the linearised loop, the largest radius
+    of the oscillating modes in which the reference in use takes part (at
+    least 0.3 of the eigenvector), and the ticks after a step of ``step`` pu
+    in the grid source until the grid current stays within 2 % of its change.
+    """
+    loop = CutLoop(params, replace(gains, feedforward="dsogi"), vlim, lag, z_f, z_g, substeps=4)
+    before = cut_fixed_point(loop, i_ref)
+    jacobian = real_jacobian(lambda v: loop.step_map(v, i_ref), before)
+    values, vectors = np.linalg.eig(jacobian)
+    size = len(before)
+    used = np.hypot(np.abs(vectors[size - 3]), np.abs(vectors[2 * size - 3]))
+    modes = [abs(v) for v, share in zip(values, used) if share >= 0.3 and abs(np.angle(v)) > 1e-3]
+
+    # step the source and follow the grid current in the grid frame
+    after = cut_fixed_point(loop, i_ref, 1.0 + step)
+    change = abs(after[2] - before[2])
+    vector, last = before, 0
+    for tick in range(ticks):
+        vector = loop.step_map(vector, i_ref, 1.0 + step)
+        if abs(vector[2] - after[2]) > 0.02 * change:
+            last = tick + 1
+    return CutLoopResult(float(np.max(np.abs(values))), max(modes, default=0.0), last,
+                         complex(after[-3]))

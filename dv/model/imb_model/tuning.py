@@ -8,9 +8,9 @@ from dataclasses import replace
 import numpy as np
 
 from . import ride_cases
-from .loop import (ClosedLoop, LoopGains, PlantParams, simulate_recovery, simulate_sag,
-                   simulate_step)
-from .ride import reset_bank
+from .loop import (ClosedLoop, LoopGains, PlantParams, cut_response, simulate_recovery,
+                   simulate_sag, simulate_step)
+from .ride import V_MARGIN, reset_bank
 
 TARGET_OVERSHOOT = 0.05
 MARGIN_OVERSHOOT = 0.03
@@ -18,6 +18,14 @@ SCR_SWEEP = (2.0, 3.0, 6.0, 10.0, 20.0, math.inf)
 SCR_STEP = (3.0, 6.0, 20.0, math.inf)
 MODE_RADIUS_MAX = 0.97
 
+# operating point of the cut loop: the hold reference cut onto VLIM'
+CUT_REFERENCE = 0.8 - 0.5j
+CUT_VLIM = 1.107 - V_MARGIN
+CUT_LAGS = tuple(2.0**-n for n in range(1, 8))
+CUT_GRIDS = ((1.5, 0.0), (2.0, 0.0), (3.0, 0.0), (6.0, 0.0), (12.0, 0.0), (6.0, 1.0), (3.0, 1.0))
+CUT_MODE_MAX = 0.995
+CUT_SCR = 3.0
+CUT_SCR_MARGIN = 2.0
 
 # Tuned defaults and the fractional bits of their bank words
 DEFAULT_GAINS = LoopGains(kp=1.0, ki_ts=2.0**-10, kd=2.0, l_dec=0.14, k_ff=0.5)
@@ -175,6 +183,29 @@ def cut_search(jobs=2):
                   f"{figures['cut_start'].figures['peak']:.3f} pu", flush=True)
 
 
+def cut_loop_point(point):
+    scr, share, lag = point
+    params = PlantParams(scr=scr, r1=0.005, r2=0.005)
+    z_grid = share * complex(params.grid_r, params.grid_x)
+    result = cut_response(params, quantized(DEFAULT_GAINS), CUT_VLIM, lag,
+                          complex(0.005, DEFAULT_GAINS.l_dec), z_grid, CUT_REFERENCE, ticks=0)
+    return point, result
+
+
+def cut_loop(jobs=2):
+    """Largest radius of the modes of the rule over the lag gain, grid strength and Z_g."""
+    points = [(scr, share, lag) for scr, share in CUT_GRIDS for lag in CUT_LAGS]
+    table = {}
+    with ProcessPoolExecutor(jobs) as pool:
+        for point, result in pool.map(cut_loop_point, points):
+            table[point] = result
+    print("rule loop: largest radius of the modes that move the reference in use")
+    print("  SCR  Z_g   " + "  ".join(f"2^{round(math.log2(lag)):<4d}" for lag in CUT_LAGS))
+    for scr, share in CUT_GRIDS:
+        cells = "  ".join(f"{table[(scr, share, lag)].mode_radius:.4f}" for lag in CUT_LAGS)
+        print(f"  {scr:<4g} {'grid' if share else '0':<5} {cells}", flush=True)
+    return table
+
 
 def sensitivity(gains, substeps=8):
     """Overshoot at SCR 6 with each gain moved by 20 % and at other grid strengths."""
@@ -230,6 +261,8 @@ def main(argv=None):
                         help="run the start, commit and overmodulation cases over k_track")
     parser.add_argument("--cut", action="store_true",
                         help="run the feasible-reference cases over the words of the cut")
+    parser.add_argument("--cut-loop", action="store_true",
+                        help="print the mode radius of the rule over the lag gain")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args(argv)
 
@@ -241,6 +274,9 @@ def main(argv=None):
         return 0
     if args.cut:
         cut_search(min(args.jobs, 2))
+        return 0
+    if args.cut_loop:
+        cut_loop(min(args.jobs, 2))
         return 0
     if args.search:
         print("searching gains")

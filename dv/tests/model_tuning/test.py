@@ -70,6 +70,19 @@ try:
             fail(f"CC_BANK_RESET {name} is 0x{reset[name]:05X}, tuned default 0x{word:05X}")
 except (OSError, ValueError) as error:
     fail(str(error))
+    reset = {}
+
+# rule of the cut converging with Z_g 0, at SCR 3 and with margin at SCR 2
+print("rule loop with the reset lag")
+if "k_cut_lag" not in reset:
+    fail("cc_coef_t has no field k_cut_lag")
+else:
+    lag = (reset["k_cut_lag"] & 0x3FFFF) / 2.0**17
+    for scr in (tuning.CUT_SCR, tuning.CUT_SCR_MARGIN):
+        _, result = tuning.cut_loop_point((scr, 0.0, lag))
+        print(f"  SCR {scr:g}, Z_g 0, lag {lag:.6f}: largest mode radius {result.mode_radius:.4f}")
+        if result.mode_radius >= 1.0 or (scr == tuning.CUT_SCR and result.mode_radius > tuning.CUT_MODE_MAX):
+            fail(f"SCR {scr:g}: the rule does not converge with margin (radius {result.mode_radius:.4f})")
 
 print(f"wall time {time.time() - started:.1f} s")
 if failures:
