@@ -321,7 +321,8 @@ the back-calculation of the
 integrators against the scale of the previous tick with ``k_track``. It has
 no negative-sequence controller, no DDSRF decoupling and no outer loop, so
 its figures hold for a balanced grid. Its vector limit scales the whole
-vector and keeps its angle, which is simpler than the d priority of imb_mod.
+vector and keeps its angle, which is simpler than the limit of imb_mod towards
+the anchor of imb_cc.
 
 ``python3 -m imb_model.tuning`` also holds an iq reference of -0.8 pu at a
 vector limit of 1.05 pu for 100 ticks at SCR 6 and then removes the limit.
@@ -361,19 +362,27 @@ around the LCL filter, the Thevenin grid and the DC link of the testbench,
 once per tick with the delay of the design. ``reset_bank`` reads the reset
 values from the register package, the words of the feasible references by
 their field names, and keeps the values of doc/tuning.rst for a word that
-the package does not hold. ``feasible_reference`` is the cut of one tick.
-It returns the reference that the PI uses, the cut per axis and the flags,
-and ``Control`` keeps the filtered ``|v-dq|`` and the lag state between
-ticks.
+the package does not hold under that name (``test-model_ride`` prints the
+source of each). ``Limit`` forms VLIM' from the link hold and the shares of
+the previous tick, ``feasible_reference`` is the cut of one tick and returns
+the reference in use, the cut per axis, the flags and the anchor, and
+``limit_anchor`` is the vector limit of imb_mod on the positive vector. The
+clamp skip of imb_outer is applied where ``Control`` calls ``OuterFloat``.
 
 ``ride_cases.py`` holds every case of ``make test-model_ride``. A case whose
-reference is infeasible is judged against ``rule_current``, which applies
-the rule to the filter voltage that the plant's values give for a current
-and repeats until the current no longer changes. It reads only the grid
-source, the grid impedance, L2 and R2, the link voltage and the bank words,
-never the state of the model. ``cut_hold_top`` and ``cut_highgrid_top``
-judge every tick as their top-level tests do instead, against the rule
-applied to the filter voltage and the link of that tick.
+reference is infeasible is judged against ``rule_current``, the fixed point
+of the rule for the filter voltage that the plant's values give for a
+current. It reads only the grid source, the grid impedance, L1, L2 and the
+resistances of the filter, the link voltage and the programmed words
+(``Z_g``, ``v_margin``, ``k_lim``), never the state of the model.
+``cut_hold_top`` and ``cut_highgrid_top`` judge every tick as their
+top-level tests do instead, against the rule applied to the filter voltage,
+the grid current and the link of that tick.
+
+``loop.py`` also holds ``CutLoop``, the current loop of the previous section
+with the rule and its lag in front of it, and ``cut_response``, which
+linearises it around the fixed point of the rule. doc/tuning.rst (Lag of the
+cut) gives its figures.
 
 Tests
 -----
@@ -399,7 +408,9 @@ Tests
        record
    * - ``model_tuning``
      - The default gains against the 5 % overshoot limit at SCR 6, the
-       resonant poles from SCR 2 to a stiff grid, and the bank reset values
+       resonant poles from SCR 2 to a stiff grid, the bank reset values, and
+       the convergence of the rule of the cut with the reset lag at SCR 3
+       and SCR 2 with ``Z_g`` 0
    * - ``model_loop``
      - A 0.2 pu current step at SCR 6 with the integer model closing the loop
        around the plant of doc/tuning.rst, against the 5 % overshoot limit
@@ -435,9 +446,11 @@ figure that the requirement bounds.
      - Fails (known issue). The step reaches the vector limit in 2 ticks,
        because the limit takes the damping bound from VLIM first, so the
        linear loop is not measured: -1.07 % overshoot of the grid current,
-       and the decoupled id+ of imb_cc peaks at 8.61 % above the reference
+       and the decoupled id+ of imb_cc peaks at 8.61 % above the reference.
+       The limit towards the anchor changes where the vector goes once the
+       limit acts, not whether it acts, so it does not change this result
    * - ``model_ride``
-     - Fails, 24 of 30 required cases pass (doc/tuning.rst, Results)
+     - Fails, 22 of 36 required cases pass (doc/tuning.rst, Results)
    * - ``model_outer``
      - Pass over 600 outer ticks: id+ squared within 2.5e-5, iq+ within
        1.5e-5, id- and iq- within 4.6e-6, peak current at most 8.6e-6 pu

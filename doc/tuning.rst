@@ -9,9 +9,11 @@ requirements name, and ``make test-model_ride`` runs them with the reset
 values that it reads from the register package (``rtl/pkg/imb_reg_*.svh``).
 
 The values below hold for the law of `Control law`_ with the feasible
-references of `Feasible references`_, which the design builds. With the
-plain d priority of the first form of the change, 2 of the 26 cases pass in
-the model with any gains that were tried (`What the model shows`_).
+references of `Feasible references`_, which the design builds: the vector
+limit of imb_mod moves a positive request towards the anchor of imb_cc, and
+the cut of imb_cc works on the source voltage seen through a programmable
+grid impedance. With that law 22 of the 36 required cases pass in the model
+(`Results`_).
 
 Reset values
 ------------
@@ -62,13 +64,13 @@ their values, because no faster integrator keeps the step overshoot within
 their reset values. A 25 Hz PLL, the fastest that the format of ``ki``
 allows, was tried and rode through fewer cases.
 
-Two words are new. ``c_f`` of the imb_cc bank is the filter capacitance,
-0.05 pu, and ``RESERVE`` of the imb_mod bank is the import reserve, 0.30 pu
-of q voltage.
+``c_f`` of the imb_cc bank is the filter capacitance, 0.05 pu. The import
+reserve of imb_mod (``RESERVE``) is no longer used by the law, because the
+cut already carries the import of the DC-link loop.
 
 The words of the feasible references are chosen on the same model, with
-the reasons given in `Feasible references`_ and the search in `Search`_.
-Their formats are those of doc/regs_cc.rst and doc/regs_outer.rst.
+the reasons given in `Feasible references`_ and `Lag of the cut`_. Their
+formats are those of the imb_cc coefficient bank and the outer-loop registers.
 
 .. list-table::
    :header-rows: 1
@@ -81,33 +83,43 @@ Their formats are those of doc/regs_cc.rst and doc/regs_outer.rst.
      - 0.005 pu
      - imb_cc
      - Series resistance R1 of the converter-side inductor
-   * - ``g_ss``, ``b_ss``
-     - 0.2550 pu, -7.1330 pu
+   * - ``r_g``, ``x_g``
+     - 0
      - imb_cc
-     - The two parts of 1 / (``r_ss`` + j ``x_dec``), from the reset words
-       of both (0.005005 pu and 0.140015 pu)
+     - Grid impedance Z_g of the rule. 0 gives the rule on the filter
+       voltage. Set them to the grid impedance, or let the grid-impedance
+       estimator write them
    * - ``v_margin``
      - 0.014 pu
      - imb_cc
      - Costs 0.10 pu of current (``v_margin`` / ``x_dec``)
-   * - ``v_damp``
-     - 0.02 pu
+   * - ``k_damp_fall``
+     - 2^-6 per tick (4 ms)
      - imb_cc
-     - The lower end of the damping and negative-sequence shares at a
-       steady operating point (`Start, restart and commit cases`_)
-   * - ``k_vn_lpf``
-     - 2^-8 per tick (16 ms)
+     - Fall of the damping share in VLIM'. Faster falls let the night run
+       on a 1,127 V link leave its band (`Search`_)
+   * - ``vlim_rise``
+     - 2^-12 pu per tick (0.039 pu per half grid cycle)
      - imb_cc
-     - Slow against a sag onset, settled within a sag of 110 ms
+     - Rise of the link hold. 2^-14 removes the 100 Hz term of an
+       unbalanced sag but fails both overmodulation cases (`Search`_)
    * - ``k_cut_lag``
      - 2^-6 per tick (4 ms)
      - imb_cc
-     - Slow enough that the droop step of the night run stays off the
-       vector limit (`Search`_)
+     - Converges at SCR 3 and SCR 2 with Z_g at 0 (`Lag of the cut`_)
    * - ``i_floor``
      - 0.04 pu
      - imb_outer
      - Twice the least floor that holds the night run on a 1,400 V link
+   * - ``ref_step``
+     - 2^-4 pu (0.0625 pu)
+     - imb_outer
+     - Above the move of Iq+ by droop or by the recovery ramp in one outer
+       tick, below a set-point step
+
+The model reads each of these words from the register package by its field
+name and keeps the value above where the package does not hold it yet.
+``make test-model_ride`` prints the source of each.
 
 Loop model
 ----------
@@ -148,24 +160,24 @@ explained the trips at the top level that the model did not show.
 Control law
 -----------
 
-The law keeps the structure of doc/mod.rst: the damping term and the
+The law keeps the structure of the Modulator page: the damping term and the
 negative sequence are taken from VLIM first, the positive vector is limited
-within the rest (VLIM+), a q request that charges the link keeps up to the
-import reserve, a radial backstop limits the total, imb_cc back-calculates
-its positive-frame integrators against the per-axis differences, every
-integrator is preset to (1 - ``k_ff``) v-dq while the gates are off, and a
-``k_ff`` change moves the integrators by (old - new) ``k_ff`` v-dq. The model
-showed that three parts of it must differ from the first form of the change:
+within the rest (VLIM+), a radial backstop limits the total, imb_cc
+back-calculates its positive-frame integrators against the per-axis
+differences, every integrator is preset to (1 - ``k_ff``) v-dq while the
+gates are off, and a ``k_ff`` change moves the integrators by (old - new)
+``k_ff`` v-dq. Three parts of it were set on this model:
 
-#. d priority only up to the grid voltage (imb_mod). With q_keep the
-   reserved import q, the limit of a request outside VLIM+ is
+#. Limit towards the anchor (imb_mod). A positive request v+ outside VLIM+
+   is moved to the point where the segment from the anchor v_a of imb_cc
+   to v+ crosses VLIM+. With ``w = v+ - v_a`` and ``b = Re(v_a conj(w))``
+   the point is ``v_a + t w`` with
 
-   ``floor = min(max(d, 0), max(v+d, 0), sqrt(VLIM+^2 - q_keep^2))``,
-   ``q' = sign(q) min(|q|, sqrt(VLIM+^2 - floor^2))``,
-   ``d' = clamp(d, sqrt(VLIM+^2 - q'^2))``,
+   ``t = (-b + sqrt(b^2 - |w|^2 (|v_a|^2 - VLIM+^2))) / |w|^2``.
 
-   where v+d is the positive d voltage of imb_sync. d keeps its priority up
-   to the grid voltage, then q is served, then the rest of d.
+   An anchor on or outside VLIM+ is scaled radially onto it and taken as the
+   point. This replaces the d priority up to the grid voltage and the import
+   reserve of the earlier law.
 #. Negative-sequence share without the proportional term (imb_mod). The
    magnitude taken from VLIM is that of v- without ``kp_n`` times its error
    (``vbase_nd``, ``vbase_nq`` of imb_cc).
@@ -177,125 +189,162 @@ showed that three parts of it must differ from the first form of the change:
    The added term is the capacitor current at the fundamental, so only the
    resonance remains.
 
-An angle-keeping radial limit with back-calculation of all four integrators
-against its scale, together with the preset, the ``k_ff`` move and the
-damping of item 3, passes three more cases in the model (25 of 26, the
-windup case failing). It is not built, because it lowers the d voltage
-below the grid voltage at the limit, which doc/mod.rst rules out. The
-difference is listed among the known issues.
-
 Feasible references
 -------------------
 
 The model makes the positive-sequence references feasible in imb_cc before
-the PI, as doc/cc.rst specifies. In every tick it forms the steady-state
-voltage of the references, v* = v+dq + (``r_ss`` + j ``x_dec``) i*, from
-v+dq of the previous tick, and compares ``|v*|`` with
+the PI, as the Current control page specifies. Every quantity of the rule is of the
+previous tick, except the references. The source voltage is
 
-``VLIM' = VLIM - vn_f - v_damp - v_margin``,
+``v_s = v+dq(k-1) - Z_g f+(k-1)``,
 
-where VLIM is the linear range of the link of this frame and vn_f is
-``|v-dq|`` of the previous tick through a first-order filter with the gain
-``k_vn_lpf``. Where ``|v*|`` exceeds VLIM', v* is scaled onto VLIM' and the
-reference becomes ``(v_p - v+dq) (g_ss + j b_ss)``, the achievable current
-nearest to the reference. The result is bounded by ``IMAX - |I-|``, with
-``|I-|`` taken from the negative-sequence references of the tick, and
-``cut_ilim`` is set where both limits acted. imb_outer holds its DC-link
-integrator and its recovery ramp where a step would push further into a
-cut, keeps ``i_floor`` out of the reactive share, and takes the active
-remainder from its new iq+ plus the cut of the tick.
+where f+ is the DDSRF-filtered positive grid current and
+``Z_g = r_g + j x_g``. With ``Z = r_ss + j x_dec + Z_g`` the rule forms
+``v* = v_s + Z i*``. Where ``|v*|`` exceeds VLIM', v* is scaled onto VLIM'
+(v_p) and the target becomes ``i_f = (v_p - v_s) / Z``, otherwise
+``i_f = i*``. The reference in use u follows i_f through the lag,
+``u = u(k-1) + k_cut_lag (i_f - u(k-1))``, while the cut acts and on the way
+back until both axes are within 2^-7 pu of i_f. It is then bounded by
+``IMAX - |I-|``, with ``cut_ilim`` set where both limits acted, and imb_cc
+exports the anchor ``v_a = v_s + Z u``. While the gates are off the lag is
+bypassed, so that the enable starts from the cut of its own references.
 
-The model showed that the cut must not follow its target at once. v+dq
-comes through the DSOGI and lags the filter voltage by tens of ticks, while
-the filter voltage moves with the current through the grid impedance. At
-SCR 6 a change of iq moves ``|v*|`` about 2.5 times as much as the rule
-assumes, so a reference that steps into the cut is first allowed about
-twice the current it settles at. The reference therefore follows the cut
-through a first-order lag with the gain ``k_cut_lag`` for a step that needs
-more voltage, four times that gain for a step that needs less, and twice
-that gain on the way back to the reference after the cut ends. The last
-step of at most 2^-7 pu is taken at once. The lag is a departure from the rule
-of the tests, which has none.
+VLIM' is built from a hold of VLIM and the shares that imb_mod took in the
+previous tick:
 
-.. list-table:: Forms of the cut tried on the model
-   :header-rows: 1
+``hold = min(VLIM(k-1), hold + vlim_rise)``,
 
-   * - Form
-     - What went wrong
-   * - No lag
-     - The windup hold overshoots the rule current by 0.3 pu, and the vector
-       limit acts for hundreds of ticks. The night start swings the link
-       between 810 and 1,740 V.
-   * - A slew of 0.005 pu per tick
-     - The night start swings between 950 and 1,490 V.
-   * - One lag of 2^-5 in every direction
-     - The droop step of the night run reaches the vector limit and lifts the
-       link by 9 %.
-   * - A slow lag towards more voltage and an immediate deepening
-     - The high-grid case trips on current saturation.
-   * - The return after the cut at four times ``k_cut_lag``
-     - ``|I-|`` of the phase-a sag at SCR 6 misses its bound at 100 ms,
-       because the cut then follows the 100 Hz ripple of the link.
-   * - The three gains above
-     - The cases of `Results`_.
+``damp_f = s_d(k-1)`` where that is larger, else
+``damp_f + k_damp_fall (s_d(k-1) - damp_f)``,
 
-These forms were run with earlier versions of ``ride.py`` while the law was
-being chosen, so only the last one can be repeated from the tree.
+``VLIM' = hold - s_n(k-1) - damp_f - v_margin``,
 
-The rule's v* uses ``x_dec`` (L1 + L2), although the voltage that the
-converter needs above the filter voltage is set by L1 alone. At 1 pu of
-current the rule therefore keeps a further 0.04 pu of voltage in hand,
-which the expected currents of the tests include because they apply the
-same rule.
+where s_n and s_d are the negative-sequence and damping shares of imb_mod.
+While the gates are off, ``hold`` is loaded with VLIM of the previous tick
+and ``damp_f`` is cleared, because the damping term is not applied then and
+the LC ring after a trip must not count. In steady state VLIM' lies
+``v_margin`` below VLIM+. ``cut_hold_top`` and ``cut_highgrid_top`` check
+that VLIM' never exceeds VLIM+ by more than the rise of the shares since the
+previous tick, and it never did.
+
+imb_outer holds its DC-link integrator and its recovery ramp where a step
+would push further into a cut, keeps ``i_floor`` out of the reactive share,
+takes the active remainder from its new iq+ plus the cut of the tick, and
+skips the clamp of the DC-link integrator in an outer tick in which iq+,
+``|I-|`` or ``IMAX`` moves by more than ``ref_step``. The model applies the
+skip where it calls ``OuterFloat``.
 
 The expected current of a case whose reference is infeasible is worked out
 by ``rule_current`` in ``ride_cases.py`` from the plant's values alone: the
-grid source and its impedance at X/R 10, L2 and R2 of the filter, the link
-voltage and the words above. The filter voltage is the source plus the drop
-of the grid current on the line, taken in the frame of that voltage as the
-PLL aligns it, and the rule is applied to it until the current repeats.
+grid source and its impedance at X/R 10, L1, L2 and the resistances of the
+filter, the link voltage, and the programmed Z_g, ``v_margin`` and
+``k_lim``. Both shares are zero in a steady balanced state, so VLIM' is
+``k_lim V_link - v_margin`` there. The filter voltage is the source plus the
+drop of the grid current on the line, taken in the frame of that voltage as
+the PLL aligns it, and the fixed point of the rule is found by a damped
+iteration.
 
-The two cases of the cut that still fail at the top level were traced in the
-tick logs of ``make test-top_cut_sag1ph`` and ``make test-top_cut_jump20``
-and on the model. In the single-phase sag the cut never acts. The peak of
-1.116 pu comes about 49 ms after the onset, on a fundamental that still
-decays with the 64 ms integrator, because ``k_ff`` 0.5 leaves half of the
-fall of v+d to the positive integrator (id+ is 0.06 pu above its reference
-at 40 ms on the model) and the negative integrator leaves 0.05 pu of
-``|I-|``. The apex sample of that tick equals the peak of the plant, and the
-switching ripple that passes the filter capacitor to the grid is below
-0.001 pu, so no part of the miss is ripple. In the jump case both backstop
-ticks come 23 ms after the return, on a link of 1,036 V, with the positive
-vector inside VLIM+ and 0.061 pu of the proportional term of v- outside the
-share of imb_mod. That term follows a false negative sequence. The PLL sits
-at ``freq_lo`` for about 270 ticks after the return, because the DSOGI runs
-at the PLL frequency and lags the grid by about 8 degrees there, and
-meanwhile the DDSRF filters read up to 0.17 pu of ``|I-|`` where the plant
-of the model carries at most 0.06 pu. With ``freq_lo`` and ``freq_hi`` at
-0.93 and 1.07 pu the jump test passes with 0.025 pu to spare and
-``make test-top_overmod_sag`` still passes, but the PLL pulls in more slowly
-and ``make test-sync`` misses its lock bound from an angle of 3 rad (2,831
-ticks on the model, bound 2,500). Taking ``|I-|`` in the current limit of
-imb_outer as the larger of its reference and the filtered ``|i-dq|`` of
-imb_cc in SAG and RECOVERY lowers the peak of the single-phase sag on the
-model from 1.130 to 1.052 pu, keeps the jump case of the top-level test
-0.021 pu further from VLIM and changes the result of no other case. It needs
-a new read and root in imb_outer and has not been built. Note that
-``cut_jump20`` of the model returns with +20 degrees from a sag without a
-jump, the reverse of the top-level test, and its 15 backstop ticks from the
-30th tick after the return stay with either change. The model figures come
-from ``ride_cases.py`` run outside make with the variants named, and the
-top-level figures with the clamp from runs with only those two reset words
-changed.
+Lag of the cut
+~~~~~~~~~~~~~~
+
+With Z_g below the grid's the rule feeds back on itself: the cut current
+moves v+dq by the line reactance times its change. ``CutLoop`` in
+``loop.py`` closes the current loop of `Simplified current loop`_ with the
+rule and its lag in front of it, the DSOGI on the filter voltage and the
+first-order filter of i+, and linearises it around the fixed point of the
+rule for the hold reference of 0.8 - j0.5 pu on a VLIM' of 1.093 pu. The
+table gives the largest radius of the modes in which the reference in use
+takes part. A radius of one or more does not converge.
+
+.. list-table:: Mode radius of the rule (``python3 -m imb_model.tuning --cut-loop``)
+   :header-rows: 1
+
+   * - SCR, Z_g
+     - 2^-1
+     - 2^-2
+     - 2^-3
+     - 2^-4
+     - 2^-5
+     - 2^-6
+     - 2^-7
+   * - 1.5, 0
+     - 0.9998
+     - 1.0006
+     - 1.0014
+     - 1.0013
+     - 0.9991
+     - 1.0000
+     - 0.9994
+   * - 2, 0
+     - 0.9978
+     - 0.9987
+     - 0.9998
+     - 1.0000
+     - 0.9975
+     - 0.9979
+     - 0.9977
+   * - 3, 0
+     - 0.9934
+     - 0.9947
+     - 0.9963
+     - 0.9970
+     - 0.9953
+     - 0.9939
+     - 0.9948
+   * - 6, 0
+     - 0.9806
+     - 0.9822
+     - 0.9860
+     - 0.9895
+     - 0.9903
+     - 0.9890
+     - 0.9913
+   * - 12, 0
+     - 0.9816
+     - 0.9817
+     - 0.9824
+     - 0.9851
+     - 0.9874
+     - 0.9882
+     - 0.9905
+   * - 6, grid
+     - 0.9851
+     - 0.9853
+     - 0.9856
+     - 0.9863
+     - 0.9875
+     - 0.9887
+     - 0.9889
+   * - 3, grid
+     - 0.9860
+     - 0.9862
+     - 0.9865
+     - 0.9871
+     - 0.9879
+     - 0.9886
+     - 0.9859
+
+The plain relaxation bound, ``k_cut_lag (1 + loop gain) < 2``, does not
+describe this loop. The current loop and the DSOGI make the feedback slow,
+so the worst gains lie near 2^-3 and 2^-4, where the lag matches their time
+constants, and every gain from 2^-1 to 2^-7 converges at SCR 3. The reset
+value 2^-6 converges at SCR 3 with a time constant of 164 ticks and still
+converges at SCR 2, which is the margin. ``make test-model_tuning`` checks
+both points with the reset word (radius 0.9939 and 0.9979). The modes stay
+slow, because the PI integrator of 2^-10 takes part in them, and the model
+has an ideal PLL and no vector limit, so the table is a bound on the rule
+alone. The ride-through model with the whole law (`Results`_) did best with
+2^-6 of the gains tried.
 
 What the model shows
 --------------------
 
-The cases were run with four laws, the reset values above and the
-three-wire plant: the law before the change (angle-keeping limit,
+The cases were first run with four laws, the reset values of that time and
+the three-wire plant: the law before the change (angle-keeping limit,
 integrators at zero while stopped), the plain d priority of the first form
-of the change, the law of `Control law`_, and the angle-keeping limit with
-the preset, the ``k_ff`` move and the damping without its fundamental.
+of the change, the d priority up to the grid voltage that preceded the
+limit towards the anchor, and the angle-keeping limit with the preset, the
+``k_ff`` move and the damping without its fundamental.
 
 .. list-table::
    :header-rows: 1
@@ -310,12 +359,13 @@ the preset, the ``k_ff`` move and the damping without its fundamental.
      - 2
      - the step, every sag, the bare-capacitor sag, the vector limit, the
        night start, the ``k_ff`` commit, droop and overmodulation
-   * - `Control law`_ (built), negative sequence in phase with v-dq
+   * - d priority up to the grid voltage, negative sequence in phase with
+       v-dq
      - 22
      - vector limit and recovery, phase a at 0.1 pu with K_NEG 2.5 at SCR 6,
        both unbalanced sags with K_NEG 2.5 at SCR 3 (reported)
-   * - `Control law`_ (built), negative sequence turned by -90 degrees
-       (`K_NEG and the DC link`_)
+   * - d priority up to the grid voltage, negative sequence turned by -90
+       degrees (`K_NEG and the DC link`_)
      - 25
      - vector limit and recovery
    * - Angle-keeping limit with the preset and the damping of item 3
@@ -326,13 +376,13 @@ The counts above were taken with the first 26 cases, before the night start
 got the settling bound of its top-level test and before the restart and the
 commit after a step were added.
 
-With the feasible references of the previous section, the law passes 24 of
-the 30 required cases of `Results`_ (32 of 42 in all). The night start and
-the cases that repeat ``top_nseq_recover`` and ``top_overmod_sag`` pass, and
-the windup case, the restart at the open-circuit voltage and four of the
-eight cases of the feasible references fail. Without the cut the case of
-``top_nseq_recover`` trips on current saturation and the case of
-``top_overmod_sag`` tracks within 0.071 pu (bound 0.05), as at the top level.
+These laws are not in the tree. With the feasible references and the d
+priority up to the grid voltage the model passed 24 of 30 required cases.
+With the law of `Control law`_ and `Feasible references`_ it passes 22 of
+the 36 required cases of `Results`_, six of which are new. Without the cut
+the case of ``top_nseq_recover`` trips on current saturation and the case
+of ``top_overmod_sag`` tracks within 0.071 pu (bound 0.05), as at the top
+level.
 
 The failures of the top-level tests compare with the model as follows.
 
@@ -386,8 +436,8 @@ The failures of the top-level tests compare with the model as follows.
        windup case. The damping term carries 0.1 pu at the fundamental,
        which the reservation takes from VLIM+, and the DDSRF cross terms
        swing the proportional part of v- by up to 0.4 pu in a
-       positive-sequence transient. These three effects are the reasons for
-       the three items of `Control law`_.
+       positive-sequence transient. These effects are the reasons for items
+       2 and 3 of `Control law`_ and for the d priority that item 1 replaced.
    * - Half feedforward and a 65 ms integrator
      - A grid-voltage change that the feedforward does not carry is left to
        the integrator. The 5 % step overshoot allows ``ki_ts`` of about
@@ -417,116 +467,37 @@ Link steps into the cut
 
 ``cut_hold_top`` and ``cut_highgrid_top`` repeat the stimuli of
 ``top_cut_hold`` and ``top_cut_highgrid`` on the model: the same host
-references, ramp, settling and link steps, on a stiff link at SCR 6. Like
-those tests they judge every tick against the rule applied to the filter
-voltage and the link of that tick, and take the current in the frame of the
-filter voltage. The model fails them as the chip does, with the current
-0.77 pu from the rule at the end of the hold (0.78 pu on the chip) and
-1.27 pu at the high grid (1.04 pu on the chip), and the vector limit in
-every tick.
+references, ramp, settling and link steps, on a stiff link at SCR 6, with
+Z_g set to the impedance of the grid. Like those tests they judge every
+tick against the rule applied to the filter voltage, the grid current and
+the link of that tick, in the frame of the filter voltage. The hold lasts
+200 ticks and is judged from tick 80, within 0.05 pu of the rule, with the
+means of ticks 80 to 89 and 190 to 199 within 0.02 pu of each other. The
+earlier bound, within 0.05 pu from tick 10, was beyond the plant. With the
+rule of that time ``python3 -m imb_model.reach``, run from ``dv/model``,
+searched the converter voltage of every tick within VLIM of its link, with
+full knowledge of the plant, and found nothing closer than 0.090 pu at tick
+10. It came within 0.05 pu from tick 38. The search is local, so that
+figure is not a proof, and ``reach`` now runs the rule with Z_g at 0.
 
-The loop leaves the equilibrium of the rule in imb_mod, not in the cut. In
-both cases the rule asks for absorbing current, so the d voltage of the
-rule lies below v+d. After the step the requested d (``k_ff`` v+d, the
-integrator, ``kp`` ed and the decoupling term ``-omega x_dec iq``) is above
-v+d, and the limit of imb_mod keeps d up to v+d before q gets anything.
-Where v+d itself exceeds VLIM+, as it does after the link step of the hold
-and at the grid of 1.1 pu, d takes the whole of VLIM+ and q is cut to zero. Without q voltage
-id decays, ed and the decoupling raise the d request further, and the
-current moves along the limit away from the rule. The cut has already made
-the reference feasible, but its voltage is never applied.
+The limit towards the anchor removes the second equilibrium of the d
+priority (q cut to zero while d stays at VLIM+), and the current no longer
+drifts away for good. It still misses both cases, by 0.324 pu in the hold and
+0.148 pu at the high grid. In the hold the flowing current of 0.8 - j0.5 pu
+needs 1.16 pu of converter voltage, and VLIM falls to 1.107 pu in one tick,
+so the current must leave its point at once, whatever the control does.
+The reference in use reaches the rule after about 100 ticks. The current
+then has to move back outwards, and the limit leaves only the margin
+between VLIM' and VLIM+ (about 0.015 pu) to steer it in that direction, so
+it orbits along VLIM+ and settles on the rule only after about 350 ticks.
+A larger ``v_margin``, a faster lag, a larger ``k_track`` or ``k_ff`` 1.0
+were tried on the model and none came within 0.26 pu in the hold. The same
+mechanism sets the figures of the Z_g cases in `Results`_.
 
-You can try the one form that removes this second equilibrium by setting
-``cut_limit`` of the model's ``Bank`` to ``"segment"``. In a tick of the cut
-the positive vector is then limited to the point where the segment from the
-voltage of the rule (v+dq plus (``r_ss`` + j ``x_dec``) times the reference
-in use) to the request meets VLIM+. While the integrator runs, the current
-of the rule is the only equilibrium on the limit. ``make test-model_ride``
-runs the two cases and the start at zero reference with this form as
-reported cases.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Limit in the cut
-     - Worst distance from the rule
-     - Other figures
-   * - ``cut_hold_top``
-     - d kept up to v+d (built)
-     - 0.771 pu (bound 0.05, from tick 10)
-     - means 0.361 pu apart (bound 0.02), radial backstop in 66 of 100
-       ticks
-   * - ``cut_hold_top``
-     - segment
-     - 0.484 pu
-     - means 0.304 pu apart, radial backstop in 3 ticks
-   * - ``cut_highgrid_top``
-     - d kept up to v+d (built)
-     - 1.271 pu (bound 0.05, from tick 40)
-     - export 0.965 pu from the rule, radial backstop in 164 of 200 ticks
-   * - ``cut_highgrid_top``
-     - segment
-     - 0.348 pu
-     - export 0.084 pu from the rule, no backstop, rule cuts in only 26 % of
-       the judged ticks
-   * - ``cut_start``
-     - segment
-     - peak 0.244 pu (bound 0.198)
-     - fails, where the built limit gives 0.186 pu
-
-The segment form stops the drift but passes neither case, for three reasons
-that the model shows.
-
-* The rule feeds back on itself through the filter voltage. A change of the
-  current moves the filter voltage by the grid and L2 reactance times the
-  change, and the rule answers a change of voltage with that change over
-  ``x_dec``. At SCR 6 the loop gain is about 1.5 (0.206 / 0.14). With the
-  DSOGI and the lag of the reference in use in that loop, the current
-  circles the rule. At the high grid it stays about 0.3 pu absorbing while
-  the filter voltage has already fallen to where the rule no longer cuts.
-* The per-tick judgement moves by 1 / ``x_dec``, about 7 pu of current per
-  pu of filter voltage, so a change of 0.007 pu in ``|vc|`` uses the whole
-  tolerance.
-* Under the limit the damping term grows well beyond ``v_damp``, so VLIM+
-  falls below VLIM' in many ticks. The voltage of the rule is then out of
-  reach and the segment can only scale it onto VLIM+. Near the rule the
-  margin between the two limits is a few hundredths of a pu, which moves the
-  current by about 0.002 pu a tick. The hold has to move iq from -0.5 pu
-  to the -0.17 pu of the rule.
-
-The bound of ``top_cut_hold`` also asks for more than the plant allows.
-``python3 -m imb_model.reach``, run from ``dv/model``, takes the plant
-state of ``cut_hold_top`` and ``cut_highgrid_top`` before the link moves
-and searches the converter voltage of every tick, within VLIM of the link
-of that tick and with full knowledge of the plant, for the smallest largest
-distance from the rule in the judged ticks. In the hold the best sequence
-found stays 0.090 pu from the rule from tick 10 and comes within 0.05 pu
-only from tick 38, so the bound of 0.05 pu from tick 10 is beyond what the
-search can find for any controller. At the high grid the search holds the
-current on the rule from hold tick 38 on, so that case is within reach and
-its failure is one of the law. The search is local, so the figure of the
-hold is not a proof. The search takes about 30 s.
-
-These forms were also run, on scratch copies of the model that are not in
-the tree, and none came within 0.2 pu of the rule in the hold: a radial
-limit of the positive vector in ticks of the cut, q before d in those ticks
-(which also fails the start and the overmodulation on a sagging link), q
-kept up to the q voltage of the rule, the d floor capped at VLIM', the
-segment form with ``k_track`` raised to 0.25 (which fails six other
-required cases), the integrator moved towards (1 - ``k_ff``) v+dq +
-``r_ss`` i* in ticks of the cut, the cut taken from the unfiltered filter
-voltage, and a larger ``v_damp``. A scan of the segment form over
-``k_cut_lag`` (2^-5 to 2^-8), ``x_lead`` (0 to 0.2) and ``k_track`` (2^-10
-to 2^-3) came no closer than 0.094 pu at the high grid and 0.43 pu in the
-hold.
-
-No form was built. The segment form would need the voltage of the rule from
-imb_cc in imb_mod, and a divide and a root in the schedule of imb_mod, and
-it fails the start case. It would also change the rule of the Modulator
-page (Vector limit) that a positive request outside VLIM+ keeps d up to the
-grid voltage first, because in a tick of the cut neither axis would have
-priority.
+The anchor ``v_s + Z u`` lies j X_2 u above the steady-state converter
+voltage of the reference, because v+dq is the capacitor voltage and ``x_dec``
+counts L2 as well. An anchor without X_2 was run on a scratch copy of the
+model and did not bring the hold closer (0.342 pu).
 
 K_NEG and the DC link
 ---------------------
@@ -609,10 +580,29 @@ follows the DC-link loop, which must export the 0.55 pu that brings the
 link from the open-circuit voltage to its reference. The integrator of
 imb_outer starts from zero after the trip, and the current reaches 0.30 pu
 at the end of the window (model 0.31 pu), which is the figure of the test.
-The same integrator ramp sets the settling of the link (tick 1,080, model
-1,096), because near the open-circuit voltage only the integrator moves the
-link. A faster DC-link integrator settles sooner but draws more current in
-the first 20 ms.
+The same integrator ramp sets the settling of the link (tick 1,080 with the
+earlier law, model 1,096), because near the open-circuit voltage only the
+integrator moves the link. A faster DC-link integrator settles sooner but
+draws more current in the first 20 ms.
+
+The settling bound of the restart is six time constants of the DC-link
+crossover, as for the former bound of 990 ticks (Outer loop and
+ride-through supervisor, Tuning). The plant from id+ to the link is
+``G = S_base / (C V_ref V_base) = 1 MW / (5 mF x 1,127 V x 563.4 V) = 315``
+per second, and with the integral gain per second ``KI = KI_TS_DC / 250 us``
+the crossover solves
+
+``w_c^2 = G^2 (KP_DC^2 + (KI / w_c)^2)``.
+
+The former 0.30 and 1.76e-3 give 97 rad/s and 988 ticks, the bound of 990.
+The reset 1.0 and 0.020 give 324 rad/s, so the bound is
+``6 / w_c / 62.5 us = 296`` ticks. ``restart_voc`` computes it from the
+reset words (``link_settle_bound``). With the law that is built the damping
+share of the LC ring left by the trip (0.5 to 0.8 pu in the first ticks
+after the clear) enters VLIM' at once, the cut drives the reference to
+absorbing current, and the peak grid current reaches 1.07 pu against a
+largest reference of 0.32 pu. The link is within 2 % only at the end of the
+1,100 ticks.
 
 ``top_start_bare`` asks for an operating point at the edge of the linear
 range. At the link reference VLIM is 1.155 pu, while Q_REF -0.5 pu at SCR 6
@@ -630,7 +620,7 @@ swing (1,067 V to 1,211 V in the last 200 ticks of the window). A larger
 breaks the overmodulation case and is not used. The feasible references remove the swing
 on the model. The cut lowers the capacitive reference to what the link can
 carry, the DC-link integrator holds against the cut, and the link is
-within 2 % of its reference from tick 632.
+within 2 % of its reference from tick 462.
 
 Search
 ------
@@ -773,138 +763,105 @@ The words of the feasible references are scanned with::
 
    python3 -m imb_model.tuning --cut
 
-which runs nine cases (the night start, both night runs, the export hold,
-the single-phase sag, the start at zero reference, the high grid, the
-windup case and the sag of phase a to 0.1 pu at SCR 6) with one word moved
-from its reset value at a time. The two ``x_lead`` rows are described
-below the table. The hold miss is the worst distance of the
-current from the rule in ``cut_hold`` after tick 10.
+which runs ten cases (the night start, both night runs, the export hold,
+the single-phase sag, the start at zero reference, the high grid,
+``cut_hold_top``, ``cut_recover`` and the windup case) with one word moved
+from its reset value at a time. The hold miss is the worst distance of the
+current from the rule in ``cut_hold_top`` from tick 80.
 
 .. list-table::
    :header-rows: 1
 
    * - Word moved
-     - Cases passed (of 9)
+     - Cases passed (of 10)
      - Night run, highest link
      - Hold miss
      - Start peak
    * - none (reset values)
-     - 7
-     - 1,180 V
-     - 0.077 pu
-     - 0.186 pu
-   * - ``k_cut_lag`` 1 (no lag)
      - 4
-     - 1,765 V
-     - 0.319 pu
-     - 0.153 pu
+     - 1,177 V
+     - 0.324 pu
+     - 0.323 pu
+   * - ``k_cut_lag`` 2^-4
+     - 3
+     - 1,294 V
+     - 0.388 pu
+     - 0.598 pu
    * - ``k_cut_lag`` 2^-5
-     - 6
-     - 1,234 V
-     - 0.343 pu
-     - 0.173 pu
+     - 3
+     - 1,227 V
+     - 0.342 pu
+     - 0.437 pu
    * - ``k_cut_lag`` 2^-7
      - 5
-     - 1,194 V
-     - 0.075 pu
-     - 0.203 pu
-   * - ``v_damp`` 0
-     - 6
-     - 1,603 V
-     - 0.022 pu
-     - 0.115 pu
-   * - ``v_damp`` 0.01 pu
-     - 7
-     - 1,200 V
-     - 0.046 pu
-     - 0.139 pu
-   * - ``v_damp`` 0.03 pu
-     - 7
-     - 1,176 V
-     - 0.304 pu
-     - 0.221 pu
-   * - ``v_margin`` 0.007 pu
-     - 6
-     - 1,191 V
-     - 0.053 pu
-     - 0.156 pu
-   * - ``v_margin`` 0.028 pu
-     - 7
-     - 1,174 V
-     - 0.349 pu
-     - 0.236 pu
-   * - ``k_vn_lpf`` 2^-6
-     - 7
-     - 1,177 V
-     - 0.079 pu
-     - 0.192 pu
-   * - ``k_vn_lpf`` 2^-10
-     - 6
+     - 1,170 V
+     - 0.334 pu
+     - 0.267 pu
+   * - ``k_damp_fall`` 2^-2
+     - 4
      - 1,184 V
-     - 0.072 pu
-     - 0.181 pu
-   * - ``i_floor`` 0
-     - 6
+     - 0.331 pu
+     - 0.222 pu
+   * - ``k_damp_fall`` 2^-4
+     - 3
+     - 1,185 V
+     - 0.329 pu
+     - 0.259 pu
+   * - ``k_damp_fall`` 2^-8
+     - 3
+     - 1,249 V
+     - 0.333 pu
+     - 0.396 pu
+   * - ``vlim_rise`` 2^-10
+     - 4
      - 1,178 V
-     - 0.077 pu
-     - 0.186 pu
-   * - ``i_floor`` 0.01 pu
-     - 6
-     - 1,181 V
-     - 0.077 pu
-     - 0.186 pu
+     - 0.324 pu
+     - 0.323 pu
+   * - ``vlim_rise`` 2^-14
+     - 4
+     - 1,175 V
+     - 0.324 pu
+     - 0.323 pu
+   * - ``v_margin`` 0.007 pu
+     - 3
+     - 1,178 V
+     - 0.346 pu
+     - 0.194 pu
+   * - ``v_margin`` 0.028 pu
+     - 3
+     - 1,173 V
+     - 0.288 pu
+     - 0.542 pu
+   * - ``i_floor`` 0
+     - 4
+     - 1,178 V
+     - 0.324 pu
+     - 0.323 pu
    * - ``i_floor`` 0.02 pu
-     - 7
-     - 1,181 V
-     - 0.077 pu
-     - 0.186 pu
-   * - ``x_lead`` 0.14 pu
-     - 7
-     - 1,177 V
-     - 0.072 pu
-     - 0.127 pu
-   * - ``x_lead`` 0.2 pu
-     - 7
-     - 1,174 V
-     - 0.067 pu
-     - 0.127 pu
+     - 4
+     - 1,178 V
+     - 0.324 pu
+     - 0.323 pu
 
-The night run allows 1,183 V. Every point fails the windup case, and every
-point but ``v_damp`` 0.01 pu fails the export hold. A smaller ``v_damp``
-or ``v_margin`` makes the cut of the hold shallower and its miss smaller,
-but lets the droop step of the night run reach the vector limit, so the
-reset values keep the night run, which is a required case of the
-specification, and leave the hold on the known-issues list. The cuts of
-``v_damp`` 0.03 pu and ``v_margin`` 0.028 pu are deep enough that the
-vector limit acts after the link falls in the hold. Without the floor, or
-with 0.01 pu, the night run on the 1,400 V link leaves its band of 5 %
-(1,367 to 2,027 V and 1,330 to 1,474 V), because the DC-link loop has no
-current left to act with. 0.02 pu holds it (1,353 to 1,468 V), and the reset
-value is twice that. The night run with ``i_floor`` at 0.04 pu gives 1,354
-to 1,466 V.
-
-``x_lead`` is a word of the model only, and the design has no such word.
-With it the cut sees v+dq plus j ``x_lead`` times the difference between
-the reference of the previous tick and the DDSRF filter of the positive
-current, which lags the current about as the DSOGI lags the filter
-voltage. It leads v+dq by the voltage that the current will add once the
-DSOGI shows it. At 0.14 pu (``x_dec``) the first hold of the windup case
-ends 0.017 pu from the rule current instead of 0.106 pu, and the export hold
-moves by 0.010 pu in its last 50 ticks instead of 0.021 pu. No case changes
-from fail to pass, because the windup case still fails its releases and the
-export hold its first ticks, so the design does not carry the lead in this
-release. It is the first change to try if the hold must settle faster,
-and it needs two more products on the engine of imb_cc.
+The night run allows 1,183 V and the start 0.140 pu. Every point fails the
+single-phase sag, the start, the hold and the windup case. ``k_cut_lag``
+2^-7 also passes the night run at 1,400 V, but in the whole test it fails
+``nseq_recover`` and ``overmod_sag``, which pass with 2^-6. A faster
+``k_damp_fall`` lowers the start peak and lifts the night run out of its
+band. ``vlim_rise`` and ``i_floor`` do not change these cases. Without the
+floor the night run on the 1,400 V link falls to 1,327 V (bound 1,330 V).
+The scan took about 2 minutes on two cores with the law that is built.
 
 Results
 -------
 
 Measured by ``make test-model_ride`` with the reset values above, the law
 of `Control law`_, the feasible references of `Feasible references`_ and the
-negative-sequence reference of `K_NEG and the DC link`_. Peak is the
+negative-sequence reference of `K_NEG and the DC link`_. The words that the
+register package does not hold yet (``r_g``, ``x_g``, ``k_damp_fall``,
+``vlim_rise``, ``ref_step``) take the values of `Reset values`_. Peak is the
 largest ``|I+| + |I-|`` over two grid cycles from two cycles after the
-onset. A case at SCR 3, a balanced case at 0.2 pu and the three cases of
-the segment form (`Link steps into the cut`_) are reported and not
+onset. A case at SCR 3 and a balanced case at 0.2 pu are reported and not
 required. The expected current of an infeasible reference is the current
 of the rule, worked out from the plant's values with a tolerance of
 0.05 pu.
@@ -920,99 +877,139 @@ of the rule, worked out from the plant's values with a tolerance of
      - overshoot 4.3 %, 90 % after 25 ticks, no limit
    * - Balanced sags 0.8 and 0.5 pu at SCR 3, 6, 12
      - pass
-     - peak 0.67 to 1.07 pu, lowest link 964 V
+     - peak 0.67 to 1.06 pu, lowest link 1,033 V
    * - Balanced sags 0.2 pu at SCR 3, 6, 12
      - pass (reported)
-     - peak 1.01 to 1.05 pu, link up to 1,542 V
+     - peak 0.94 to 1.03 pu, link up to 1,581 V
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.83 pu, ``|I-|`` 0.035 pu at 40 ms, 0.014 pu at 100 ms
+     - peak 0.80 pu, ``|I-|`` 0.038 pu at 40 ms, 0.015 pu at 100 ms
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.80 pu, ``|I-|`` 0.058 pu at 40 ms, 0.031 pu at 100 ms
+     - peak 0.75 pu, ``|I-|`` 0.053 pu at 40 ms, 0.021 pu at 100 ms
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 1.03 pu, link 1,088 to 1,211 V
+     - peak 1.01 pu, link 1,097 to 1,253 V
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 1.04 pu, link 1,095 to 1,231 V
+     - peak 1.02 pu, link 1,108 to 1,328 V
    * - Unbalanced sags at SCR 3, K_NEG 0
      - pass (reported)
-     - peak 0.80 and 0.78 pu, ``|I-|`` at most 0.065 pu at 40 ms
-   * - a 0.3, b 0.7 pu at SCR 3, K_NEG 2.5
-     - pass (reported)
-     - peak 0.99 pu, link up to 1,195 V
+     - peak 0.80 and 0.78 pu, ``|I-|`` at most 0.051 pu at 40 ms
    * - a 0.1 pu at SCR 3, K_NEG 2.5
+     - pass (reported)
+     - peak 0.98 pu, link up to 1,334 V
+   * - a 0.3, b 0.7 pu at SCR 3, K_NEG 2.5
      - miss (reported)
-     - no trip, peak 0.99 pu, but the supervisor falls back into SAG in the
-       recovery and is not in NORMAL at the end of the run
+     - no trip, peak 0.98 pu, but the supervisor is not back in NORMAL at
+       the end of the run
    * - Export of 1 pu held 100 ticks after the link falls from 2 x 540 V to
        2 x 500 V (``cut_hold``)
-     - fail
-     - rule current 0.988 + j0.069 pu, worst miss from tick 10 is 0.077 pu
-       (bound 0.05), the last 50 ticks within 0.021 pu of each other (bound
-       0.02), vector limit in 4 ticks
-   * - id 0.8 and iq -0.5 pu held after the link steps from 2 x 650 V to
-       2 x 540 V, judged tick by tick (``cut_hold_top``, as
-       ``top_cut_hold``)
-     - fail
-     - 0.771 pu from the rule (bound 0.05 from tick 10), means of ticks 10
-       to 19 and 90 to 99 0.361 pu apart (bound 0.02), vector limit in every
-       tick (`Link steps into the cut`_)
-   * - Phase a to 0.1 pu from 0.995 pu export, SCR 6 (``cut_sag1ph``)
      - pass
-     - first cut 2,573 ticks after the onset (none in the first 20 ms), peak
-       1.096 pu, no backstop
+     - rule current 0.998 + j0.012 pu, worst miss from tick 10 is 0.013 pu,
+       the last 50 ticks within 0.0015 pu of each other, no limit
+   * - Phase a to 0.1 pu from 1 pu export, SCR 6 (``cut_sag1ph``)
+     - fail
+     - cut from tick 3 of the sag (bound: none in the first 20 ms), because
+       the damping share of the onset (0.27 pu) enters VLIM' at once; peak
+       1.035 pu, no backstop
    * - Night run at full capacitive droop, 1 s (``cut_night``)
      - pass
-     - droop asks for 0.96 pu, 0.39 pu delivered, link 1,127 to 1,180 V
+     - droop asks for 0.96 pu, 0.43 pu delivered, link 1,125 to 1,177 V
        (bound 1,071 to 1,183 V)
    * - The same on a 1,400 V link (``cut_night_floor``)
-     - pass
-     - no cut, link 1,354 to 1,466 V (bound 1,330 to 1,470 V)
+     - fail
+     - link 1,386 to 1,480 V (bound 1,330 to 1,470 V), cut in 377 ticks
    * - Grid at 1.1 pu, 1 pu export, link lowered into the cut
        (``cut_highgrid``)
      - pass
-     - cut from 1,107 V, export 0.9914 pu against 0.9925 pu of the rule,
-       current 0.002 pu from the rule
-   * - Grid at 1.1 pu, 1 pu export, link ramped from 1,200 V to VLIM
-       1.10 pu, judged tick by tick (``cut_highgrid_top``, as
-       ``top_cut_highgrid``)
-     - fail
-     - 1.271 pu from the rule and export 0.965 pu from it (bound 0.05 from
-       tick 40), vector limit in every tick
+     - cut from 1,097 V, export 0.993 pu against 0.997 pu of the rule,
+       current 0.009 pu from the rule
    * - Start at zero reference on a 975.8 V link (``cut_start``)
-     - pass
-     - rule current 0.098 pu absorbing, peak grid current 0.186 pu (bound
-       0.198 pu)
+     - fail
+     - rule current 0.040 pu absorbing, peak grid current 0.323 pu (bound
+       0.140 pu), from the damping share of the enable
    * - Sag to 0.5 pu, return with a 20 degree jump (``cut_jump20``)
      - fail
-     - cut in 1 tick of the first 20 ms, radial backstop in 59 ticks (bound
-       0), no trip
+     - radial backstop in 18 ticks (bound 0), no cut while the PLL settles,
+       no trip
+   * - Capacitive host reference of 1 pu on a link of VLIM 1.10 pu, phase a
+       to 0.3 pu for 150 ms (``nseq_recover``, as ``top_nseq_recover``)
+     - pass
+     - rule current -0.024 - j0.251 pu, within 0.023 pu of it before the sag
+       and 0.039 pu at the end, ``|I-|`` 0.073 and 0.013 pu at 40 and 100 ms
+       after the sag, vector limit in 826 ticks after the return
+   * - VDC_REF to 1.7 pu and back with the PV removed and a 10 ohm load
+       (``overmod_sag``, as ``top_overmod_sag``)
+     - pass
+     - link down to 797 V, cut and limit clear 479 ticks after the release
+       (bound 990), tracking within 0.030 pu from 40 ticks later, link
+       1,124 V at the end
+   * - id 0.8 and iq -0.5 pu held 200 ticks after the link steps from
+       2 x 650 V to 2 x 540 V, Z_g of the grid (``cut_hold_top``)
+     - fail
+     - 0.324 pu from the rule from tick 80 (bound 0.05), means 0.300 pu
+       apart (bound 0.02), vector limit in every tick, VLIM' never above
+       VLIM+ (`Link steps into the cut`_)
+   * - Grid at 1.1 pu, link ramped to VLIM 1.10 pu, Z_g of the grid
+       (``cut_highgrid_top``)
+     - fail
+     - 0.148 pu from the rule from tick 80, export within 0.034 pu of it,
+       means 0.079 pu apart, vector limit in 175 of 200 ticks
+   * - The hold of ``cut_hold_top`` with Z_g 0 at SCR 3
+       (``cut_hold_zg0_scr3``)
+     - fail
+     - 0.541 pu from the fixed point of the rule from tick 80 (bound 0.1),
+       the last 50 ticks within 0.023 pu (bound 0.02), peak 0.76 pu, no trip
+   * - The same at SCR 12 (``cut_hold_zg0_scr12``)
+     - fail
+     - 0.257 pu from the fixed point from tick 80, the last 50 ticks within
+       0.006 pu, peak 0.82 pu
+   * - Z_g of the grid committed alone 200 ticks into the hold at SCR 6
+       (``cut_zg_commit``)
+     - fail
+     - 0.416 pu from the new rule from 80 ticks after the commit (bound
+       0.05), no trip, no backstop
+   * - Z_g of twice the grid's committed alone at SCR 6 (``cut_zg_double``)
+     - fail
+     - 0.607 pu from the new rule from 80 ticks after the commit, no trip
+   * - Phase a to 0.2 pu for 150 ms at SCR 6 and back, supervisor's
+       capacitive recovery reference (``cut_recover``)
+     - fail
+     - the cut turns the capacitive reference absorbing in 128 of the 145
+       capacitive ticks after the return, from tick 17. The negative share
+       of imb_mod falls with the DSOGI and the negative integrator over
+       about 150 ticks, and the damping share of the return adds 0.2 pu
+   * - Export of 0.8 pu on host references through a sag of phase a to
+       0.5 pu, PV link of 1,000 V open-circuit voltage
+       (``cut_export_unbal``)
+     - fail
+     - cut in every tick, 100 Hz part of the reference in use 0.040 pu in q
+       and 0.007 pu in d (bound 0.02), link ripple 12.6 V at 100 Hz
    * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
      - pass
-     - link 1,186 V at the release, within 2 % after 563 ticks (bound 990)
+     - link 1,186 V at the release, within 2 % after 562 ticks (bound 990)
    * - 0.5 pu sag on the bare capacitor
      - pass
-     - link 991 to 1,350 V, within 2 % after 555 ticks
+     - link 908 to 1,357 V, within 2 % after 528 ticks
    * - Vector limit and recovery (``windup``)
      - fail
-     - rule current -0.019 - j0.212 pu on 2 x 540 V, zero current feasible.
-       First hold: cut in every tick, no tick of the vector limit, id within
-       0.05 pu, but 0.106 pu from the rule after 100 ticks. Released by
-       1,360 V within 20 % after 75 ticks (bound 40), overshoot 1.2 %.
-       Second hold: id drifts by 0.85 pu, and the zero reference is not
-       reached in 120 ticks
+     - rule current -0.017 - j0.270 pu on 2 x 540 V. First hold: cut in every
+       tick, no vector limit, 0.035 pu from the rule. Released by 1,360 V: not
+       within 20 % of the step in 120 ticks (bound 40), because the link
+       hold rises by ``vlim_rise`` per tick. Second hold: 0.114 pu from the
+       rule, and the zero reference is not reached in 120 ticks
    * - Gate enable on a live grid
      - pass
      - peak grid current 0.051 pu in 20 ms
    * - Night start, bare capacitor, Q_REF -0.5 pu
      - pass
-     - within 2 % from tick 632 (bound 990), link up to 1,264 V
+     - within 2 % from tick 462 (bound 990), link up to 1,307 V
    * - Restart with the link at the PV open-circuit voltage
      - fail
-     - peak grid current 0.08 pu above the largest reference in 20 ms
-       (bound 0.1 pu), link within 2 % from tick 1,096 (bound 990)
+     - peak grid current 0.75 pu above the largest reference in 20 ms
+       (bound 0.1 pu), link within 2 % only at tick 1,100 (bound 296,
+       `Start, restart and commit cases`_)
    * - ``k_ff`` 0.5 to 1.0 and back at 1 pu export
      - pass
      - worst current error 0.005 pu
@@ -1023,50 +1020,38 @@ of the rule, worked out from the plant's values with a tolerance of
    * - Droop, grid at 1.05 and 0.95 pu
      - pass
      - iq 0.079 and -0.063 pu, within 0.2 % of the droop
-   * - Capacitive host reference of 1 pu on a link of VLIM 1.10 pu, phase a
-       to 0.3 pu for 150 ms (``nseq_recover``, as ``top_nseq_recover``)
-     - pass
-     - rule current -0.025 - j0.193 pu, within 0.015 pu of it before the sag
-       and at the end, ``|I-|`` 0.044 and 0.014 pu at 40 and 100 ms after
-       the sag, cut in every tick after it. The vector limit acts for 429
-       ticks after the grid returns, with id down to -1.04 pu, because the
-       returning grid makes the flowing current infeasible at once
-   * - VDC_REF to 1.7 pu and back with the PV removed and a 10 ohm load
-       (``overmod_sag``, as ``top_overmod_sag``)
-     - pass
-     - link down to 843 V, vector limit in all 640 hold ticks, cut and limit
-       clear 166 ticks after the release (bound 990), tracking within
-       0.037 pu from 40 ticks later (bound 0.05), link 1,123 V at the end
    * - Overmodulation, VDC_REF lowered to 1.7 pu with a 10 ohm load
      - pass
-     - cut in 1,552 ticks, no tick of the vector limit, peak 0.24 pu,
-       tracking within 0.034 pu after the cut
+     - cut in 1,776 ticks, no tick of the vector limit, peak 0.24 pu,
+       tracking within 0.022 pu after the cut
 
-Six required cases fail, so the test is on the known-issues list. The
-causes found on the model are these.
+Fourteen required cases fail, so the test is on the known-issues list.
+Against the law before this change, ``cut_hold`` now passes, and
+``cut_sag1ph``, ``cut_night_floor`` and ``cut_start`` now fail. The causes
+found on the model are these.
 
-* ``cut_hold_top`` and ``cut_highgrid_top``. The limit of imb_mod keeps d up
-  to v+d, which lies above VLIM+ after the step, so q is cut to zero and
-  the current drifts along the limit (`Link steps into the cut`_).
+* The damping share enters VLIM' at once. With ``k_d`` 2.0 it reaches
+  0.27 pu at a sag onset and 0.5 to 0.8 pu at a gate enable after a trip,
+  so the cut acts in ``cut_sag1ph`` from tick 3, drives the restart and the
+  start at zero reference to absorbing current, and adds to the cut of
+  ``cut_recover``. A cap of 0.02 pu on ``damp_f``, run on a scratch copy of
+  the model, passes ``cut_sag1ph``, ``cut_night_floor`` and ``cut_recover``,
+  and fails ``cut_night`` and ``nseq_recover``.
+* The negative share of imb_mod does not fall when a sag clears. It falls
+  with v- of the DSOGI and the negative integrator over about 150 ticks.
+* At a link step the current must leave its operating point at once, and
+  the limit towards the anchor leaves only the margin between VLIM' and
+  VLIM+ to bring it back outwards, so it orbits along VLIM+ for about 350
+  ticks (``cut_hold_top``, ``cut_highgrid_top``, the Z_g cases and the second
+  hold of ``windup``).
+* The link hold rises by ``vlim_rise`` per tick, 0.035 pu in the 120 ticks
+  of the windup release, where the test raises the link by 280 V in one
+  tick. 2^-14 per tick brings the 100 Hz part of ``cut_export_unbal`` to
+  0.015 pu but fails ``overmod_sag`` and ``overmodulation``.
+* ``cut_jump20`` is as before: the negative-sequence and damping shares of
+  the jump exceed VLIM.
 
-* ``cut_hold`` and the first hold of ``windup``. The cut sets the reference
-  from v+dq, which lags the filter voltage, so the current passes the rule
-  current and comes back to it over 100 to 300 ticks. In ``cut_hold`` the
-  current is within 0.05 pu of the rule from about tick 110 and within
-  0.01 pu at tick 300. A faster lag lets the vector limit act (`Search`_).
-* The second hold of ``windup``. It starts with -0.8 pu flowing when the
-  link falls from 2 x 680 V to 2 x 540 V, so the current is infeasible before
-  any reference can act. v+d then lies above VLIM+, as in ``cut_hold_top``,
-  and under the vector limit of imb_mod id drifts as before. The release by the raised link is slow because the return
-  after the cut is lagged.
-* ``cut_jump20``. v+dq rises through the DSOGI after the return, so
-  ``|v*|`` stays below VLIM' and the cut acts in one tick only. The radial
-  backstop acts because the negative-sequence and damping shares of the
-  jump exceed VLIM, which the positive references do not reach. The law
-  without the cut gives 104 backstop ticks.
-* ``restart_voc``, as before (`Start, restart and commit cases`_).
-
-The test takes about 30 s on two cores.
+The test takes about 15 s on two cores.
 
 Note that the model figures are a design aid and were not measured on the
 chip. The top-level tests measure the chip.
