@@ -366,8 +366,7 @@ the package does not hold under that name (``test-model_ride`` prints the
 source of each). ``Limit`` forms VLIM' from the link hold and the shares of
 the previous tick, ``feasible_reference`` is the cut of one tick and returns
 the reference in use, the cut per axis, the flags and the anchor, and
-``limit_anchor`` is the vector limit of imb_mod on the positive vector. The
-clamp skip of imb_outer is applied where ``Control`` calls ``OuterFloat``.
+``limit_anchor`` is the vector limit of imb_mod on the positive vector.
 
 ``ride_cases.py`` holds every case of ``make test-model_ride``. A case whose
 reference is infeasible is judged against ``rule_current``, the fixed point

@@ -111,8 +111,8 @@ formats are those of the imb_cc coefficient bank and the outer-loop registers.
      - 0.04 pu
      - imb_outer
      - Twice the least floor that holds the night run on a 1,400 V link
-   * - ``ref_step``
-     - 2^-4 pu (0.0625 pu)
+   * - ``REF_STEP``
+     - 0.05 pu
      - imb_outer
      - Above the move of Iq+ by droop or by the recovery ramp in one outer
        tick, below a set-point step
@@ -231,8 +231,8 @@ imb_outer holds its DC-link integrator and its recovery ramp where a step
 would push further into a cut, keeps ``i_floor`` out of the reactive share,
 takes the active remainder from its new iq+ plus the cut of the tick, and
 skips the clamp of the DC-link integrator in an outer tick in which iq+,
-``|I-|`` or ``IMAX`` moves by more than ``ref_step``. The model applies the
-skip where it calls ``OuterFloat``.
+``|I-|`` or ``IMAX`` moves by more than ``REF_STEP``, as ``OuterFloat``
+does.
 
 The expected current of a case whose reference is infeasible is worked out
 by ``rule_current`` in ``ride_cases.py`` from the plant's values alone: the
@@ -858,8 +858,8 @@ Results
 Measured by ``make test-model_ride`` with the reset values above, the law
 of `Control law`_, the feasible references of `Feasible references`_ and the
 negative-sequence reference of `K_NEG and the DC link`_. The words that the
-register package does not hold yet (``r_g``, ``x_g``, ``k_damp_fall``,
-``vlim_rise``, ``ref_step``) take the values of `Reset values`_. Peak is the
+register package does not hold yet (``r_g``, ``x_g``, ``k_damp_fall`` and
+``vlim_rise``) take the values of `Reset values`_. Peak is the
 largest ``|I+| + |I-|`` over two grid cycles from two cycles after the
 onset. A case at SCR 3 and a balanced case at 0.2 pu are reported and not
 required. The expected current of an infeasible reference is the current

@@ -8,7 +8,7 @@ import numpy as np
 from scipy import linalg
 
 from .loop import F_BASE, OMEGA_BASE, TS
-from .outer import KI_ONE, TRIP, OuterFloat, OuterInputs, coef_value, q_value
+from .outer import TRIP, OuterFloat, OuterInputs, q_value
 
 # testbench bases
 V_BASE = 563.3826
@@ -29,7 +29,6 @@ V_MARGIN = 0.014
 K_DAMP_FALL = 2.0**-6
 VLIM_RISE = 2.0**-12
 I_FLOOR = 0.04
-REF_STEP = 2.0**-4
 K_CUT_LAG = 2.0**-6
 CUT_LAG_END = 2.0**-7
 
@@ -116,9 +115,8 @@ class Bank:
     vlim_rise: float = VLIM_RISE
     k_cut_lag: float = K_CUT_LAG
 
-    # import floor and clamp-skip step of imb_outer
+    # import floor of imb_outer
     i_floor: float = I_FLOOR
-    ref_step: float = REF_STEP
 
     # imb_outer bank and configuration words
     outer_bank: list = field(default_factory=list)
@@ -152,7 +150,7 @@ def named_words(text, struct, reset):
 # words of the feasible references: bank, field, conversion
 CUT_WORDS = (("cc", "r_ss", "coef"), ("cc", "r_g", "coef"), ("cc", "x_g", "coef"),
              ("cc", "v_margin", "q20"), ("cc", "k_damp_fall", "lpf"), ("cc", "vlim_rise", "q20"),
-             ("cc", "k_cut_lag", "lpf"), ("outer", "i_floor", "q20"), ("outer", "ref_step", "q20"))
+             ("cc", "k_cut_lag", "lpf"), ("outer", "i_floor", "q20"))
 
 
 def cut_words(pkg=PKG):
@@ -526,7 +524,6 @@ class Control:
         self.vlim_pos = 0.0
         self.cut = Cut()
         self.ref_used = 0j
-        self.outer_seen = (0.0, 0.0, 0.0)
 
     def commit(self, bank):
         self.bank = bank
@@ -626,22 +623,7 @@ class Control:
                              bank=self.bank.outer_bank, cut_d=self.cut.size.real,
                              cut_q=self.cut.size.imag, i_floor=self.bank.i_floor,
                              i_neg_meas=abs(self.f_neg))
-        integrator = self.outer.s.integrator
         self.refs_next, self.i_neg_ref = self.outer.tick(inputs)
-
-        # Skip the clamp of the DC-link integrator in an outer tick whose references step,
-        # because the cut of imb_cc has not yet seen them. The references keep their clamp.
-        imax = q_value(self.bank.outer_bank[6])
-        seen = (self.refs_next[1], self.i_neg_ref, imax)
-        stepped = any(abs(new - old) > self.bank.ref_step for new, old in zip(seen, self.outer_seen))
-        self.outer_seen = seen
-        if stepped and inputs.run and self.outer.s.state != TRIP:
-            bank = self.bank.outer_bank
-            error = inputs.vp + inputs.vn - q_value(bank[0])
-            step = coef_value(bank[2], KI_ONE) * error
-            if step * inputs.cut_d < 0.0:
-                step = 0.0
-            self.outer.s.integrator = integrator + step
 
 
 class Stage:
