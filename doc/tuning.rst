@@ -112,7 +112,7 @@ formats are those of the imb_cc coefficient bank and the outer-loop registers.
      - imb_outer
      - Twice the least floor that holds the night run on a 1,400 V link
    * - ``REF_STEP``
-     - 0.05 pu
+     - 2^-4 pu (0.0625 pu)
      - imb_outer
      - Above the move of Iq+ by droop or by the recovery ramp in one outer
        tick, below a set-point step
