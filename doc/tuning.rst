@@ -478,7 +478,11 @@ rule of that time ``python3 -m imb_model.reach``, run from ``dv/model``,
 searched the converter voltage of every tick within VLIM of its link, with
 full knowledge of the plant, and found nothing closer than 0.090 pu at tick
 10. It came within 0.05 pu from tick 38. The search is local, so that
-figure is not a proof, and ``reach`` now runs the rule with Z_g at 0.
+figure is not a proof. ``reach`` now runs the rule of `Feasible references`_
+with Z_g at 0 and judges from tick 80. It finds converter voltages that keep
+the current within 0.014 pu of the rule from tick 80 in the hold and within
+0.001 pu at the high grid (about 5 s), so the bound of tick 80 is within the
+reach of the plant and the misses below are those of the law.
 
 The limit towards the anchor removes the second equilibrium of the d
 priority (q cut to zero while d stays at VLIM+), and the current no longer
