@@ -223,9 +223,13 @@ where s_n and s_d are the negative-sequence and damping shares of imb_mod.
 While the gates are off, ``hold`` is loaded with VLIM of the previous tick
 and ``damp_f`` is cleared, because the damping term is not applied then and
 the LC ring after a trip must not count. In steady state VLIM' lies
-``v_margin`` below VLIM+. ``cut_hold_top`` and ``cut_highgrid_top`` check
-that VLIM' never exceeds VLIM+ by more than the rise of the shares since the
-previous tick, and it never did.
+``v_margin`` below VLIM+. ``cut_hold_top`` and ``cut_highgrid_top`` check,
+over the whole hold, that VLIM' never exceeds VLIM+ by more than the rise of
+the shares and the fall of VLIM since the previous tick, and it never does.
+An assertion on VLIM' must allow both. Without the fall of VLIM the check
+fails in the one tick of every step of a stiff link, in eight cases of
+``make test-model_ride`` (counted outside make over every tick of every
+case), and with it in none.
 
 imb_outer holds its DC-link integrator and its recovery ramp where a step
 would push further into a cut, keeps ``i_floor`` out of the reactive share,

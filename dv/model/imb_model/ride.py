@@ -702,7 +702,7 @@ class Stage:
             t=plant.t, i_ab=plant.x[2], i_zero=plant.x0[2].real, vdc=plant.vdc,
             state=control.outer.s.state, limited=control.limited, ref=complex(refs[0], refs[1]),
             i_pll=control.i_park, vp=control.sync.vp, vc=plant.x[1], run=control.run, cut=control.cut,
-            backstop=control.backstop, vlim_pos=control.vlim_pos,
+            backstop=control.backstop, vlim_pos=control.vlim_pos, vlim=control.vlim_before,
             shares=control.vn_share + control.damp_share))
         plant.step(self.u_next)
         self.u_next = u

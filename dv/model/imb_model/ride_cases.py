@@ -730,9 +730,10 @@ def judge_steps(result, rows, reference, bank, grid, first):
 
 
 def vlim_excess(rows):
-    """Ticks in which VLIM' lies above VLIM+ by more than the rise of the shares since the
-    tick before, which is the one-tick rise that the assertion of the design allows."""
-    return sum(now["cut"].vlim > now["vlim_pos"] + max(0.0, now["shares"] - before["shares"]) + 1e-9
+    """Ticks in which VLIM' lies above VLIM+ by more than the rise of the shares and the fall
+    of VLIM since the tick before, which is what a one-tick-old VLIM' can miss."""
+    return sum(now["cut"].vlim > now["vlim_pos"] + max(0.0, now["shares"] - before["shares"])
+               + max(0.0, before["vlim"] - now["vlim"]) + 1e-9
                for before, now in zip(rows, rows[1:]))
 
 
@@ -777,10 +778,10 @@ def cut_hold_top(bank):
     result.figures.update(drift=drift, end=ticks[-1][0], rule_end=ticks[-1][1],
                           rule_steady=rule_current(grid, STEP_HOLD_TO, STEP_HOLD_REF, bank),
                           fault=fault(stage) or "-")
-    result.figures.update(vlim_excess=vlim_excess(rows[STEP_HOLD_FIRST - 1:]))
+    result.figures.update(vlim_excess=vlim_excess(stage.rows[start - 1:]))
     result.check("within 0.05 pu of the rule from tick 80", result.figures["worst_miss"] <= TRACK_PU)
     result.check("means of ticks 80 to 89 and 190 to 199 within 0.02 pu", drift <= STEP_DRIFT)
-    result.check("VLIM' within VLIM+ from tick 80", result.figures["vlim_excess"] == 0)
+    result.check("VLIM' within VLIM+ in the hold", result.figures["vlim_excess"] == 0)
     result.check("no trip", not fault(stage))
     return result
 
@@ -813,8 +814,8 @@ def cut_highgrid_top(bank):
     result.check("export within 0.05 pu of the rule from tick 80", result.figures["export_miss"] <= TRACK_PU)
     result.check("current within 0.05 pu of the rule from tick 80", result.figures["worst_miss"] <= TRACK_PU)
     result.check("means of ticks 80 to 89 and 190 to 199 within 0.02 pu", drift <= STEP_DRIFT)
-    result.figures.update(vlim_excess=vlim_excess(rows[STEP_HOLD_FIRST - 1:]))
-    result.check("VLIM' within VLIM+ from tick 80", result.figures["vlim_excess"] == 0)
+    result.figures.update(vlim_excess=vlim_excess(stage.rows[start - 1:]))
+    result.check("VLIM' within VLIM+ in the hold", result.figures["vlim_excess"] == 0)
     result.check("no trip", not fault(stage))
     return result
 
