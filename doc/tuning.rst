@@ -964,7 +964,8 @@ of the rule, worked out from the plant's values with a tolerance of
      - fail
      - 0.148 pu from the rule from tick 80, export within 0.034 pu of it,
        means 0.079 pu apart, vector limit in 175 of 200 ticks
-   * - The hold of ``cut_hold_top`` with Z_g 0 at SCR 3
+   * - The hold of ``cut_hold_top`` with Z_g 0 at SCR 3, run for four grid
+       cycles (two to the start of the peak meter and two of the meter)
        (``cut_hold_zg0_scr3``)
      - fail
      - 0.541 pu from the fixed point of the rule from tick 80 (bound 0.1),
@@ -973,8 +974,8 @@ of the rule, worked out from the plant's values with a tolerance of
      - fail
      - 0.257 pu from the fixed point from tick 80, the last 50 ticks within
        0.006 pu, peak 0.82 pu
-   * - Z_g of the grid committed alone 200 ticks into the hold at SCR 6
-       (``cut_zg_commit``)
+   * - Z_g of the grid committed alone 200 ticks into a hold of 400 ticks
+       at SCR 6, Z_g 0 before (``cut_zg_commit``)
      - fail
      - 0.416 pu from the new rule from 80 ticks after the commit (bound
        0.05), no trip, no backstop
@@ -989,8 +990,8 @@ of the rule, worked out from the plant's values with a tolerance of
        of imb_mod falls with the DSOGI and the negative integrator over
        about 150 ticks, and the damping share of the return adds 0.2 pu
    * - Export of 0.8 pu on host references through a sag of phase a to
-       0.5 pu, PV link of 1,000 V open-circuit voltage
-       (``cut_export_unbal``)
+       0.5 pu for 150 ms, PV link of 1,000 V open-circuit voltage, measured
+       over the last four grid cycles of the sag (``cut_export_unbal``)
      - fail
      - cut in every tick, 100 Hz part of the reference in use 0.040 pu in q
        and 0.007 pu in d (bound 0.02), link ripple 12.6 V at 100 Hz
