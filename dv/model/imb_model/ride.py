@@ -26,11 +26,15 @@ PKG = Path(__file__).resolve().parents[3] / "rtl" / "pkg"
 # reset values of the feasible-reference words, in pu, with r_ss and x_dec as their words give them
 R_SS = 0x52 / 2.0**14
 V_MARGIN = 0.014
-K_DAMP_FALL = 2.0**-6
-VLIM_RISE = 2.0**-12
+K_DAMP_LPF = 2.0**-5
+K_VN_LPF = 2.0**-8
 I_FLOOR = 0.04
 K_CUT_LAG = 2.0**-6
 CUT_LAG_END = 2.0**-7
+
+# link hold of VLIM', fixed in imb_cc: rise per tick, and the band below VLIM that it jumps to
+VLIM_RISE = 2.0**-14
+VLIM_BAND = 2.0**-5
 
 def signed18(word):
     word &= 0x3FFFF
@@ -111,8 +115,8 @@ class Bank:
     r_g: float = 0.0
     x_g: float = 0.0
     v_margin: float = V_MARGIN
-    k_damp_fall: float = K_DAMP_FALL
-    vlim_rise: float = VLIM_RISE
+    k_damp_lpf: float = K_DAMP_LPF
+    k_vn_lpf: float = K_VN_LPF
     k_cut_lag: float = K_CUT_LAG
 
     # import floor of imb_outer
@@ -149,7 +153,7 @@ def named_words(text, struct, reset):
 
 # words of the feasible references: bank, field, conversion
 CUT_WORDS = (("cc", "r_ss", "coef"), ("cc", "r_g", "coef"), ("cc", "x_g", "coef"),
-             ("cc", "v_margin", "q20"), ("cc", "k_damp_fall", "lpf"), ("cc", "vlim_rise", "q20"),
+             ("cc", "v_margin", "q20"), ("cc", "k_damp_lpf", "lpf"), ("cc", "k_vn_lpf", "lpf"),
              ("cc", "k_cut_lag", "lpf"), ("outer", "i_floor", "q20"))
 
 
@@ -475,21 +479,23 @@ class Limit:
 
     def __init__(self):
         self.hold = 0.0
+        self.negative = 0.0
         self.damp = 0.0
 
-    def tick(self, vlim_before, vn_share, damp_share, bank, running):
-        """Step the link hold and the damping filter; returns VLIM'."""
+    def tick(self, vlim_before, vn_before, damp_share, bank, running):
+        """Step the link hold and the two share filters; returns VLIM'."""
+        self.negative += bank.k_vn_lpf * (vn_before - self.negative)
+
         # The damping term is not applied while the gates are off, so an LC ring left by a
         # trip must not count.
         if not running:
             self.hold, self.damp = vlim_before, 0.0
         else:
-            self.hold = min(vlim_before, self.hold + bank.vlim_rise)
-            if damp_share >= self.damp:
-                self.damp = damp_share
-            else:
-                self.damp += bank.k_damp_fall * (damp_share - self.damp)
-        return max(0.0, self.hold - vn_share - self.damp - bank.v_margin)
+            # A raised link is taken at once down to the band, and only the band rises
+            # slowly, which keeps the 100 Hz ripple of an unbalanced sag out of VLIM'.
+            self.hold = min(vlim_before, max(self.hold + VLIM_RISE, vlim_before - VLIM_BAND))
+            self.damp += bank.k_damp_lpf * (damp_share - self.damp)
+        return max(0.0, self.hold - self.negative - self.damp - bank.v_margin)
 
 
 def clamp(z, limit):
@@ -538,8 +544,9 @@ class Control:
             self.refs = self.refs_next
             self.refs_next = None
 
-        # keep v+dq and the filtered i+ of the previous tick for the cut
+        # keep v+dq, |v-dq| and the filtered i+ of the previous tick for the cut
         v_source = self.sync.vp - b.z_grid * self.f_pos
+        vn_before = abs(self.sync.vn)
 
         # run imb_sync
         park, modulation_next, omega = self.sync.tick(clarke(vc))
@@ -559,7 +566,7 @@ class Control:
         refs = self.host_refs if self.host_refs is not None else self.refs
         ref_pos = complex(refs[0], refs[1])
         ref_neg = complex(refs[2], refs[3])
-        vlim_cut = self.limit.tick(self.vlim_before, self.vn_share, self.damp_share, b, self.run)
+        vlim_cut = self.limit.tick(self.vlim_before, vn_before, self.damp_share, b, self.run)
         imax = q_value(b.outer_bank[6]) if b.outer_bank else 1.0
         self.cut = feasible_reference(ref_pos, ref_neg, v_source, vlim_cut, imax, b,
                                       self.ref_used, self.cut.lagged, self.run)

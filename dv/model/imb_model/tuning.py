@@ -152,8 +152,8 @@ def track_search(jobs=2):
 CUT_CASES = ("night_start", "cut_night", "cut_night_floor", "cut_hold", "cut_sag1ph",
              "cut_start", "cut_highgrid", "cut_hold_top", "cut_recover", "windup")
 CUT_POINTS = ([("k_cut_lag", 2.0**-n) for n in (4, 5, 7)]
-              + [("k_damp_fall", 2.0**-n) for n in (2, 4, 8)]
-              + [("vlim_rise", 2.0**-n) for n in (10, 14)]
+              + [("k_damp_lpf", 2.0**-n) for n in (4, 6, 8)]
+              + [("k_vn_lpf", 2.0**-n) for n in (6, 10)]
               + [("v_margin", value) for value in (0.007, 0.028)]
               + [("i_floor", value) for value in (0.0, 0.02)])
 
