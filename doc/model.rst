@@ -363,8 +363,8 @@ once per tick with the delay of the design. ``reset_bank`` reads the reset
 values from the register package, the words of the feasible references by
 their field names, and keeps the values of doc/tuning.rst for a word that
 the package does not hold under that name (``test-model_ride`` prints the
-source of each). ``Limit`` forms VLIM' from the link hold and the shares of
-the previous tick, ``feasible_reference`` is the cut of one tick and returns
+source of each). ``Limit`` forms VLIM' from the link hold, the filtered
+``|v-dq|`` and the filtered damping share of the previous tick, ``feasible_reference`` is the cut of one tick and returns
 the reference in use, the cut per axis, the flags and the anchor, and
 ``limit_anchor`` is the vector limit of imb_mod on the positive vector.
 

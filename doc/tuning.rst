@@ -12,7 +12,8 @@ The values below hold for the law of `Control law`_ with the feasible
 references of `Feasible references`_, which the design builds: the vector
 limit of imb_mod moves a positive request towards the anchor of imb_cc, and
 the cut of imb_cc works on the source voltage seen through a programmable
-grid impedance. With that law 22 of the 36 required cases pass in the model
+grid impedance. VLIM' of the cut is built from a link hold and two filtered
+shares. With that law 26 of the 36 required cases pass in the model
 (`Results`_).
 
 Reset values
@@ -93,16 +94,16 @@ formats are those of the imb_cc coefficient bank and the outer-loop registers.
      - 0.014 pu
      - imb_cc
      - Costs 0.10 pu of current (``v_margin`` / ``x_dec``)
-   * - ``k_damp_fall``
-     - 2^-6 per tick (4 ms)
+   * - ``k_damp_lpf``
+     - 2^-5 per tick (2 ms)
      - imb_cc
-     - Fall of the damping share in VLIM'. Faster falls let the night run
-       on a 1,127 V link leave its band (`Search`_)
-   * - ``vlim_rise``
-     - 2^-12 pu per tick (0.039 pu per half grid cycle)
+     - Low-pass of the damping share in VLIM', in both directions. 2^-6
+       also passes the start at zero reference but lets the high-grid hold
+       trip, and 2^-4 brings back the inrush of the restart (`Search`_)
+   * - ``k_vn_lpf``
+     - 2^-8 per tick (16 ms)
      - imb_cc
-     - Rise of the link hold. 2^-14 removes the 100 Hz term of an
-       unbalanced sag but fails both overmodulation cases (`Search`_)
+     - Low-pass of ``|v-dq|`` in VLIM'
    * - ``k_cut_lag``
      - 2^-6 per tick (4 ms)
      - imb_cc
@@ -209,27 +210,46 @@ back until both axes are within 2^-7 pu of i_f. It is then bounded by
 exports the anchor ``v_a = v_s + Z u``. While the gates are off the lag is
 bypassed, so that the enable starts from the cut of its own references.
 
-VLIM' is built from a hold of VLIM and the shares that imb_mod took in the
-previous tick:
+VLIM' is built from a hold of VLIM, the filtered ``|v-dq|`` of imb_sync
+and the filtered damping share of imb_mod, all of the previous tick:
 
-``hold = min(VLIM(k-1), hold + vlim_rise)``,
+``hold = min(VLIM(k-1), max(hold + 2^-14, VLIM(k-1) - 2^-5))``,
 
-``damp_f = s_d(k-1)`` where that is larger, else
-``damp_f + k_damp_fall (s_d(k-1) - damp_f)``,
+``n_f = n_f + k_vn_lpf (|v-dq|(k-1) - n_f)``,
 
-``VLIM' = hold - s_n(k-1) - damp_f - v_margin``,
+``damp_f = damp_f + k_damp_lpf (s_d(k-1) - damp_f)``,
 
-where s_n and s_d are the negative-sequence and damping shares of imb_mod.
-While the gates are off, ``hold`` is loaded with VLIM of the previous tick
-and ``damp_f`` is cleared, because the damping term is not applied then and
-the LC ring after a trip must not count. In steady state VLIM' lies
-``v_margin`` below VLIM+. ``cut_hold_top`` and ``cut_highgrid_top`` check,
-over the whole hold, that VLIM' never exceeds VLIM+ by more than the rise of
-the shares and the fall of VLIM since the previous tick, and it never does.
-An assertion on VLIM' must allow both. Without the fall of VLIM the check
-fails in the one tick of every step of a stiff link, in eight cases of
-``make test-model_ride`` (counted outside make over every tick of every
-case), and with it in none.
+``VLIM' = max(0, hold - n_f - damp_f - v_margin)``.
+
+The hold falls with the link at once, jumps up to 2^-5 pu (0.031 pu) below a
+raised link, and rises through the rest at 2^-14 pu per tick. Both constants
+are fixed in imb_cc. The band lies above the 100 Hz ripple of VLIM in an
+unbalanced sag (about 0.025 pu peak to peak in ``cut_export_unbal``), so the
+hold stays at the bottom of the ripple, while the cut of ``overmod_sag``
+still clears 196 ticks after the link reference returns (bound 990). While
+the gates are off, ``hold`` is loaded with VLIM of the previous tick and
+``damp_f`` is cleared, because the damping term is not applied then and the
+LC ring after a trip must not count. ``n_f`` is filtered in every tick, because
+``|v-dq|`` is the grid's.
+
+Each share enters through a low-pass because the damping share of a sag
+onset (0.27 pu) or of a gate enable (0.5 to 0.8 pu), taken at once, cuts the
+single-phase sag from its third tick, drives the restart to 0.75 pu of
+inrush and lifts the night run on a 1,400 V link to 1,480 V. imb_mod's
+negative share taken at once passes those cases, but with the filtered
+damping share it leaves about 0.09 pu of ``|I-|`` in ``nseq_recover`` 40 ms
+after the sag (bound 0.08), where the filtered ``|v-dq|`` leaves 0.043 pu.
+
+In a balanced steady state both filters settle to the shares of imb_mod
+and VLIM' lies ``v_margin`` below VLIM+. A rising share reaches VLIM' only
+through its filter, and with negative-sequence current flowing s_n exceeds
+``|v-dq|``, so an assertion on VLIM' must allow
+
+``VLIM'(k) <= VLIM+(k) + max(0, VLIM(k-1) - VLIM(k)) + max(0, s_n(k) - n_f(k)) + max(0, s_d(k) - damp_f(k))``.
+
+``cut_hold_top`` and ``cut_highgrid_top`` check over the whole hold only the
+one-tick rise of the shares and the fall of VLIM, and that check fails in 9
+and 22 ticks of their holds.
 
 imb_outer holds its DC-link integrator and its recovery ramp where a step
 would push further into a cut, keeps ``i_floor`` out of the reactive share,
@@ -382,7 +402,7 @@ commit after a step were added.
 
 These laws are not in the tree. With the feasible references and the d
 priority up to the grid voltage the model passed 24 of 30 required cases.
-With the law of `Control law`_ and `Feasible references`_ it passes 22 of
+With the law of `Control law`_ and `Feasible references`_ it passes 26 of
 the 36 required cases of `Results`_, six of which are new. Without the cut
 the case of ``top_nseq_recover`` trips on current saturation and the case
 of ``top_overmod_sag`` tracks within 0.071 pu (bound 0.05), as at the top
@@ -490,8 +510,9 @@ reach of the plant and the misses below are those of the law.
 
 The limit towards the anchor removes the second equilibrium of the d
 priority (q cut to zero while d stays at VLIM+), and the current no longer
-drifts away for good. It still misses both cases, by 0.324 pu in the hold and
-0.148 pu at the high grid. In the hold the flowing current of 0.8 - j0.5 pu
+drifts away for good. It still misses both cases, by 0.334 pu in the hold and
+0.538 pu at the high grid (0.148 pu with the damping share taken into VLIM'
+at once). In the hold the flowing current of 0.8 - j0.5 pu
 needs 1.16 pu of converter voltage, and VLIM falls to 1.107 pu in one tick,
 so the current must leave its point at once, whatever the control does.
 The reference in use reaches the rule after about 100 ticks. The current
@@ -786,79 +807,82 @@ current from the rule in ``cut_hold_top`` from tick 80.
      - Hold miss
      - Start peak
    * - none (reset values)
-     - 4
-     - 1,177 V
-     - 0.324 pu
-     - 0.323 pu
+     - 7
+     - 1,178 V
+     - 0.334 pu
+     - 0.147 pu
    * - ``k_cut_lag`` 2^-4
-     - 3
-     - 1,294 V
-     - 0.388 pu
-     - 0.598 pu
-   * - ``k_cut_lag`` 2^-5
-     - 3
-     - 1,227 V
-     - 0.342 pu
-     - 0.437 pu
-   * - ``k_cut_lag`` 2^-7
-     - 5
+     - 7
      - 1,170 V
      - 0.334 pu
-     - 0.267 pu
-   * - ``k_damp_fall`` 2^-2
-     - 4
-     - 1,184 V
-     - 0.331 pu
-     - 0.222 pu
-   * - ``k_damp_fall`` 2^-4
-     - 3
-     - 1,185 V
+     - 0.143 pu
+   * - ``k_cut_lag`` 2^-5
+     - 7
+     - 1,174 V
      - 0.329 pu
-     - 0.259 pu
-   * - ``k_damp_fall`` 2^-8
-     - 3
-     - 1,249 V
-     - 0.333 pu
-     - 0.396 pu
-   * - ``vlim_rise`` 2^-10
-     - 4
-     - 1,178 V
-     - 0.324 pu
-     - 0.323 pu
-   * - ``vlim_rise`` 2^-14
-     - 4
-     - 1,175 V
-     - 0.324 pu
-     - 0.323 pu
+     - 0.146 pu
+   * - ``k_cut_lag`` 2^-7
+     - 5
+     - 1,200 V
+     - 0.352 pu
+     - 0.149 pu
+   * - ``k_damp_lpf`` 2^-4
+     - 7
+     - 1,181 V
+     - 0.335 pu
+     - 0.159 pu
+   * - ``k_damp_lpf`` 2^-6
+     - 8
+     - 1,181 V
+     - 0.334 pu
+     - 0.140 pu
+   * - ``k_damp_lpf`` 2^-8
+     - 6
+     - 1,191 V
+     - 0.338 pu
+     - 0.115 pu
+   * - ``k_vn_lpf`` 2^-6
+     - 7
+     - 1,176 V
+     - 0.329 pu
+     - 0.159 pu
+   * - ``k_vn_lpf`` 2^-10
+     - 6
+     - 1,179 V
+     - 0.336 pu
+     - 0.144 pu
    * - ``v_margin`` 0.007 pu
-     - 3
-     - 1,178 V
-     - 0.346 pu
-     - 0.194 pu
+     - 7
+     - 1,180 V
+     - 0.365 pu
+     - 0.093 pu
    * - ``v_margin`` 0.028 pu
-     - 3
-     - 1,173 V
-     - 0.288 pu
-     - 0.542 pu
+     - 6
+     - 1,178 V
+     - 0.286 pu
+     - 0.282 pu
    * - ``i_floor`` 0
-     - 4
-     - 1,178 V
-     - 0.324 pu
-     - 0.323 pu
+     - 5
+     - 1,184 V
+     - 0.334 pu
+     - 0.147 pu
    * - ``i_floor`` 0.02 pu
-     - 4
-     - 1,178 V
-     - 0.324 pu
-     - 0.323 pu
+     - 7
+     - 1,177 V
+     - 0.334 pu
+     - 0.147 pu
 
 The night run allows 1,183 V and the start 0.140 pu. Every point fails the
-single-phase sag, the start, the hold and the windup case. ``k_cut_lag``
-2^-7 also passes the night run at 1,400 V, but in the whole test it fails
-``nseq_recover`` and ``overmod_sag``, which pass with 2^-6. A faster
-``k_damp_fall`` lowers the start peak and lifts the night run out of its
-band. ``vlim_rise`` and ``i_floor`` do not change these cases. Without the
-floor the night run on the 1,400 V link falls to 1,327 V (bound 1,330 V).
-The scan took about 2 minutes on two cores with the law that is built.
+hold and the windup case. ``k_cut_lag`` 2^-7 fails the night start and the
+night run. A slower ``k_damp_lpf`` lowers the start peak, and 2^-6 passes
+the start, but in the whole test it lets ``cut_highgrid_top`` trip on
+current saturation, and 2^-8 fails the night run and ``cut_hold``. A faster
+one raises the start peak and, at 2^-4, the inrush of the restart
+(about 0.2 pu, bound 0.1). ``k_vn_lpf`` 2^-10 fails ``cut_recover``. A smaller
+``v_margin`` passes the start and fails ``cut_hold``. Without ``i_floor``
+both night runs fail.
+
+The scan took about 2 minutes on two cores.
 
 Results
 -------
@@ -866,8 +890,8 @@ Results
 Measured by ``make test-model_ride`` with the reset values above, the law
 of `Control law`_, the feasible references of `Feasible references`_ and the
 negative-sequence reference of `K_NEG and the DC link`_. The words that the
-register package does not hold yet (``r_g``, ``x_g``, ``k_damp_fall`` and
-``vlim_rise``) take the values of `Reset values`_. Peak is the
+register package does not hold yet (``r_g``, ``x_g`` and ``k_damp_lpf``)
+take the values of `Reset values`_. Peak is the
 largest ``|I+| + |I-|`` over two grid cycles from two cycles after the
 onset. A case at SCR 3 and a balanced case at 0.2 pu are reported and not
 required. The expected current of an infeasible reference is the current
@@ -885,140 +909,133 @@ of the rule, worked out from the plant's values with a tolerance of
      - overshoot 4.3 %, 90 % after 25 ticks, no limit
    * - Balanced sags 0.8 and 0.5 pu at SCR 3, 6, 12
      - pass
-     - peak 0.67 to 1.06 pu, lowest link 1,033 V
+     - peak 0.67 to 1.05 pu, lowest link 1,027 V
    * - Balanced sags 0.2 pu at SCR 3, 6, 12
      - pass (reported)
-     - peak 0.94 to 1.03 pu, link up to 1,581 V
+     - peak 0.96 to 1.03 pu, link up to 1,533 V
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.80 pu, ``|I-|`` 0.038 pu at 40 ms, 0.015 pu at 100 ms
+     - peak 0.83 pu, ``|I-|`` 0.031 pu at 40 ms, 0.013 pu at 100 ms
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.75 pu, ``|I-|`` 0.053 pu at 40 ms, 0.021 pu at 100 ms
+     - peak 0.81 pu, ``|I-|`` 0.054 pu at 40 ms, 0.015 pu at 100 ms
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 1.01 pu, link 1,097 to 1,253 V
+     - peak 1.03 pu, link 1,005 to 1,199 V
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 1.02 pu, link 1,108 to 1,328 V
+     - peak 1.03 pu, link 1,100 to 1,205 V
    * - Unbalanced sags at SCR 3, K_NEG 0
      - pass (reported)
      - peak 0.80 and 0.78 pu, ``|I-|`` at most 0.051 pu at 40 ms
-   * - a 0.1 pu at SCR 3, K_NEG 2.5
-     - pass (reported)
-     - peak 0.98 pu, link up to 1,334 V
-   * - a 0.3, b 0.7 pu at SCR 3, K_NEG 2.5
+   * - Unbalanced sags at SCR 3, K_NEG 2.5
      - miss (reported)
-     - no trip, peak 0.98 pu, but the supervisor is not back in NORMAL at
+     - no trip, peak 0.99 pu, but the supervisor is not back in NORMAL at
        the end of the run
    * - Export of 1 pu held 100 ticks after the link falls from 2 x 540 V to
        2 x 500 V (``cut_hold``)
      - pass
-     - rule current 0.998 + j0.012 pu, worst miss from tick 10 is 0.013 pu,
-       the last 50 ticks within 0.0015 pu of each other, no limit
+     - rule current 0.998 + j0.012 pu, worst miss from tick 10 is 0.012 pu,
+       the last 50 ticks within 0.0034 pu of each other, no limit
    * - Phase a to 0.1 pu from 1 pu export, SCR 6 (``cut_sag1ph``)
-     - fail
-     - cut from tick 3 of the sag (bound: none in the first 20 ms), because
-       the damping share of the onset (0.27 pu) enters VLIM' at once; peak
-       1.035 pu, no backstop
+     - pass
+     - first cut at tick 2,428, after the return (bound: none in the first
+       20 ms), peak 1.038 pu, no backstop
    * - Night run at full capacitive droop, 1 s (``cut_night``)
      - pass
-     - droop asks for 0.96 pu, 0.43 pu delivered, link 1,125 to 1,177 V
+     - droop asks for 0.96 pu, 0.44 pu delivered, link 1,113 to 1,178 V
        (bound 1,071 to 1,183 V)
    * - The same on a 1,400 V link (``cut_night_floor``)
-     - fail
-     - link 1,386 to 1,480 V (bound 1,330 to 1,470 V), cut in 377 ticks
+     - pass
+     - link 1,355 to 1,467 V (bound 1,330 to 1,470 V), no cut
    * - Grid at 1.1 pu, 1 pu export, link lowered into the cut
        (``cut_highgrid``)
      - pass
-     - cut from 1,097 V, export 0.993 pu against 0.997 pu of the rule,
-       current 0.009 pu from the rule
+     - cut from 1,097 V, export 0.992 pu against 0.997 pu of the rule,
+       current 0.007 pu from the rule
    * - Start at zero reference on a 975.8 V link (``cut_start``)
      - fail
-     - rule current 0.040 pu absorbing, peak grid current 0.323 pu (bound
+     - rule current 0.040 pu absorbing, peak grid current 0.147 pu (bound
        0.140 pu), from the damping share of the enable
    * - Sag to 0.5 pu, return with a 20 degree jump (``cut_jump20``)
      - fail
-     - radial backstop in 18 ticks (bound 0), no cut while the PLL settles,
+     - radial backstop in 20 ticks (bound 0), no cut while the PLL settles,
        no trip
    * - Capacitive host reference of 1 pu on a link of VLIM 1.10 pu, phase a
        to 0.3 pu for 150 ms (``nseq_recover``, as ``top_nseq_recover``)
      - pass
-     - rule current -0.024 - j0.251 pu, within 0.023 pu of it before the sag
-       and 0.039 pu at the end, ``|I-|`` 0.073 and 0.013 pu at 40 and 100 ms
-       after the sag, vector limit in 826 ticks after the return
+     - rule current -0.024 - j0.251 pu, within 0.022 pu of it before the sag
+       and 0.019 pu at the end, ``|I-|`` 0.043 and 0.013 pu at 40 and 100 ms
+       after the sag, vector limit in 581 ticks after the return
    * - VDC_REF to 1.7 pu and back with the PV removed and a 10 ohm load
        (``overmod_sag``, as ``top_overmod_sag``)
      - pass
-     - link down to 797 V, cut and limit clear 479 ticks after the release
-       (bound 990), tracking within 0.030 pu from 40 ticks later, link
-       1,124 V at the end
+     - link down to 783 V, cut and limit clear 196 ticks after the release
+       (bound 990), tracking within 0.042 pu from 40 ticks later, link
+       1,122 V at the end
    * - id 0.8 and iq -0.5 pu held 200 ticks after the link steps from
        2 x 650 V to 2 x 540 V, Z_g of the grid (``cut_hold_top``)
      - fail
-     - 0.324 pu from the rule from tick 80 (bound 0.05), means 0.300 pu
-       apart (bound 0.02), vector limit in every tick, VLIM' never above
-       VLIM+ (`Link steps into the cut`_)
+     - 0.334 pu from the rule from tick 80 (bound 0.05), means 0.307 pu
+       apart (bound 0.02), vector limit in every tick, VLIM' above VLIM+ by
+       more than the one-tick rise in 9 ticks (`Link steps into the cut`_)
    * - Grid at 1.1 pu, link ramped to VLIM 1.10 pu, Z_g of the grid
        (``cut_highgrid_top``)
      - fail
-     - 0.148 pu from the rule from tick 80, export within 0.034 pu of it,
-       means 0.079 pu apart, vector limit in 175 of 200 ticks
+     - 0.538 pu from the rule from tick 80, export within 0.154 pu of it,
+       means 0.299 pu apart, vector limit in every tick, no trip
    * - The hold of ``cut_hold_top`` with Z_g 0 at SCR 3, run for four grid
        cycles (two to the start of the peak meter and two of the meter)
        (``cut_hold_zg0_scr3``)
      - fail
-     - 0.541 pu from the fixed point of the rule from tick 80 (bound 0.1),
-       the last 50 ticks within 0.023 pu (bound 0.02), peak 0.76 pu, no trip
+     - 0.456 pu from the fixed point of the rule from tick 80 (bound 0.1),
+       the last 50 ticks within 0.015 pu (bound 0.02), peak 0.80 pu, no trip
    * - The same at SCR 12 (``cut_hold_zg0_scr12``)
      - fail
-     - 0.257 pu from the fixed point from tick 80, the last 50 ticks within
-       0.006 pu, peak 0.82 pu
+     - 0.219 pu from the fixed point from tick 80, the last 50 ticks within
+       0.004 pu, peak 0.83 pu
    * - Z_g of the grid committed alone 200 ticks into a hold of 400 ticks
        at SCR 6, Z_g 0 before (``cut_zg_commit``)
      - fail
-     - 0.416 pu from the new rule from 80 ticks after the commit (bound
+     - 0.679 pu from the new rule from 80 ticks after the commit (bound
        0.05), no trip, no backstop
    * - Z_g of twice the grid's committed alone at SCR 6 (``cut_zg_double``)
      - fail
-     - 0.607 pu from the new rule from 80 ticks after the commit, no trip
+     - 1.106 pu from the new rule from 80 ticks after the commit, no trip
    * - Phase a to 0.2 pu for 150 ms at SCR 6 and back, supervisor's
        capacitive recovery reference (``cut_recover``)
-     - fail
-     - the cut turns the capacitive reference absorbing in 128 of the 145
-       capacitive ticks after the return, from tick 17. The negative share
-       of imb_mod falls with the DSOGI and the negative integrator over
-       about 150 ticks, and the damping share of the return adds 0.2 pu
+     - pass
+     - no cut in the 129 capacitive ticks after the return
    * - Export of 0.8 pu on host references through a sag of phase a to
        0.5 pu for 150 ms, PV link of 1,000 V open-circuit voltage, measured
        over the last four grid cycles of the sag (``cut_export_unbal``)
-     - fail
-     - cut in every tick, 100 Hz part of the reference in use 0.040 pu in q
-       and 0.007 pu in d (bound 0.02), link ripple 12.6 V at 100 Hz
+     - pass
+     - cut in every tick, 100 Hz part of the reference in use 0.012 pu in q
+       and 0.002 pu in d (bound 0.02), link ripple 11.4 V at 100 Hz
    * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
      - pass
-     - link 1,186 V at the release, within 2 % after 562 ticks (bound 990)
+     - link 1,186 V at the release, within 2 % after 563 ticks (bound 990)
    * - 0.5 pu sag on the bare capacitor
      - pass
-     - link 908 to 1,357 V, within 2 % after 528 ticks
+     - link 991 to 1,362 V, within 2 % after 530 ticks
    * - Vector limit and recovery (``windup``)
      - fail
      - rule current -0.017 - j0.270 pu on 2 x 540 V. First hold: cut in every
-       tick, no vector limit, 0.035 pu from the rule. Released by 1,360 V: not
-       within 20 % of the step in 120 ticks (bound 40), because the link
-       hold rises by ``vlim_rise`` per tick. Second hold: 0.114 pu from the
-       rule, and the zero reference is not reached in 120 ticks
+       tick, 0.087 pu from the rule. Released by 1,360 V: within 20 % of the
+       step after 119 ticks (bound 40), the return following ``k_cut_lag``.
+       Second hold: 0.822 pu from the rule, id drifting to 0.70 pu, and the
+       zero reference is not reached in 120 ticks
    * - Gate enable on a live grid
      - pass
      - peak grid current 0.051 pu in 20 ms
    * - Night start, bare capacitor, Q_REF -0.5 pu
      - pass
-     - within 2 % from tick 462 (bound 990), link up to 1,307 V
+     - within 2 % from tick 856 (bound 990), link up to 1,270 V
    * - Restart with the link at the PV open-circuit voltage
      - fail
-     - peak grid current 0.75 pu above the largest reference in 20 ms
-       (bound 0.1 pu), link within 2 % only at tick 1,100 (bound 296,
-       `Start, restart and commit cases`_)
+     - peak grid current 0.083 pu above the largest reference in 20 ms
+       (bound 0.1 pu), but the link is within 2 % only at tick 1,098 (bound
+       296, `Start, restart and commit cases`_)
    * - ``k_ff`` 0.5 to 1.0 and back at 1 pu export
      - pass
      - worst current error 0.005 pu
@@ -1031,34 +1048,60 @@ of the rule, worked out from the plant's values with a tolerance of
      - iq 0.079 and -0.063 pu, within 0.2 % of the droop
    * - Overmodulation, VDC_REF lowered to 1.7 pu with a 10 ohm load
      - pass
-     - cut in 1,776 ticks, no tick of the vector limit, peak 0.24 pu,
-       tracking within 0.022 pu after the cut
+     - cut or limit in 1,559 ticks, vector limit in 55, peak 0.24 pu, tracking
+       within 0.029 pu after the cut
 
-Fourteen required cases fail, so the test is on the known-issues list.
-Against the law before this change, ``cut_hold`` now passes, and
-``cut_sag1ph``, ``cut_night_floor`` and ``cut_start`` now fail. The causes
-found on the model are these.
+Ten required cases fail, so the test is on the known-issues list. Every
+case that passed with the d priority and the static damping allowance of
+the earlier law still passes, and ``cut_hold`` and ``nseq_recover`` pass in
+addition. The table below gives the part of each change in the verdicts,
+measured by adding it alone to the earlier law and by removing it alone
+from the law with the damping share taken at once, the unfiltered negative
+share of imb_mod and a link hold rising 2^-12 pu per tick.
 
-* The damping share enters VLIM' at once. With ``k_d`` 2.0 it reaches
-  0.27 pu at a sag onset and 0.5 to 0.8 pu at a gate enable after a trip,
-  so the cut acts in ``cut_sag1ph`` from tick 3, drives the restart and the
-  start at zero reference to absorbing current, and adds to the cut of
-  ``cut_recover``. A cap of 0.02 pu on ``damp_f``, run on a scratch copy of
-  the model, passes ``cut_sag1ph``, ``cut_night_floor`` and ``cut_recover``,
-  and fails ``cut_night`` and ``nseq_recover``.
-* The negative share of imb_mod does not fall when a sag clears. It falls
-  with v- of the DSOGI and the negative integrator over about 150 ticks.
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Effect
+   * - Limit towards the anchor
+     - Moves the link-step holds from 1.0 to 2.4 pu to 0.24 to 0.46 pu from
+       the rule, and is needed by ``cut_night`` and ``nseq_recover``
+   * - Cut on the source voltage and the admittance from the four words
+     - Act only where Z_g is programmed; without the formed admittance a
+       commit of Z_g alone leaves the current 2.0 to 3.4 pu from the rule
+   * - Link hold rising 2^-12 pu per tick
+     - Fails ``cut_recover`` (about 120 absorbing ticks) and
+       ``cut_export_unbal`` (0.04 to 0.07 pu at 100 Hz)
+   * - Damping share taken at once
+     - Fails ``cut_sag1ph`` (cut from tick 3), ``cut_night_floor`` (1,480 V)
+       and the restart inrush (0.75 pu)
+   * - Static damping allowance of 0.02 pu
+     - Costs 0.14 pu of current against the rule and fails ``cut_hold`` and
+       ``nseq_recover``
+   * - One lag gain instead of a 4 times deeper cut and a 2 times faster return
+     - Needed by ``cut_night`` with the limit towards the anchor
+   * - Clamp skip of the DC-link integrator
+     - Changes no figure of this test
+
+The remaining misses have these causes.
+
 * At a link step the current must leave its operating point at once, and
   the limit towards the anchor leaves only the margin between VLIM' and
   VLIM+ to bring it back outwards, so it orbits along VLIM+ for about 350
   ticks (``cut_hold_top``, ``cut_highgrid_top``, the Z_g cases and the second
-  hold of ``windup``).
-* The link hold rises by ``vlim_rise`` per tick, 0.035 pu in the 120 ticks
-  of the windup release, where the test raises the link by 280 V in one
-  tick. 2^-14 per tick brings the 100 Hz part of ``cut_export_unbal`` to
-  0.015 pu but fails ``overmod_sag`` and ``overmodulation``.
-* ``cut_jump20`` is as before: the negative-sequence and damping shares of
-  the jump exceed VLIM.
+  hold of ``windup``). The filtered damping share lets the anchor leave VLIM+
+  in the transient, which raises ``cut_highgrid_top`` and the Z_g commits
+  against a damping share taken at once (0.148, 0.416 and 0.607 pu).
+* The LC ring of the gate enable still reaches VLIM' through ``k_damp_lpf``
+  and cuts the zero reference of ``cut_start`` towards absorbing current.
+  2^-6 passes it (0.1396 pu) but lets ``cut_highgrid_top`` trip on current
+  saturation.
+* The return from a cut follows ``k_cut_lag`` (2^-6 per tick), which takes
+  the windup release 119 ticks to come within 20 % of its step (bound 40).
+* ``cut_jump20``: the negative-sequence and damping shares of the jump exceed
+  VLIM, and v+q of the jump stays inside VLIM', so there is no cut.
+* ``restart_voc`` settles with the DC-link loop, the same with every law.
 
 The test takes about 15 s on two cores.
 
