@@ -176,9 +176,13 @@ gates are off, and a ``k_ff`` change moves the integrators by (old - new)
 
    ``t = (-b + sqrt(b^2 - |w|^2 (|v_a|^2 - VLIM+^2))) / |w|^2``.
 
-   An anchor on or outside VLIM+ is scaled radially onto it and taken as the
-   point. This replaces the d priority up to the grid voltage and the import
-   reserve of the earlier law.
+   An anchor outside VLIM+ is first scaled radially onto it (a_s), and the
+   segment then starts from a_s, so ``t = (sqrt(b^2) - b) / |w|^2`` with
+   ``b`` taken from a_s, and t is at most 1. The point therefore moves
+   smoothly as the anchor crosses the circle, where taking the scaled anchor
+   itself as the point would jump by up to the diameter of VLIM+. This
+   replaces the d priority up to the grid voltage and the import reserve of
+   the earlier law.
 #. Negative-sequence share without the proportional term (imb_mod). The
    magnitude taken from VLIM is that of v- without ``kp_n`` times its error
    (``vbase_nd``, ``vbase_nq`` of imb_cc).
@@ -511,7 +515,7 @@ reach of the plant and the misses below are those of the law.
 The limit towards the anchor removes the second equilibrium of the d
 priority (q cut to zero while d stays at VLIM+), and the current no longer
 drifts away for good. It still misses both cases, by 0.334 pu in the hold and
-0.538 pu at the high grid (0.148 pu with the damping share taken into VLIM'
+0.444 pu at the high grid (0.148 pu with the damping share taken into VLIM'
 at once). In the hold the flowing current of 0.8 - j0.5 pu
 needs 1.16 pu of converter voltage, and VLIM falls to 1.107 pu in one tick,
 so the current must leave its point at once, whatever the control does.
@@ -982,8 +986,8 @@ of the rule, worked out from the plant's values with a tolerance of
    * - Grid at 1.1 pu, link ramped to VLIM 1.10 pu, Z_g of the grid
        (``cut_highgrid_top``)
      - fail
-     - 0.538 pu from the rule from tick 80, export within 0.154 pu of it,
-       means 0.299 pu apart, vector limit in every tick, no trip
+     - 0.444 pu from the rule from tick 80, export within 0.094 pu of it,
+       means 0.278 pu apart, vector limit in every tick, no trip
    * - The hold of ``cut_hold_top`` with Z_g 0 at SCR 3, run for four grid
        cycles (two to the start of the peak meter and two of the meter)
        (``cut_hold_zg0_scr3``)
@@ -992,16 +996,16 @@ of the rule, worked out from the plant's values with a tolerance of
        the last 50 ticks within 0.015 pu (bound 0.02), peak 0.80 pu, no trip
    * - The same at SCR 12 (``cut_hold_zg0_scr12``)
      - fail
-     - 0.219 pu from the fixed point from tick 80, the last 50 ticks within
-       0.004 pu, peak 0.83 pu
+     - 0.197 pu from the fixed point from tick 80, the last 50 ticks within
+       0.003 pu, peak 0.83 pu
    * - Z_g of the grid committed alone 200 ticks into a hold of 400 ticks
        at SCR 6, Z_g 0 before (``cut_zg_commit``)
      - fail
-     - 0.679 pu from the new rule from 80 ticks after the commit (bound
+     - 0.577 pu from the new rule from 80 ticks after the commit (bound
        0.05), no trip, no backstop
    * - Z_g of twice the grid's committed alone at SCR 6 (``cut_zg_double``)
      - fail
-     - 1.106 pu from the new rule from 80 ticks after the commit, no trip
+     - 0.716 pu from the new rule from 80 ticks after the commit, no trip
    * - Phase a to 0.2 pu for 150 ms at SCR 6 and back, supervisor's
        capacitive recovery reference (``cut_recover``)
      - pass

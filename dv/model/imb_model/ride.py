@@ -402,19 +402,23 @@ class Sync:
 
 
 def limit_anchor(request, vlim, anchor):
-    """Point where the segment from the anchor to the request crosses VLIM+.
+    """Point where the segment from the anchor to the request leaves VLIM+.
 
-    An anchor outside VLIM+ is scaled onto it first, which is then the point.
+    An anchor outside VLIM+ is scaled onto it first, and the segment then
+    starts from the scaled anchor, so the point moves smoothly as the anchor
+    crosses the circle.
     """
     if abs(request) <= vlim:
         return request
-    if abs(anchor) >= vlim:
-        return anchor * vlim / abs(anchor) if abs(anchor) > 0 else 0j
-    step = request - anchor
-    along = (anchor * step.conjugate()).real
+    start = anchor * min(1.0, vlim / abs(anchor)) if abs(anchor) > 0 else 0j
+    step = request - start
     square = abs(step) ** 2
-    t = (-along + math.sqrt(along * along - square * (abs(anchor) ** 2 - vlim * vlim))) / square
-    return anchor + t * step
+    if square == 0:
+        return start
+    along = (start * step.conjugate()).real
+    room = max(0.0, vlim * vlim - abs(anchor) ** 2)
+    t = min(1.0, (math.sqrt(along * along + square * room) - along) / square)
+    return start + t * step
 
 
 @dataclass
