@@ -499,7 +499,13 @@ class Limit:
             # slowly, which keeps the 100 Hz ripple of an unbalanced sag out of VLIM'.
             self.hold = min(vlim_before, max(self.hold + VLIM_RISE, vlim_before - VLIM_BAND))
             self.damp += bank.k_damp_lpf * (damp_share - self.damp)
-        return max(0.0, self.hold - self.negative - self.damp - bank.v_margin)
+        limit = max(0.0, self.hold - self.negative - self.damp - bank.v_margin)
+
+        # Load the negative filter while the gates are off, after VLIM' is formed as imb_cc
+        # does, so the |v-dq| of the PLL lock is not carried into the gate enable.
+        if not running:
+            self.negative = vn_before
+        return limit
 
 
 def clamp(z, limit):
