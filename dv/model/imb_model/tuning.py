@@ -8,15 +8,24 @@ from dataclasses import replace
 import numpy as np
 
 from . import ride_cases
-from .loop import (ClosedLoop, LoopGains, PlantParams, simulate_recovery, simulate_sag,
-                   simulate_step)
-from .ride import reset_bank
+from .loop import (ClosedLoop, LoopGains, PlantParams, cut_response, simulate_recovery,
+                   simulate_sag, simulate_step)
+from .ride import V_MARGIN, reset_bank
 
 TARGET_OVERSHOOT = 0.05
 MARGIN_OVERSHOOT = 0.03
 SCR_SWEEP = (2.0, 3.0, 6.0, 10.0, 20.0, math.inf)
 SCR_STEP = (3.0, 6.0, 20.0, math.inf)
 MODE_RADIUS_MAX = 0.97
+
+# operating point of the cut loop: the hold reference cut onto VLIM'
+CUT_REFERENCE = 0.8 - 0.5j
+CUT_VLIM = 1.107 - V_MARGIN
+CUT_LAGS = tuple(2.0**-n for n in range(1, 8))
+CUT_GRIDS = ((1.5, 0.0), (2.0, 0.0), (3.0, 0.0), (6.0, 0.0), (12.0, 0.0), (6.0, 1.0), (3.0, 1.0))
+CUT_MODE_MAX = 0.995
+CUT_SCR = 3.0
+CUT_SCR_MARGIN = 2.0
 
 # Tuned defaults and the fractional bits of their bank words
 DEFAULT_GAINS = LoopGains(kp=1.0, ki_ts=2.0**-10, kd=2.0, l_dec=0.14, k_ff=0.5)
@@ -85,13 +94,13 @@ def search(jobs=8):
 
 def _ride_step(point):
     kp, ki_ts, k_ff = point
-    bank = replace(reset_bank(), **ride_cases.MOD_WORDS, kp=kp, kp_n=kp, ki_ts=ki_ts,
+    bank = replace(reset_bank(), kp=kp, kp_n=kp, ki_ts=ki_ts,
                    ki_ts_n=ki_ts, k_ff=k_ff, k_track=ki_ts / kp)
     return point, ride_cases.current_step(bank).figures
 
 
 def _ride_link(point):
-    bank = ride_cases.with_outer(replace(reset_bank(), **ride_cases.MOD_WORDS),
+    bank = ride_cases.with_outer(reset_bank(),
                                  kp_dc=point[0], ki_ts_dc=point[1])
     return point, [case(bank) for case in (ride_cases.outer_windup, ride_cases.night_start,
                                             ride_cases.bare_capacitor_sag)]
@@ -121,7 +130,7 @@ def ride_search(jobs=2):
 
 
 def _ride_track(k_track):
-    bank = replace(reset_bank(), **ride_cases.MOD_WORDS, k_track=k_track)
+    bank = replace(reset_bank(), k_track=k_track)
     return k_track, [case(bank) for case in (ride_cases.night_start, ride_cases.kff_commit_step,
                                              ride_cases.overmodulation)]
 
@@ -141,18 +150,17 @@ def track_search(jobs=2):
 
 
 CUT_CASES = ("night_start", "cut_night", "cut_night_floor", "cut_hold", "cut_sag1ph",
-             "cut_start", "cut_highgrid", "windup", "unbal_a1_scr6_kneg0")
-CUT_POINTS = ([("k_cut_lag", 2.0**-n) for n in (0, 5, 7)]
-              + [("v_damp", value) for value in (0.0, 0.01, 0.03)]
-              + [("v_margin", value) for value in (0.007, 0.028)]
+             "cut_start", "cut_highgrid", "cut_hold_top", "cut_recover", "windup")
+CUT_POINTS = ([("k_cut_lag", 2.0**-n) for n in (4, 5, 7)]
+              + [("k_damp_lpf", 2.0**-n) for n in (4, 6, 8)]
               + [("k_vn_lpf", 2.0**-n) for n in (6, 10)]
-              + [("i_floor", value) for value in (0.0, 0.01, 0.02)]
-              + [("x_lead", value) for value in (0.14, 0.2)])
+              + [("v_margin", value) for value in (0.007, 0.028)]
+              + [("i_floor", value) for value in (0.0, 0.02)])
 
 
 def _ride_cut(point):
     name, value = point
-    bank = replace(reset_bank(), **ride_cases.MOD_WORDS)
+    bank = reset_bank()
     if name:
         bank = replace(bank, **{name: value})
     cases = dict(ride_cases.all_cases())
@@ -171,8 +179,32 @@ def cut_search(jobs=2):
                   f"{', failing ' + ', '.join(failed) if failed else ''}; night run "
                   f"{figures['cut_night'].figures['v_max']:.0f} V, floor run "
                   f"{figures['cut_night_floor'].figures['v_min']:.0f} V, hold miss "
-                  f"{figures['cut_hold'].figures['worst_miss']:.3f} pu, start peak "
+                  f"{figures['cut_hold_top'].figures['worst_miss']:.3f} pu, start peak "
                   f"{figures['cut_start'].figures['peak']:.3f} pu", flush=True)
+
+
+def cut_loop_point(point):
+    scr, share, lag = point
+    params = PlantParams(scr=scr, r1=0.005, r2=0.005)
+    z_grid = share * complex(params.grid_r, params.grid_x)
+    result = cut_response(params, quantized(DEFAULT_GAINS), CUT_VLIM, lag,
+                          complex(0.005, DEFAULT_GAINS.l_dec), z_grid, CUT_REFERENCE, ticks=0)
+    return point, result
+
+
+def cut_loop(jobs=2):
+    """Largest radius of the modes of the rule over the lag gain, grid strength and Z_g."""
+    points = [(scr, share, lag) for scr, share in CUT_GRIDS for lag in CUT_LAGS]
+    table = {}
+    with ProcessPoolExecutor(jobs) as pool:
+        for point, result in pool.map(cut_loop_point, points):
+            table[point] = result
+    print("rule loop: largest radius of the modes that move the reference in use")
+    print("  SCR  Z_g   " + "  ".join(f"2^{round(math.log2(lag)):<4d}" for lag in CUT_LAGS))
+    for scr, share in CUT_GRIDS:
+        cells = "  ".join(f"{table[(scr, share, lag)].mode_radius:.4f}" for lag in CUT_LAGS)
+        print(f"  {scr:<4g} {'grid' if share else '0':<5} {cells}", flush=True)
+    return table
 
 
 def sensitivity(gains, substeps=8):
@@ -229,6 +261,8 @@ def main(argv=None):
                         help="run the start, commit and overmodulation cases over k_track")
     parser.add_argument("--cut", action="store_true",
                         help="run the feasible-reference cases over the words of the cut")
+    parser.add_argument("--cut-loop", action="store_true",
+                        help="print the mode radius of the rule over the lag gain")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args(argv)
 
@@ -240,6 +274,9 @@ def main(argv=None):
         return 0
     if args.cut:
         cut_search(min(args.jobs, 2))
+        return 0
+    if args.cut_loop:
+        cut_loop(min(args.jobs, 2))
         return 0
     if args.search:
         print("searching gains")
