@@ -1030,57 +1030,89 @@ Feasible references
 
 These cases live in ``imb_tb_cases_cut.svh`` and check the cut of the
 positive-sequence references in imb_cc (doc/cc.rst) together with the hold
-of imb_outer against it (doc/outer.rst). Each one runs the whole chip against
-the plant, as the other top-level tests do, and judges the grid current of
-the plant. A reference that the link cannot carry is judged against the
-current of the rule, which ``test.py`` computes from the plant and from the
-reset values of the specification, never from the outputs of the design.
+of imb_outer against it (doc/outer.rst) and the vector limit of imb_mod
+towards the anchor of imb_cc (doc/mod.rst). Each one runs the whole chip
+against the plant, as the other top-level tests do, and judges the grid
+current of the plant. A reference that the link cannot carry is judged
+against the current of the rule, which ``test.py`` computes from the plant
+and from the specification, never from the outputs of the design.
+
+Grid impedance
+~~~~~~~~~~~~~~
+
+The rule of imb_cc works on the source voltage that it estimates through the
+grid impedance Z_g of the cc bank (``r_g`` and ``x_g``, reset 0). A case that
+sets Z_g writes it as a host that knows its grid would, from the plant's
+SCR and X/R, times the scale of the case:
+
+* ``r_g = scale (1 / SCR) / sqrt(1 + (X/R)^2)`` and ``x_g = (X/R) r_g``,
+  rounded to Q3.14.
+* At SCR 6 and X/R 10 the grid is 0.016584 + j 0.165840 pu (words 272 and
+  2,717), and at SCR 3 twice that.
+
+The words are written after the bring-up and committed on their own.
+``cut.txt`` records the values written, and ``test.py`` computes Z_g again
+from the plant record and fails when the two differ by more than one Q3.14
+step.
 
 Current of the rule
 ~~~~~~~~~~~~~~~~~~~
 
 ``dv/scripts/ride_check.py`` computes the current of the rule for a filter
-voltage v (a magnitude, so the d axis lies on it), a link Vp + Vn and a
-reference i*:
+voltage v (a magnitude, so the d axis lies on it), a grid current i in the
+same frame, a link Vp + Vn, a reference i* and the Z_g of the case:
 
 #. ``VLIM = K_LIM (Vp + Vn)`` and ``VLIM' = max(0, VLIM - |v-| - v_damp - v_margin)``.
-#. ``v* = v + (r_ss + j x_dec) i*``.
-#. Where ``|v*| > VLIM'``, the current is
-   ``(v* VLIM' / |v*| - v) / (r_ss + j x_dec)``, otherwise i*.
+#. ``v_s = v - Z_g i``, the source voltage seen through Z_g.
+#. ``v* = v_s + Z i*`` with ``Z = r_ss + j x_dec + Z_g``.
+#. Where ``|v*| > VLIM'``, the current is ``(v* VLIM' / |v*| - v_s) / Z``,
+   otherwise i*.
 #. Where that current is longer than ``IMAX - |I-|``, it is scaled radially
    onto that length.
 
-The register values are read from the reset column of doc/regs_cc.rst
-(``x_dec``, ``r_ss``, ``g_ss``, ``b_ss``, ``v_margin``, ``v_damp``,
-``k_vn_lpf``), doc/regs_outer.rst (``IMAX``, ``i_floor``) and doc/regs_mod.rst
-(``K_LIM``). ``test.py`` fails when a value is missing, when ``K_LIM``,
-``x_dec`` or ``IMAX`` differ from the package reset values that the testbench
-used, and when ``g_ss + j b_ss`` differs from ``1 / (r_ss + j x_dec)`` by
-more than 0.2 %. Every judged case runs on a balanced grid with zero
-negative-sequence references, so ``|v-|`` and ``|I-|`` are taken as zero.
+With Z_g = 0 this is the rule on the filter voltage. The register values
+are read from the reset column of doc/regs_cc.rst (``x_dec``, ``r_ss``,
+``v_margin``, ``v_damp``, ``k_vn_lpf``), doc/regs_outer.rst (``IMAX``,
+``i_floor``) and doc/regs_mod.rst (``K_LIM``). ``test.py`` fails when a
+value is missing, and when ``K_LIM``, ``x_dec`` or ``IMAX`` differ from the
+package reset values that the testbench used. Every judged case runs on a
+balanced grid with zero negative-sequence references, so ``|v-|`` and
+``|I-|`` are taken as zero.
 
 The rule is evaluated in two ways:
 
-* Per tick, from the tick mean of the filter voltage magnitude and the link
-  of the plant. The grid current of the same tick (tick mean in the frame of
-  the filter voltage) is compared with it.
-* In steady state, as the fixed point of the rule on the plant at the
-  fundamental. The grid source, the SCR with its X/R, L2 and R2 set the
-  filter voltage for a grid current, and the rule sets the grid current for
-  the filter voltage. ``test.py`` prints this current together with the
-  converter voltage that L1, R1 and Cf then need, beside VLIM. The start is
-  judged against this current, and it decides whether the reference of a
-  ``top_windup`` release is feasible.
+* In steady state, as the fixed point of the rule and the plant together at
+  the fundamental. The grid source, the SCR with its X/R, L2 and R2 set the
+  filter voltage for a grid current, and the rule sets the grid current from
+  that voltage and that current. With Z_g equal to the grid's, v_s is the
+  source plus the drop on L2, so the rule hardly moves with its own current.
+  With Z_g = 0 the filter voltage moves with the current through the grid and
+  L2, and only the fixed point of both is a steady state. ``test.py`` prints
+  this current together with the converter voltage that L1, R1 and Cf then
+  need, beside VLIM. The holds and the start are judged against it, and it
+  decides whether the reference of a ``top_windup`` release is feasible.
+* Per tick, from the tick mean of the filter voltage magnitude, the grid
+  current (tick mean in the frame of the filter voltage) and the link of the
+  plant. The share of ticks in which this rule cuts shows that a hold
+  stays beyond the link, and the distance of each tick from it is reported.
 
 The tolerance is 0.05 pu, the tracking bound of ``top_kff_commit``. It
 covers the ripple left in a tick mean, the filters of imb_sync and imb_cc,
 which work on the values of the tick before, and the angle error of the PLL,
-which turns the current by about 0.02 pu per degree at 1 pu.
+which turns the current by about 0.02 pu per degree at 1 pu. With Z_g = 0
+the rule turns an error of v+dq into a current error of that error over
+``x_dec`` (0.01 pu of voltage gives about 0.07 pu of current), and at SCR 3
+the loop through the grid and L2 has a gain of about 2.7, so that case has a
+tolerance of 0.1 pu.
 
-The rule is that of doc/cc.rst without the lag of the reference in use. Where the design lags
-its cut reference, the lag shows as a distance from the rule in the first
-ticks of a cut, and only the first 10 ticks of ``top_cut_hold`` and the first
-40 of ``top_cut_highgrid`` are left out of the judgment.
+A hold is judged from its 80th tick. The plant itself cannot follow the
+rule at once: a search over the converter voltage of every tick within VLIM,
+with full knowledge of the plant (``python3 -m imb_model.reach`` on the rule
+of the filter voltage), comes within 0.090 pu of the rule at best at hold
+tick 10 and within 0.05 pu only from tick 38. The lag of the reference in
+use, which the rule above leaves out, adds to that. The holds are therefore
+200 ticks long, and their drift is the distance between the mean currents of
+ticks 80 to 89 and 190 to 199.
 
 Observation
 ~~~~~~~~~~~
@@ -1116,7 +1148,9 @@ Besides ``ride.txt`` each run writes ``cut.txt``, one record per line:
      - Start, eight samples a tick and the limit at the end of each release
        of ``top_windup``
    * - ``F <name> <value>``
-     - A figure whose bound ``test.py`` computes
+     - A figure whose bound ``test.py`` computes, and the ``r_g`` and
+       ``x_g`` that a case wrote (``hold_r_g_pu``, ``commit_x_g_pu`` and so
+       on), in pu
 
 ``test.py`` fails on a line it cannot parse, and then replays every tick log
 through the integer model, as the other whole-chip tests do.
@@ -1133,19 +1167,47 @@ Tests
      - Bound
      - Run length and its source
    * - ``top_cut_hold``
-     - Host references at SCR 6 on a stiff link of 2 x 650 V (VLIM
-       1.332 pu). The references are ramped to id 0.8 and iq -0.5 pu in ten
-       steps of 20 ticks, the integrators are settled, and the PLL gets
-       2,000 ticks. Then the link steps to 2 x 540 V (VLIM 1.107 pu), where
-       the reference needs more voltage than the rule allows.
-     - The rule cuts in at least 90 % of the judged ticks. The grid current
-       is within 0.05 pu of the current of the rule in every tick from the
-       tenth to the hundredth, and the means of ticks 10 to 19 and 90 to 99
-       differ by at most 0.02 pu (no drift). ``cut_valid`` in every tick. No
-       trip.
-     - 100 ticks (the case). The ramp and the 2,000 ticks of the PLL come
+     - Host references at SCR 6 with Z_g of the grid on a stiff link of
+       2 x 650 V (VLIM 1.332 pu). The references are ramped to id 0.8 and
+       iq -0.5 pu in ten steps of 20 ticks, the integrators are settled, and
+       the PLL gets 2,000 ticks. Then the link steps to 2 x 540 V (VLIM
+       1.107 pu), where the reference needs more voltage than the rule
+       allows.
+     - From hold tick 80, the grid current is within 0.05 pu of the steady
+       current of the rule in every tick, and the means of ticks 80 to 89 and
+       190 to 199 differ by at most 0.02 pu (no drift). The rule cuts in at
+       least 90 % of those ticks. ``cut_valid`` in every tick. No trip.
+     - 200 ticks of hold (80 ticks that the plant needs, see Current of the
+       rule, and 120 judged). The ramp and the 2,000 ticks of the PLL come
        from ``top_kff_commit``, because the export turns the filter voltage
        by about 9 degrees.
+   * - ``top_cut_scr3_zg0``
+     - The hold of ``top_cut_hold`` at SCR 3 with Z_g left at 0, so the rule
+       works on the filter voltage and its loop through the grid and L2 has
+       a gain of about 2.7.
+     - From hold tick 80, the grid current is within 0.1 pu of the fixed
+       point of the rule at Z_g = 0 and the plant. The means of the first and
+       last 10 of the last 50 ticks differ by at most 0.02 pu. Peak grid
+       current at most 1.1 ``IMAX`` from two grid cycles after the step to
+       the end. No trip.
+     - 960 ticks of hold: two grid cycles (640 ticks) before the peak is
+       measured, as in ``top_cut_sag1ph``, and one cycle (320 ticks) in
+       which every phase passes its peak.
+   * - ``top_cut_zg_commit``
+     - The hold of ``top_cut_hold`` with Z_g left at 0. In hold tick 80 the
+       plant's Z_g is written and committed alone.
+     - From 80 ticks after the commit, the grid current is within 0.05 pu
+       of the steady current of the rule with the new Z_g in every tick. No
+       trip. The distance from the rule of Z_g = 0 in the 10 ticks before
+       the commit is reported.
+     - The 200 ticks of hold of ``top_cut_hold``: 80 before the commit, and
+       120 after it, of which the first 80 are the settling bound and the
+       last 40 are judged.
+   * - ``top_cut_zg_twice``
+     - The hold of ``top_cut_hold`` with Z_g at twice the plant's grid.
+     - As ``top_cut_hold`` against the rule with that Z_g, without the drift
+       figure.
+     - 200 ticks of hold, as ``top_cut_hold``.
    * - ``top_cut_sag1ph``
      - Outer loop at SCR 6, the PV source raised to 900 A (0.99 pu of
        power at the link reference) and the link settled. Phase a to 0.1 pu
@@ -1165,17 +1227,19 @@ Tests
        never entered, no trip of any source, no loss of sync.
      - 1 s (16,000 ticks, the case).
    * - ``top_cut_highgrid``
-     - Host references at SCR 6, grid source at 1.1 pu, stiff link of
-       2 x 600 V. The export is ramped to 1.0 pu as in ``top_cut_hold`` and
-       the PLL settled. The link is lowered by one step a tick past the
-       point where the cut acts, to 2 x 536.7 V (VLIM 1.10 pu, the grid
-       source voltage, so the cut acts whatever the allowances), and held.
-     - From the 40th tick of the hold, the export (id) and the whole
-       current are within 0.05 pu of the current of the rule in every tick.
-       The rule cuts in at least 90 % of those ticks. The links at which the
+     - Host references at SCR 6 with Z_g of the grid, grid source at
+       1.1 pu, stiff link of 2 x 600 V. The export is ramped to 1.0 pu as in
+       ``top_cut_hold`` and the PLL settled. The link is lowered by one step
+       a tick past the point where the cut acts, to 2 x 536.7 V (VLIM
+       1.10 pu, the grid source voltage, so the cut acts whatever the
+       allowances), and held.
+     - From hold tick 80, the export (id) and the whole current are within
+       0.05 pu of the steady current of the rule in every tick, and the
+       means of ticks 80 to 89 and 190 to 199 differ by at most 0.02 pu. The
+       rule cuts in at least 90 % of those ticks. The links at which the
        rule and imb_cc start to cut on the way down are printed. No trip.
-     - 64 ticks of ramp, 200 ticks of hold: 40 ticks for the current step
-       (the recovery bound of ``top_windup``) and 160 judged ticks.
+     - 64 ticks of ramp, 200 ticks of hold: 80 ticks that the plant needs,
+       as in ``top_cut_hold``, and 120 judged.
    * - ``top_cut_start``
      - Host references at zero, SCR 6, stiff link at the rectified line
        peak (2 x 488 V), where VLIM is about the grid voltage. PLL lock with
@@ -1239,6 +1303,8 @@ every tick log matched the integer model. Each test fails, because
 ``r_ss``. The rule figures below were computed by the same ``test.py`` with
 the values proposed for the reset bank (``r_ss`` 0.005 pu, ``g_ss`` 0.2547,
 ``b_ss`` -7.1335, ``v_margin`` 0.014 pu, ``v_damp`` 0.02 pu).
+``top_cut_hold`` and ``top_cut_highgrid`` have changed since (Z_g written,
+judged from hold tick 80), so their rows are in the last table.
 
 .. list-table:: Results on the design without the cut
    :header-rows: 1
@@ -1248,12 +1314,6 @@ the values proposed for the reset bank (``r_ss`` 0.005 pu, ``g_ss`` 0.2547,
      - Ticks
      - CPU time
      - Figures
-   * - ``top_cut_hold``
-     - 3,624
-     - 167 s
-     - Rule current 0.756 - 0.171j pu in steady state. The current drifts
-       along the vector limit to 0.55 - 0.52j pu, up to 0.78 pu from the
-       rule, mean moving by 0.30 pu. Radial backstop in 60 of 100 ticks.
    * - ``top_cut_sag1ph``
      - 5,514
      - 246 s
@@ -1264,12 +1324,6 @@ the values proposed for the reset bank (``r_ss`` 0.005 pu, ``g_ss`` 0.2547,
      - 830 s
      - Link up to 1,416 V, 25.6 % above its reference (bound 5 %), vector
        limit in 15,994 of 16,000 ticks, iq -0.85 pu. No trip.
-   * - ``top_cut_highgrid``
-     - 3,788
-     - 170 s
-     - Rule current 0.976 + 0.144j pu in steady state. The export falls to
-       0.41 pu (iq -0.30 pu), up to 1.05 pu below the rule. The rule starts to cut
-       at a link of 1,123 V.
    * - ``top_cut_start``
      - 1,442
      - 82 s
@@ -1302,13 +1356,6 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
      - Result
      - CPU time
      - Figures
-   * - ``top_cut_hold``
-     - fail
-     - 115 s
-     - Cut flag in 99 of 100 ticks, but the current drifts along the vector
-       limit on the same path as without the cut, up to 0.78 pu from the
-       rule (0.756 - 0.171j pu), mean moving by 0.30 pu. Radial backstop in
-       60 ticks.
    * - ``top_cut_sag1ph``
      - fail
      - 188 s
@@ -1321,13 +1368,6 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
      - Link within 3.72 % of its reference, cut in 15,996 of 16,000 ticks,
        iq -0.344 pu against -0.351 pu by the rule, vector limit in 6 ticks.
        No trip.
-   * - ``top_cut_highgrid``
-     - fail
-     - 114 s
-     - imb_cc and the rule both start to cut at a link of 1,123 V. In the
-       hold the export falls to 0.40 pu (iq -0.28 pu), up to 1.04 pu below
-       the rule (0.976 + 0.144j pu), with the vector limit in every tick,
-       the radial backstop in 153 and ``cut_ilim`` in 159.
    * - ``top_cut_start``
      - fail
      - 46 s
@@ -1346,6 +1386,58 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
        ticks (bound 40). The second hold is at the limit in 98 of 100
        ticks, and after the zero reference id drifts to -1.21 pu with the
        limit applied at the end.
+
+The holds with the grid impedance were run with ``make test-top_cut_hold``,
+``make test-top_cut_highgrid``, ``make test-top_cut_scr3_zg0``, ``make
+test-top_cut_zg_commit`` and ``make test-top_cut_zg_twice``, one plain run
+each on a shared machine, on a tree whose imb_cc has no Z_g yet. On that
+tree the cc words 30 and 31 are still ``g_ss`` and ``b_ss``, so the Z_g that
+a case writes becomes a wrong admittance (0.066 + j 0.663 for the grid of
+SCR 6), and imb_mod still keeps d before q in its vector limit. Every run
+reached its end, every tick log matched the integer model, and
+``cut_valid`` was set in every tick.
+
+.. list-table:: Results on the design without Z_g
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_cut_hold``
+     - fail
+     - 73 s
+     - Rule current 0.745 - 0.171j pu in steady state. The current drifts
+       along the vector limit to a mean of 0.19 - 0.56j pu from tick 80, up
+       to 0.898 pu from the rule, mean moving by 0.485 pu. Radial backstop in
+       88 of 200 ticks. No trip.
+   * - ``top_cut_highgrid``
+     - fail
+     - 75 s
+     - imb_cc and the rule start to cut at links of 1,122.9 V and 1,120.9 V.
+       Rule current 0.971 + 0.144j pu. The export falls to a mean of 0.30 pu
+       (iq -0.34 pu), up to 1.239 pu from the rule, mean moving by 0.749 pu.
+       The rule of each tick cuts in 88 % of the judged ticks. No trip.
+   * - ``top_cut_scr3_zg0``
+     - fail
+     - 69 s
+     - Rule current 0.752 - 0.144j pu at the fixed point. The current moves
+       along the vector limit to -0.85 - 0.14j pu at tick 600, up to
+       1.602 pu from the rule, and moves by 0.088 pu in the last 50 ticks.
+       Peak grid current 0.815 pu from two cycles after the step (bound
+       1.1 pu). No trip.
+   * - ``top_cut_zg_commit``
+     - fail
+     - 67 s
+     - 0.449 pu from the rule of Z_g = 0 (0.756 - 0.171j pu) before the
+       commit, and up to 0.931 pu from the rule of the plant's Z_g
+       (0.745 - 0.171j pu) from 80 ticks after it. No trip.
+   * - ``top_cut_zg_twice``
+     - fail
+     - 70 s
+     - Rule current 0.741 - 0.171j pu. Up to 0.914 pu from it from tick 80,
+       on the same path as ``top_cut_hold``. No trip.
 
 Protection and trip bus
 -----------------------

@@ -100,14 +100,17 @@ def jump_names(scr, rows):
     return names
 
 
-# Feasible-reference rule (architecture of doc/cc.rst): the steady-state
-# voltage v* = v + (R + jX) i* of a reference is scaled radially onto
-# VLIM' = VLIM - |v-| - v_damp - v_margin where it is longer, and the
-# current becomes (v_p - v) / (R + jX), bounded by IMAX - |I-|.
+# Feasible-reference rule (doc/cc.rst, Feasible reference): the source
+# voltage v_s = v - Z_g i seen through the programmed grid impedance, the
+# steady-state voltage v* = v_s + (R + jX + Z_g) i* of a reference, scaled
+# radially onto VLIM' = VLIM - |v-| - v_damp - v_margin where it is longer,
+# and the current (v_p - v_s) / (R + jX + Z_g), bounded by IMAX - |I-|. With
+# Z_g = 0 (the reset value) the rule works on the filter voltage v.
 DOC = Path(__file__).resolve().parents[2] / "doc"
 BANK_ROW = re.compile(r"\s*(\d+)\s+``(\w+)``\s+(Q\d+\.\d+)\s+(0x[0-9A-Fa-f_]+)\s")
-RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "g_ss", "b_ss", "v_margin", "v_damp", "k_vn_lpf"],
+RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "v_margin", "v_damp", "k_vn_lpf"],
               "regs_outer.rst": ["IMAX", "i_floor"]}
+ADMITTANCE_WORDS = ["g_ss", "b_ss"]
 
 
 def q_value(text, fmt):
@@ -138,6 +141,10 @@ def rule_values():
             if word.lower() not in bank:
                 raise ValueError(f"doc/{name} has no reset value of {word}")
             values[word] = bank[word.lower()]
+    cc_bank = doc_bank("regs_cc.rst")
+    for word in ADMITTANCE_WORDS:
+        if word in cc_bank:
+            values[word] = cc_bank[word]
     text = (DOC / "regs_mod.rst").read_text()
     match = re.search(r"``K_LIM``\s*-\s*[\d:]+\s*-\s*(0x[0-9A-Fa-f_]+)\s*-\s*(Q\d+\.\d+)", text)
     if not match:
@@ -146,14 +153,16 @@ def rule_values():
     return values
 
 
-def rule_current(v, i_ref, vlim, reg, v_neg=0.0, i_neg=0.0):
-    """Current of the rule in the frame of v (a real magnitude): (i, cut, ilim)"""
-    z = complex(reg["r_ss"], reg["x_dec"])
+def rule_current(v, i_ref, vlim, reg, v_neg=0.0, i_neg=0.0, z_g=0j, i_now=0j):
+    """Current of the rule in the frame of v (a real magnitude) with the grid
+    current i_now in the same frame: (i, cut, ilim)"""
+    z = complex(reg["r_ss"], reg["x_dec"]) + z_g
+    v_source = v - z_g * i_now
     v_allowed = max(vlim - v_neg - reg["v_damp"] - reg["v_margin"], 0.0)
-    v_star = v + z * i_ref
+    v_star = v_source + z * i_ref
     current, cut = i_ref, False
     if abs(v_star) > v_allowed:
-        current, cut = (v_star * v_allowed / abs(v_star) - v) / z, True
+        current, cut = (v_star * v_allowed / abs(v_star) - v_source) / z, True
     i_allowed = max(reg["IMAX"] - i_neg, 0.0)
     ilim = abs(current) > i_allowed
     if ilim:
@@ -168,20 +177,30 @@ class Plant:
         self.__dict__.update(fields)
         z_grid = 1.0 / self.scr if self.scr > 0 else 0.0
         r_grid = z_grid / math.sqrt(1.0 + self.x_over_r ** 2)
-        self.z_out = complex(self.r2 + r_grid, self.l2 + r_grid * self.x_over_r)
+        self.z_grid = complex(r_grid, r_grid * self.x_over_r)
+        self.z_out = complex(self.r2, self.l2) + self.z_grid
         self.z_conv = complex(self.r1, self.l1)
 
-    def steady(self, i_ref, link_v, reg, v_base, grid=None):
-        """Fixed point of the rule on this plant: current, cut, |vc|, |converter voltage|"""
+    def steady(self, i_ref, link_v, reg, v_base, grid=None, z_g=0j):
+        """Fixed point of the rule with the grid impedance z_g on this plant:
+        current, cut, current limit, |vc|, |converter voltage|, VLIM"""
         source = self.grid if grid is None else grid
         vlim = reg["K_LIM"] * link_v / v_base
+
+        # Relax slowly, because with z_g = 0 the rule answers a change of its
+        # own current through the grid with a loop gain of up to about 3.
         i_grid = 0j
-        for _ in range(400):
+        for _ in range(4000):
             vc = source + self.z_out * i_grid
-            current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg)
-            i_grid = 0.6 * i_grid + 0.4 * current * vc / abs(vc)
+            turn = vc / abs(vc)
+            current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg, z_g=z_g, i_now=i_grid / turn)
+            step = current * turn - i_grid
+            i_grid += 0.2 * step
+        if abs(step) > 1e-9:
+            raise ValueError(f"the rule has no fixed point on the plant (last step {abs(step):.2e} pu)")
         vc = source + self.z_out * i_grid
-        current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg)
+        turn = vc / abs(vc)
+        current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg, z_g=z_g, i_now=i_grid / turn)
         i_conv = i_grid + 1j * self.cf * vc
         return current, cut, ilim, abs(vc), abs(vc + self.z_conv * i_conv), vlim
 
@@ -257,24 +276,27 @@ def setup_rule(build):
         if abs(reg[name] - limits[key]) > 1e-5:
             judge.fail(f"{name} {reg[name]:.6f} in doc/ but {limits[key]:.6f} in the package")
     admittance = 1.0 / complex(reg["r_ss"], reg["x_dec"])
-    print(f"1/(r_ss + j x_dec) = {admittance.real:.4f} {admittance.imag:+.4f}j, "
-          f"g_ss {reg['g_ss']:.4f}, b_ss {reg['b_ss']:.4f}")
-    judge.figure("admittance_error", abs(complex(reg["g_ss"], reg["b_ss"]) - admittance) / abs(admittance), 0.002)
+    if all(word in reg for word in ADMITTANCE_WORDS):
+        print(f"1/(r_ss + j x_dec) = {admittance.real:.4f} {admittance.imag:+.4f}j, "
+              f"g_ss {reg['g_ss']:.4f}, b_ss {reg['b_ss']:.4f}")
+        judge.figure("admittance_error",
+                     abs(complex(reg["g_ss"], reg["b_ss"]) - admittance) / abs(admittance), 0.002)
     return data, reg, judge, Plant(data["P"]), limits["v_base"]
 
 
-def tick_rule(record, reg, v_base):
-    """Current of the rule for one C record, from its filter voltage and link"""
+def tick_rule(record, reg, v_base, z_g=0j):
+    """Current of the rule for one C record, from its filter voltage, grid current and link"""
     vlim = reg["K_LIM"] * record[C_LINK] / v_base
     i_ref = complex(record[C_ID_REF], record[C_IQ_REF])
-    return rule_current(record[C_VC], i_ref, vlim, reg)
+    i_now = complex(record[C_ID], record[C_IQ])
+    return rule_current(record[C_VC], i_ref, vlim, reg, z_g=z_g, i_now=i_now)
 
 
-def follow_rule(records, reg, v_base, first):
+def follow_rule(records, reg, v_base, first, z_g=0j):
     """Largest distance from the rule current from tick first on, the worst tick and the cut share"""
     worst, worst_tick, cuts, judged = 0.0, -1, 0, 0
     for record in records:
-        current, cut, _ = tick_rule(record, reg, v_base)
+        current, cut, _ = tick_rule(record, reg, v_base, z_g)
         if record[C_TICK] < first:
             continue
         judged += 1

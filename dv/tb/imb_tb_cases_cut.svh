@@ -8,7 +8,9 @@
   localparam int CUT_RAMP_TICKS = 20;
   localparam int CUT_PLL_TICKS = 2000;
   localparam int CUT_BEFORE_TICKS = 20;
-  localparam int CUT_HOLD_TICKS = 100;
+  localparam int CUT_HOLD_TICKS = 200;
+  localparam int CUT_SCR3_HOLD_TICKS = 960;
+  localparam int CUT_COMMIT_TICK = 80;
   localparam real CUT_HIGH_GRID = 1.1;
   localparam real CUT_HIGH_VLIM = 1.10;
   localparam int CUT_HIGH_HOLD_TICKS = 200;
@@ -23,6 +25,8 @@
   localparam real CUT_JUMP_S = 0.11;
   localparam real CUT_PLL_SETTLE_S = 0.1;
   localparam int unsigned OUTER_K_V_REF_WORD = 5;
+  localparam int unsigned CUT_R_G_WORD = 30;
+  localparam int unsigned CUT_X_G_WORD = 31;
 
   int cut_fd = 0;
 
@@ -161,9 +165,11 @@
               cut_ilim_now, cut_d_size, cut_q_size, cut_limit_now, cut_backstop_now);
   endfunction
 
-  // follow n ticks at fixed references and record each of them
-  task automatic cut_follow(string phase, int n, real id_ref, real iq_ref);
+  // Follow n ticks at fixed references and record each of them. The peak
+  // meters restart at tick meter_tick.
+  task automatic cut_follow(string phase, int n, real id_ref, real iq_ref, int meter_tick = -1);
     for (int k = 0; k < n; k++) begin
+      if (k == meter_tick) u_plant.reset_meters();
       cut_measure_tick();
       cut_write(phase, k, cut_id, cut_iq, cut_vc, id_ref, iq_ref);
       if (k % 50 == 0 || k < 3)
@@ -197,41 +203,99 @@
     end
   endtask
 
-  // An export reference held where the link cannot give it. The
-  // references are ramped at 2 x 650 V, well inside the rule, then the stiff
-  // link steps down to 2 x 540 V for 100 ticks. test.py judges every tick
-  // from the tenth against the current of the rule.
-  task automatic case_cut_hold();
+  // Write Z_g as a host that knows its grid would: scale times the grid
+  // resistance and reactance of the plant at its SCR and X/R, in Q3.14. A
+  // scale of 0 leaves both words at their reset value of 0.
+  task automatic cut_grid_impedance(string name, real scale);
+    real z_grid, r_g, x_g;
+    logic [31:0] r_word, x_word;
+    z_grid = u_plant.scr > 0.0 ? 1.0 / u_plant.scr : 0.0;
+    r_g = scale * z_grid / $sqrt(1.0 + u_plant.x_over_r ** 2);
+    x_g = r_g * u_plant.x_over_r;
+    r_word = gain_word(r_g);
+    x_word = gain_word(x_g);
+    if (scale != 0.0) begin
+      $display("Z_g set to %0.2f times the grid of SCR %0.1f: r_g %f, x_g %f pu", scale, u_plant.scr, r_g, x_g);
+      bus_write(cc_addr(CUT_R_G_WORD), r_word);
+      bus_write(cc_addr(CUT_X_G_WORD), x_word);
+      bus_commit();
+    end else begin
+      $display("Z_g left at 0");
+    end
+    cut_value({name, "_r_g_pu"}, real'(signed'(r_word[17:0])) / 16384.0);
+    cut_value({name, "_x_g_pu"}, real'(signed'(x_word[17:0])) / 16384.0);
+  endtask
+
+  // An export reference held where the link cannot give it. Z_g is written
+  // before the references are ramped at 2 x 650 V, well inside the rule,
+  // then the stiff link steps down to 2 x 540 V. With commit_tick set, Z_g
+  // is written again alone in that tick of the hold, and the rest of the
+  // hold is recorded as the phase after.
+  task automatic cut_hold_run(real scr, real zg_scale, int hold_ticks, int commit_tick = -1,
+                              real commit_scale = 0.0, int meter_tick = -1);
+    int first_part;
     cut_open();
-    max_cycles = cycle + 64'(5000) * t_half;
-    u_plant.scr = 6.0;
+    max_cycles = cycle + 64'(4000 + hold_ticks) * t_half;
+    u_plant.scr = scr;
     u_plant.dc_stiff = 1;
     u_plant.vp_set = CUT_RAMP_V;
     u_plant.vn_set = CUT_RAMP_V;
     new_log();
     cut_plant_note();
     bring_up(1);
+    cut_grid_impedance("hold", zg_scale);
     settle_integrators();
 
-    $display("references ramped to (%0.2f, %0.2f) pu at 2 x %0.0f V", CUT_HOLD_ID, CUT_HOLD_IQ, u_plant.vp_set);
+    $display("references ramped to (%0.2f, %0.2f) pu at 2 x %0.0f V, SCR %0.1f", CUT_HOLD_ID, CUT_HOLD_IQ,
+             u_plant.vp_set, scr);
     cut_ramp_references(CUT_HOLD_ID, CUT_HOLD_IQ);
     open_cut_window();
     cut_follow("before", CUT_BEFORE_TICKS, CUT_HOLD_ID, CUT_HOLD_IQ);
     cut_counts("before the step");
 
-    $display("link stepped to 2 x %0.0f V for %0d ticks", CUT_HOLD_V, CUT_HOLD_TICKS);
+    $display("link stepped to 2 x %0.0f V for %0d ticks", CUT_HOLD_V, hold_ticks);
     start_watch();
     u_plant.vp_set = CUT_HOLD_V;
     u_plant.vn_set = CUT_HOLD_V;
     open_cut_window();
-    cut_follow("hold", CUT_HOLD_TICKS, CUT_HOLD_ID, CUT_HOLD_IQ);
+    first_part = commit_tick < 0 ? hold_ticks : commit_tick;
+    cut_follow("hold", first_part, CUT_HOLD_ID, CUT_HOLD_IQ, meter_tick);
+
+    // commit Z_g alone, then follow the rest of the hold
+    if (commit_tick >= 0) begin
+      cut_grid_impedance("commit", commit_scale);
+      cut_follow("after", hold_ticks - commit_tick, CUT_HOLD_ID, CUT_HOLD_IQ);
+    end
     cut_window = 0;
     cut_counts("hold");
+    if (meter_tick >= 0)
+      cut_figure("peak_late_pu", u_plant.i2_peak / I_BASE, ride_imax() * (1.0 + 0.10));
     cut_figure("cut_invalid_ticks", real'(cut_invalid_ticks), 0.0);
-    cut_figure("cut_ticks", real'(cut_act_ticks), real'(CUT_HOLD_TICKS), 1, 0);
+    cut_figure("cut_ticks", real'(cut_act_ticks), real'(hold_ticks), 1, 0);
     cut_figure("backstop_ticks", real'(cut_backstop_ticks), 0.0, 1, 0);
     rt_watch = 0;
     cut_trip_figures();
+  endtask
+
+  // Z_g of the plant at SCR 6
+  task automatic case_cut_hold();
+    cut_hold_run(6.0, 1.0, CUT_HOLD_TICKS);
+  endtask
+
+  // Z_g left at 0 at SCR 3, so the rule works on the filter voltage. The
+  // peak meter restarts two grid cycles after the step.
+  task automatic case_cut_scr3_zg0();
+    cut_hold_run(3.0, 0.0, CUT_SCR3_HOLD_TICKS, -1, 0.0, ticks_of(EDGE_S));
+  endtask
+
+  // Z_g from 0 to the plant's in the hold at SCR 6
+  task automatic case_cut_zg_commit();
+    cut_hold_run(6.0, 0.0, CUT_HOLD_TICKS, CUT_COMMIT_TICK, 1.0);
+  endtask
+
+  // Z_g at twice the plant's at SCR 6
+  task automatic case_cut_zg_twice();
+    cut_hold_run(6.0, 2.0, CUT_HOLD_TICKS);
   endtask
 
   // Single-phase sag from 1 pu export at SCR 6 under the outer loop. The
@@ -354,9 +418,9 @@
     cut_trip_figures();
   endtask
 
-  // Export of 1 pu at a grid source of 1.1 pu. The link is lowered past the
-  // point where the cut acts, to a VLIM of 1.10 pu, below the grid voltage
-  // whatever the allowances, and held there.
+  // Export of 1 pu at a grid source of 1.1 pu, with Z_g of the plant. The
+  // link is lowered past the point where the cut acts, to a VLIM of 1.10 pu,
+  // below the grid voltage whatever the allowances, and held there.
   task automatic case_cut_highgrid();
     real k_lim, v_low, v_start;
     int steps;
@@ -369,6 +433,7 @@
     new_log();
     cut_plant_note();
     bring_up(1);
+    cut_grid_impedance("hold", 1.0);
     settle_integrators();
 
     $display("export ramped to 1.0 pu at a grid source of %0.2f pu", CUT_HIGH_GRID);
@@ -504,6 +569,9 @@
       "cut_highgrid": case_cut_highgrid();
       "cut_start": case_cut_start();
       "cut_jump20": case_cut_jump20();
+      "cut_scr3_zg0": case_cut_scr3_zg0();
+      "cut_zg_commit": case_cut_zg_commit();
+      "cut_zg_twice": case_cut_zg_twice();
       default: fail($sformatf("unknown case %s", name));
     endcase
     $fclose(cut_fd);

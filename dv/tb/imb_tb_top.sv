@@ -1459,7 +1459,8 @@ module imb_tb_top;
       "jump": fork begin case_jump(); end_run(); end join_none
       "overmod_sag": fork begin case_overmod_sag(); end_run(); end join_none
       "droop": fork begin case_droop(); end_run(); end join_none
-      "cut_hold", "cut_sag1ph", "cut_night", "cut_highgrid", "cut_start", "cut_jump20":
+      "cut_hold", "cut_sag1ph", "cut_night", "cut_highgrid", "cut_start", "cut_jump20", "cut_scr3_zg0",
+          "cut_zg_commit", "cut_zg_twice":
       fork begin case_cut(test_case); end_run(); end join_none
       default: fail($sformatf("unknown case %s", test_case));
     endcase

@@ -1,47 +1,40 @@
 #!/usr/bin/env python3
-"""Export at a grid of 1.1 pu on a lowered link: export against the current of the rule and model comparison"""
+"""Export at a grid of 1.1 pu on a lowered link with Z_g of the grid: export against the current of the rule and model comparison"""
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
+import cut_check  # noqa: E402
 import ride_check  # noqa: E402
 
 HOLD_TICKS = 200
-FIRST = 40
+SCALE = 1.0
+
+# judged from hold tick 80 for the reason given in top_cut_hold
+FIRST = 80
+LATE = 190
 TOLERANCE = 0.05
+DRIFT = 0.02
 
 
 def rule_check(build):
     data, reg, judge, plant, v_base = ride_check.setup_rule(build)
-    hold = data["C"].get("hold", [])
+    hold = cut_check.expect_ticks(judge, data, "hold", HOLD_TICKS)
     ramp = data["C"].get("ramp", [])
-    if len(hold) != HOLD_TICKS or not ramp:
-        judge.fail(f"{len(hold)} hold and {len(ramp)} ramp ticks in cut.txt, expected {HOLD_TICKS} and some")
+    if hold is None or not ramp:
+        judge.fail(f"{len(ramp)} ramp ticks in cut.txt")
         return 1
-    reference = complex(hold[0][ride_check.C_ID_REF], hold[0][ride_check.C_IQ_REF])
-    link = hold[-1][ride_check.C_LINK]
+    z_g = cut_check.grid_impedance(data, plant, "hold", SCALE, judge)
 
     # where the rule and imb_cc start to cut on the way down
-    rule_link = next((r[ride_check.C_LINK] for r in ramp if ride_check.tick_rule(r, reg, v_base)[1]), None)
+    rule_link = next((r[ride_check.C_LINK] for r in ramp if ride_check.tick_rule(r, reg, v_base, z_g)[1]), None)
     flag_link = next((r[ride_check.C_LINK] for r in ramp if r[ride_check.C_CUT_D] or r[ride_check.C_CUT_Q]), None)
     print(f"on the ramp the rule cuts from a link of {rule_link} V, imb_cc flags a cut from {flag_link} V")
 
-    current, cut, ilim, vc, v_conv, vlim = plant.steady(reference, link, reg, v_base)
-    print(f"reference {reference:.3f} pu at a grid of {plant.grid:.2f} pu on {link:.1f} V (VLIM {vlim:.4f} pu): "
-          f"the rule gives {current:.4f} pu in steady state (cut {cut}, current limit {ilim}), |vc| {vc:.4f} pu, "
-          f"converter voltage {v_conv:.4f} pu")
-    mean = ride_check.mean_current(hold, FIRST, HOLD_TICKS - 1)
-    print(f"measured mean from hold tick {FIRST}: {mean:.4f} pu")
-
-    worst, tick, share = ride_check.follow_rule(hold, reg, v_base, FIRST)
-    export = 0.0
-    for record in hold[FIRST:]:
-        rule = ride_check.tick_rule(record, reg, v_base)[0]
-        export = max(export, abs(record[ride_check.C_ID] - rule.real))
-    print(f"largest distance from the rule current {worst:.4f} pu in hold tick {tick}")
-    judge.figure("hold_rule_cut_share", share, 0.9, "min")
+    target = cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold")
+    export = max(abs(r[ride_check.C_ID] - target.real) for r in hold[FIRST:])
     judge.figure("export_error_pu", export, TOLERANCE)
-    judge.figure("hold_rule_error_pu", worst, TOLERANCE)
+    judge.figure("hold_drift_pu", cut_check.drift(hold, FIRST, LATE), DRIFT)
     return judge.status
 
 

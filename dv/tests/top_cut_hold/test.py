@@ -1,45 +1,35 @@
 #!/usr/bin/env python3
-"""Infeasible export reference held: distance from the current of the rule and model comparison"""
+"""Infeasible export reference held with Z_g of the grid: distance from the current of the rule and model comparison"""
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
+import cut_check  # noqa: E402
 import ride_check  # noqa: E402
 
-HOLD_TICKS = 100
-FIRST = 10
+HOLD_TICKS = 200
+SCALE = 1.0
+
+# The plant cannot come within 0.05 pu of the rule before hold tick 38
+# (python3 -m imb_model.reach, 0.090 pu at best at tick 10), so the hold is
+# judged from tick 80 with the drift taken between ticks 80-89 and 190-199.
+FIRST = 80
+LATE = 190
 TOLERANCE = 0.05
 DRIFT = 0.02
 
 
 def rule_check(build):
     data, reg, judge, plant, v_base = ride_check.setup_rule(build)
-    hold = data["C"].get("hold", [])
-    if len(hold) != HOLD_TICKS:
-        judge.fail(f"{len(hold)} hold ticks in cut.txt, expected {HOLD_TICKS}")
+    hold = cut_check.expect_ticks(judge, data, "hold", HOLD_TICKS)
+    if hold is None:
         return 1
-    reference = complex(hold[0][ride_check.C_ID_REF], hold[0][ride_check.C_IQ_REF])
-    link = hold[-1][ride_check.C_LINK]
+    z_g = cut_check.grid_impedance(data, plant, "hold", SCALE, judge)
 
-    # predict the steady state of the plant under the rule
-    current, cut, ilim, vc, v_conv, vlim = plant.steady(reference, link, reg, v_base)
-    print(f"reference {reference:.3f} pu on a link of {link:.1f} V (VLIM {vlim:.4f} pu): the rule gives "
-          f"{current:.4f} pu in steady state (cut {cut}, current limit {ilim}), |vc| {vc:.4f} pu, "
-          f"converter voltage {v_conv:.4f} pu")
-    mean = ride_check.mean_current(hold, FIRST, HOLD_TICKS - 1)
-    print(f"measured mean from tick {FIRST}: {mean:.4f} pu")
-
-    before, _, _ = ride_check.follow_rule(data["C"].get("before", []), reg, v_base, 0)
+    before, _, _ = ride_check.follow_rule(data["C"].get("before", []), reg, v_base, 0, z_g)
     judge.figure("before_rule_error_pu", before, TOLERANCE, required=False)
-    worst, tick, share = ride_check.follow_rule(hold, reg, v_base, FIRST)
-    print(f"largest distance from the rule current {worst:.4f} pu in hold tick {tick}")
-    judge.figure("hold_rule_cut_share", share, 0.9, "min")
-    judge.figure("hold_rule_error_pu", worst, TOLERANCE)
-    drift = abs(ride_check.mean_current(hold, HOLD_TICKS - 10, HOLD_TICKS - 1) -
-                ride_check.mean_current(hold, FIRST, FIRST + 9))
-    judge.figure("hold_drift_pu", drift, DRIFT)
-    flagged = sum(1 for record in hold if record[ride_check.C_CUT_D] or record[ride_check.C_CUT_Q])
-    print(f"cut flag of imb_cc in {flagged} of {len(hold)} hold ticks")
+    cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold")
+    judge.figure("hold_drift_pu", cut_check.drift(hold, FIRST, LATE), DRIFT)
     return judge.status
 
 
