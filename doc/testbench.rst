@@ -1143,7 +1143,8 @@ Besides ``ride.txt`` each run writes ``cut.txt``, one record per line:
    * - ``C <phase> <tick> ...``
      - One tick: plant time, grid current (d, q), filter voltage, link,
        references, ``cut_valid``, both axis flags, ``cut_ilim``,
-       ``cut_d``, ``cut_q``, vector limit and radial backstop
+       ``cut_d``, ``cut_q``, vector limit, radial backstop and the damping
+       bound of the plant at the last apex
    * - ``S``, ``W``, ``E``
      - Start, eight samples a tick and the limit at the end of each release
        of ``top_windup``
@@ -1151,6 +1152,13 @@ Besides ``ride.txt`` each run writes ``cut.txt``, one record per line:
      - A figure whose bound ``test.py`` computes, and the ``r_g`` and
        ``x_g`` that a case wrote (``hold_r_g_pu``, ``commit_x_g_pu`` and so
        on), in pu
+
+The damping bound of the plant is the bound that imb_mod puts on the
+damping term of imb_cc (doc/mod.rst), applied to the plant at the apex:
+``K_D`` times the capacitor current (L1 current less L2 current) less the
+fundamental ``j c_f v`` of the filter voltage, in alpha-beta, with the reset
+``k_d`` and ``c_f``. ``test.py`` prints its mean and largest value in a hold
+beside the allowance of the rule.
 
 ``test.py`` fails on a line it cannot parse, and then replays every tick log
 through the integer model, as the other whole-chip tests do.

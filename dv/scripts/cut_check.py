@@ -4,6 +4,9 @@ import ride_check as rc
 # one step of a Q3.14 word
 Q14_STEP = 2.0 ** -14
 
+# column of a C record with the damping bound of the plant at the apex
+C_DAMP = 16
+
 
 def grid_impedance(data, plant, name, scale, judge):
     """Z_g that the test means (scale times the grid of the plant), checked against the words written"""
@@ -62,6 +65,9 @@ def judge_hold(judge, records, reg, v_base, plant, z_g, first, last, tolerance, 
     print(f"{prefix}: largest distance from the rule of its own tick {tick_worst:.4f} pu in tick {tick_at}")
     judge.figure(f"{prefix}_rule_cut_share", share, 0.9, "min")
     judge.figure(f"{prefix}_tick_rule_error_pu", tick_worst, tolerance, required=False)
+    damping = [r[C_DAMP] for r in records if first <= r[rc.C_TICK] <= last]
+    print(f"{prefix}: damping bound of the plant {sum(damping) / len(damping):.4f} pu on average, "
+          f"{max(damping):.4f} pu at most, against v_damp {reg['v_damp']:.4f} pu")
     flagged = sum(1 for r in records if r[rc.C_CUT_D] or r[rc.C_CUT_Q])
     print(f"{prefix}: cut flag of imb_cc in {flagged} of {len(records)} ticks")
     return target

@@ -79,6 +79,28 @@
     end
   end
 
+  // Bound the damping term of the plant at each apex as imb_mod bounds the
+  // term of imb_cc: K_D times the capacitor current less the fundamental
+  // that c_f predicts from the filter voltage, in alpha-beta.
+  real cut_damp_plant = 0.0;
+  function automatic real cut_plant_damping();
+    real ic[3], ic_a, ic_b, v_a, v_b, k_d, c_f, d_a, d_b;
+    k_d = real'(signed'(CC_BANK_RESET[CC_K_K_D][17:0])) / 16384.0;
+    c_f = real'(signed'(CC_BANK_RESET[CC_K_C_F][17:0])) / 262144.0;
+    for (int p = 0; p < 3; p++) ic[p] = (u_plant.i1[p] - u_plant.i2[p]) / I_BASE;
+    ic_a = (2.0 * ic[0] - ic[1] - ic[2]) / 3.0;
+    ic_b = (ic[1] - ic[2]) / $sqrt(3.0);
+    v_a = (2.0 * u_plant.vc[0] - u_plant.vc[1] - u_plant.vc[2]) / (3.0 * V_BASE);
+    v_b = (u_plant.vc[1] - u_plant.vc[2]) / ($sqrt(3.0) * V_BASE);
+    d_a = abs_real(k_d * (ic_a + c_f * v_b));
+    d_b = abs_real(k_d * (ic_b - c_f * v_a));
+    return d_a > d_b ? d_a + d_b / 2.0 : d_b + d_a / 2.0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (cut_window && u_dut.apex) cut_damp_plant = cut_plant_damping();
+  end
+
   task automatic open_cut_window();
     cut_ticks = 0;
     cut_act_ticks = 0;
@@ -97,7 +119,7 @@
     ride_open();
     cut_fd = $fopen("cut.txt", "w");
     $fwrite(cut_fd, "# phase tick time id iq vc link id_ref iq_ref ");
-    $fdisplay(cut_fd, "valid cut_d_act cut_q_act ilim cut_d cut_q limit backstop");
+    $fdisplay(cut_fd, "valid cut_d_act cut_q_act ilim cut_d cut_q limit backstop damp_plant");
     $fflush(cut_fd);
   endtask
 
@@ -160,9 +182,9 @@
 
   // write one tick record of cut.txt
   function automatic void cut_write(string phase, int k, real id, real iq, real vc, real id_ref, real iq_ref);
-    $fdisplay(cut_fd, "C %s %0d %0.7f %0.6f %0.6f %0.6f %0.3f %0.6f %0.6f %0d %0d %0d %0d %0.6f %0.6f %0d %0d",
+    $fdisplay(cut_fd, "C %s %0d %0.7f %0.6f %0.6f %0.6f %0.3f %0.6f %0.6f %0d %0d %0d %0d %0.6f %0.6f %0d %0d %0.6f",
               phase, k, u_plant.t, id, iq, vc, link_v(), id_ref, iq_ref, cut_valid_now, cut_d_now, cut_q_now,
-              cut_ilim_now, cut_d_size, cut_q_size, cut_limit_now, cut_backstop_now);
+              cut_ilim_now, cut_d_size, cut_q_size, cut_limit_now, cut_backstop_now, cut_damp_plant);
   endfunction
 
   // Follow n ticks at fixed references and record each of them. The peak
