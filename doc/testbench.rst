@@ -1105,14 +1105,16 @@ the rule turns an error of v+dq into a current error of that error over
 the loop through the grid and L2 has a gain of about 2.7, so that case has a
 tolerance of 0.1 pu.
 
-A hold is judged from its 80th tick. The plant itself cannot follow the
-rule at once: a search over the converter voltage of every tick within VLIM,
-with full knowledge of the plant (``python3 -m imb_model.reach`` on the rule
-of the filter voltage), comes within 0.090 pu of the rule at best at hold
-tick 10 and within 0.05 pu only from tick 38. The lag of the reference in
-use, which the rule above leaves out, adds to that. The holds are therefore
-200 ticks long, and their drift is the distance between the mean currents of
-ticks 80 to 89 and 190 to 199.
+A hold is judged from hold tick 80, counted from 0 at the link step. The
+plant itself cannot follow the rule at once: a search over the converter
+voltage of every tick within VLIM, with full knowledge of the plant
+(``python3 -m imb_model.reach`` in ``dv/model``, on the rule of the filter
+voltage), comes within 0.090 pu of the rule at best at hold tick 10 and
+within 0.05 pu only from tick 38, in both holds. The lag of the reference in
+use, which the rule above leaves out, adds to that. The bound of 0.05 pu
+from tick 10 (tick 40 in ``top_cut_highgrid``) that the holds had before was
+therefore beyond the plant. The holds are now 200 ticks long, and their drift
+is the distance between the mean currents of ticks 80 to 89 and 190 to 199.
 
 Observation
 ~~~~~~~~~~~
@@ -1155,7 +1157,7 @@ Besides ``ride.txt`` each run writes ``cut.txt``, one record per line:
 
 The damping bound of the plant is the bound that imb_mod puts on the
 damping term of imb_cc (doc/mod.rst), applied to the plant at the apex:
-``K_D`` times the capacitor current (L1 current less L2 current) less the
+``k_d`` times the capacitor current (L1 current less L2 current) less the
 fundamental ``j c_f v`` of the filter voltage, in alpha-beta, with the reset
 ``k_d`` and ``c_f``. ``test.py`` prints its mean and largest value in a hold
 beside the allowance of the rule.
