@@ -1112,9 +1112,10 @@ voltage of every tick within VLIM, with full knowledge of the plant
 voltage), comes within 0.090 pu of the rule at best at hold tick 10 and
 within 0.05 pu only from tick 38, in both holds. The lag of the reference in
 use, which the rule above leaves out, adds to that. The bound of 0.05 pu
-from tick 10 (tick 40 in ``top_cut_highgrid``) that the holds had before was
-therefore beyond the plant. The holds are now 200 ticks long, and their drift
-is the distance between the mean currents of ticks 80 to 89 and 190 to 199.
+from tick 10 that ``top_cut_hold`` had before was therefore beyond the
+plant, and tick 40 of ``top_cut_highgrid`` left a margin of two ticks. Both
+holds are now 200 ticks long, and their drift is the distance between the
+mean currents of ticks 80 to 89 and 190 to 199.
 
 Observation
 ~~~~~~~~~~~
