@@ -22,9 +22,24 @@ def grid_impedance(data, plant, name, scale, judge):
     return want
 
 
-def fixed_point(plant, reference, link, reg, v_base, z_g, label):
+def damping_shares(records, reg):
+    """Damping share of VLIM' in each tick: the bound of the plant at the
+    apexes before it through the filter of the bank, which follows a rise at
+    once and a fall by k_damp_fall a tick, or the static v_damp of a bank
+    that has no filter"""
+    if "k_damp_fall" not in reg:
+        return [reg["v_damp"]] * len(records)
+    shares, held = [], 0.0
+    for record in records:
+        shares.append(held)
+        bound = record[C_DAMP]
+        held = bound if bound >= held else held + reg["k_damp_fall"] * (bound - held)
+    return shares
+
+
+def fixed_point(plant, reference, link, reg, v_base, z_g, label, damping=None):
     """Steady state of the rule and the plant together for one Z_g"""
-    current, cut, ilim, vc, v_conv, vlim = plant.steady(reference, link, reg, v_base, z_g=z_g)
+    current, cut, ilim, vc, v_conv, vlim = plant.steady(reference, link, reg, v_base, z_g=z_g, damping=damping)
     print(f"{label}: reference {reference:.3f} pu on {link:.1f} V (VLIM {vlim:.4f} pu), Z_g {z_g:.4f} pu: "
           f"the rule gives {current:.4f} pu in steady state (cut {cut}, current limit {ilim}), |vc| {vc:.4f} pu, "
           f"converter voltage {v_conv:.4f} pu")
@@ -48,10 +63,17 @@ def drift(records, early, late, width=10):
 
 
 def judge_hold(judge, records, reg, v_base, plant, z_g, first, last, tolerance, prefix):
-    """Judge ticks first to last against the fixed point of the rule, and report the tick rule"""
+    """Judge ticks first to last against the fixed point of the rule, and report the rule of each tick"""
+    judged = [r for r in records if first <= r[rc.C_TICK] <= last]
+    shares = damping_shares(records, reg)
+    share = sum(shares[first:last + 1]) / len(judged)
+    bounds = [r[C_DAMP] for r in judged]
+    print(f"{prefix}: damping bound of the plant {sum(bounds) / len(bounds):.4f} pu on average, "
+          f"{max(bounds):.4f} pu at most, damping share of the rule {share:.4f} pu on average")
+
     reference = complex(records[0][rc.C_ID_REF], records[0][rc.C_IQ_REF])
     link = records[-1][rc.C_LINK]
-    target, cut = fixed_point(plant, reference, link, reg, v_base, z_g, prefix)
+    target, cut = fixed_point(plant, reference, link, reg, v_base, z_g, prefix, share)
     mean = rc.mean_current(records, first, last)
     print(f"{prefix}: measured mean of ticks {first} to {last}: {mean:.4f} pu")
     judge.figure(f"{prefix}_rule_cuts", float(cut), 1.0, "min")
@@ -59,15 +81,21 @@ def judge_hold(judge, records, reg, v_base, plant, z_g, first, last, tolerance, 
     print(f"{prefix}: largest distance from the current of the rule {worst:.4f} pu in tick {tick}")
     judge.figure(f"{prefix}_rule_error_pu", worst, tolerance)
 
-    # the rule of each tick from its own filter voltage and current
-    tick_worst, tick_at, share = rc.follow_rule([r for r in records if r[rc.C_TICK] <= last], reg, v_base,
-                                                first, z_g)
+    # the rule of each tick from its own filter voltage, current, link and share
+    tick_worst, tick_at, cuts = 0.0, -1, 0
+    for record, damping in zip(records, shares):
+        if not first <= record[rc.C_TICK] <= last:
+            continue
+        vlim = reg["K_LIM"] * record[rc.C_LINK] / v_base
+        current, tick_cut, _ = rc.rule_current(record[rc.C_VC], reference, vlim, reg, z_g=z_g,
+                                               i_now=complex(record[rc.C_ID], record[rc.C_IQ]), damping=damping)
+        cuts += tick_cut
+        distance = abs(complex(record[rc.C_ID], record[rc.C_IQ]) - current)
+        if distance > tick_worst:
+            tick_worst, tick_at = distance, int(record[rc.C_TICK])
     print(f"{prefix}: largest distance from the rule of its own tick {tick_worst:.4f} pu in tick {tick_at}")
-    judge.figure(f"{prefix}_rule_cut_share", share, 0.9, "min")
+    judge.figure(f"{prefix}_rule_cut_share", cuts / len(judged), 0.9, "min")
     judge.figure(f"{prefix}_tick_rule_error_pu", tick_worst, tolerance, required=False)
-    damping = [r[C_DAMP] for r in records if first <= r[rc.C_TICK] <= last]
-    print(f"{prefix}: damping bound of the plant {sum(damping) / len(damping):.4f} pu on average, "
-          f"{max(damping):.4f} pu at most, against v_damp {reg['v_damp']:.4f} pu")
     flagged = sum(1 for r in records if r[rc.C_CUT_D] or r[rc.C_CUT_Q])
     print(f"{prefix}: cut flag of imb_cc in {flagged} of {len(records)} ticks")
     return target
@@ -78,6 +106,9 @@ def expect_ticks(judge, data, phase, ticks):
     records = data["C"].get(phase, [])
     if len(records) != ticks:
         judge.fail(f"{len(records)} {phase} ticks in cut.txt, expected {ticks}")
+        return None
+    if any(len(record) <= C_DAMP for record in records):
+        judge.fail(f"a {phase} record of cut.txt has no damping bound")
         return None
     return records
 

@@ -108,8 +108,9 @@ def jump_names(scr, rows):
 # Z_g = 0 (the reset value) the rule works on the filter voltage v.
 DOC = Path(__file__).resolve().parents[2] / "doc"
 BANK_ROW = re.compile(r"\s*(\d+)\s+``(\w+)``\s+(Q\d+\.\d+)\s+(0x[0-9A-Fa-f_]+)\s")
-RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "v_margin", "v_damp", "k_vn_lpf"],
+RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "v_margin"],
               "regs_outer.rst": ["IMAX", "i_floor"]}
+OPTIONAL_WORDS = ["g_ss", "b_ss", "v_damp", "k_vn_lpf", "r_g", "x_g", "k_damp_fall"]
 ADMITTANCE_WORDS = ["g_ss", "b_ss"]
 
 
@@ -142,7 +143,7 @@ def rule_values():
                 raise ValueError(f"doc/{name} has no reset value of {word}")
             values[word] = bank[word.lower()]
     cc_bank = doc_bank("regs_cc.rst")
-    for word in ADMITTANCE_WORDS:
+    for word in OPTIONAL_WORDS:
         if word in cc_bank:
             values[word] = cc_bank[word]
     text = (DOC / "regs_mod.rst").read_text()
@@ -153,12 +154,15 @@ def rule_values():
     return values
 
 
-def rule_current(v, i_ref, vlim, reg, v_neg=0.0, i_neg=0.0, z_g=0j, i_now=0j):
+def rule_current(v, i_ref, vlim, reg, v_neg=0.0, i_neg=0.0, z_g=0j, i_now=0j, damping=None):
     """Current of the rule in the frame of v (a real magnitude) with the grid
-    current i_now in the same frame: (i, cut, ilim)"""
+    current i_now in the same frame: (i, cut, ilim). The damping share is
+    the static v_damp of the bank where it has one, and 0 otherwise."""
+    if damping is None:
+        damping = reg.get("v_damp", 0.0)
     z = complex(reg["r_ss"], reg["x_dec"]) + z_g
     v_source = v - z_g * i_now
-    v_allowed = max(vlim - v_neg - reg["v_damp"] - reg["v_margin"], 0.0)
+    v_allowed = max(vlim - v_neg - damping - reg["v_margin"], 0.0)
     v_star = v_source + z * i_ref
     current, cut = i_ref, False
     if abs(v_star) > v_allowed:
@@ -181,7 +185,7 @@ class Plant:
         self.z_out = complex(self.r2, self.l2) + self.z_grid
         self.z_conv = complex(self.r1, self.l1)
 
-    def steady(self, i_ref, link_v, reg, v_base, grid=None, z_g=0j):
+    def steady(self, i_ref, link_v, reg, v_base, grid=None, z_g=0j, damping=None):
         """Fixed point of the rule with the grid impedance z_g on this plant:
         current, cut, current limit, |vc|, |converter voltage|, VLIM"""
         source = self.grid if grid is None else grid
@@ -193,14 +197,15 @@ class Plant:
         for _ in range(4000):
             vc = source + self.z_out * i_grid
             turn = vc / abs(vc)
-            current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg, z_g=z_g, i_now=i_grid / turn)
+            current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg, z_g=z_g, i_now=i_grid / turn,
+                                              damping=damping)
             step = current * turn - i_grid
             i_grid += 0.2 * step
         if abs(step) > 1e-9:
             raise ValueError(f"the rule has no fixed point on the plant (last step {abs(step):.2e} pu)")
         vc = source + self.z_out * i_grid
         turn = vc / abs(vc)
-        current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg, z_g=z_g, i_now=i_grid / turn)
+        current, cut, ilim = rule_current(abs(vc), i_ref, vlim, reg, z_g=z_g, i_now=i_grid / turn, damping=damping)
         i_conv = i_grid + 1j * self.cf * vc
         return current, cut, ilim, abs(vc), abs(vc + self.z_conv * i_conv), vlim
 
