@@ -24,11 +24,8 @@ def grid_impedance(data, plant, name, scale, judge):
 
 def damping_shares(records, reg):
     """Damping share of VLIM' in each tick: the bound of the plant at the
-    apexes before it through the filter of the bank, which follows a rise at
-    once and a fall by k_damp_fall a tick, or the static v_damp of a bank
-    that has no filter"""
-    if "k_damp_fall" not in reg:
-        return [reg["v_damp"]] * len(records)
+    apexes before it through the filter of doc/cc.rst, which rises at once
+    and falls by k_damp_fall of its distance a tick"""
     shares, held = [], 0.0
     for record in records:
         shares.append(held)
@@ -37,7 +34,7 @@ def damping_shares(records, reg):
     return shares
 
 
-def fixed_point(plant, reference, link, reg, v_base, z_g, label, damping=None):
+def fixed_point(plant, reference, link, reg, v_base, z_g, label, damping=0.0):
     """Steady state of the rule and the plant together for one Z_g"""
     current, cut, ilim, vc, v_conv, vlim = plant.steady(reference, link, reg, v_base, z_g=z_g, damping=damping)
     print(f"{label}: reference {reference:.3f} pu on {link:.1f} V (VLIM {vlim:.4f} pu), Z_g {z_g:.4f} pu: "

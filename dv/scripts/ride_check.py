@@ -103,15 +103,14 @@ def jump_names(scr, rows):
 # Feasible-reference rule (doc/cc.rst, Feasible reference): the source
 # voltage v_s = v - Z_g i seen through the programmed grid impedance, the
 # steady-state voltage v* = v_s + (R + jX + Z_g) i* of a reference, scaled
-# radially onto VLIM' = VLIM - |v-| - v_damp - v_margin where it is longer,
-# and the current (v_p - v_s) / (R + jX + Z_g), bounded by IMAX - |I-|. With
-# Z_g = 0 (the reset value) the rule works on the filter voltage v.
+# radially onto VLIM' = VLIM - |v-| - d - v_margin where it is longer, and
+# the current (v_p - v_s) / (R + jX + Z_g), bounded by IMAX - |I-|. d is the
+# damping share, which is 0 in a steady balanced state unless a case gives
+# it. With Z_g = 0 (the reset value) the rule works on the filter voltage v.
 DOC = Path(__file__).resolve().parents[2] / "doc"
 BANK_ROW = re.compile(r"\s*(\d+)\s+``(\w+)``\s+(Q\d+\.\d+)\s+(0x[0-9A-Fa-f_]+)\s")
-RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "v_margin"],
+RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "r_g", "x_g", "v_margin", "k_damp_fall"],
               "regs_outer.rst": ["IMAX", "i_floor"]}
-OPTIONAL_WORDS = ["g_ss", "b_ss", "v_damp", "k_vn_lpf", "r_g", "x_g", "k_damp_fall"]
-ADMITTANCE_WORDS = ["g_ss", "b_ss"]
 
 
 def q_value(text, fmt):
@@ -142,10 +141,6 @@ def rule_values():
             if word.lower() not in bank:
                 raise ValueError(f"doc/{name} has no reset value of {word}")
             values[word] = bank[word.lower()]
-    cc_bank = doc_bank("regs_cc.rst")
-    for word in OPTIONAL_WORDS:
-        if word in cc_bank:
-            values[word] = cc_bank[word]
     text = (DOC / "regs_mod.rst").read_text()
     match = re.search(r"``K_LIM``\s*-\s*[\d:]+\s*-\s*(0x[0-9A-Fa-f_]+)\s*-\s*(Q\d+\.\d+)", text)
     if not match:
@@ -154,12 +149,9 @@ def rule_values():
     return values
 
 
-def rule_current(v, i_ref, vlim, reg, v_neg=0.0, i_neg=0.0, z_g=0j, i_now=0j, damping=None):
+def rule_current(v, i_ref, vlim, reg, v_neg=0.0, i_neg=0.0, z_g=0j, i_now=0j, damping=0.0):
     """Current of the rule in the frame of v (a real magnitude) with the grid
-    current i_now in the same frame: (i, cut, ilim). The damping share is
-    the static v_damp of the bank where it has one, and 0 otherwise."""
-    if damping is None:
-        damping = reg.get("v_damp", 0.0)
+    current i_now in the same frame: (i, cut, ilim)"""
     z = complex(reg["r_ss"], reg["x_dec"]) + z_g
     v_source = v - z_g * i_now
     v_allowed = max(vlim - v_neg - damping - reg["v_margin"], 0.0)
@@ -185,7 +177,7 @@ class Plant:
         self.z_out = complex(self.r2, self.l2) + self.z_grid
         self.z_conv = complex(self.r1, self.l1)
 
-    def steady(self, i_ref, link_v, reg, v_base, grid=None, z_g=0j, damping=None):
+    def steady(self, i_ref, link_v, reg, v_base, grid=None, z_g=0j, damping=0.0):
         """Fixed point of the rule with the grid impedance z_g on this plant:
         current, cut, current limit, |vc|, |converter voltage|, VLIM"""
         source = self.grid if grid is None else grid
@@ -280,12 +272,9 @@ def setup_rule(build):
     for name, key in (("K_LIM", "k_lim"), ("x_dec", "x_dec"), ("IMAX", "imax")):
         if abs(reg[name] - limits[key]) > 1e-5:
             judge.fail(f"{name} {reg[name]:.6f} in doc/ but {limits[key]:.6f} in the package")
-    admittance = 1.0 / complex(reg["r_ss"], reg["x_dec"])
-    if all(word in reg for word in ADMITTANCE_WORDS):
-        print(f"1/(r_ss + j x_dec) = {admittance.real:.4f} {admittance.imag:+.4f}j, "
-              f"g_ss {reg['g_ss']:.4f}, b_ss {reg['b_ss']:.4f}")
-        judge.figure("admittance_error",
-                     abs(complex(reg["g_ss"], reg["b_ss"]) - admittance) / abs(admittance), 0.002)
+    # a case that leaves Z_g alone relies on its reset value of 0
+    if reg["r_g"] != 0.0 or reg["x_g"] != 0.0:
+        judge.fail(f"Z_g resets to {reg['r_g']} + j {reg['x_g']} pu in doc/, not 0")
     return data, reg, judge, Plant(data["P"]), limits["v_base"]
 
 
