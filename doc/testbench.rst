@@ -1062,7 +1062,8 @@ Current of the rule
 voltage v (a magnitude, so the d axis lies on it), a grid current i in the
 same frame, a link Vp + Vn, a reference i* and the Z_g of the case:
 
-#. ``VLIM = K_LIM (Vp + Vn)`` and ``VLIM' = max(0, VLIM - |v-| - v_damp - v_margin)``.
+#. ``VLIM = K_LIM (Vp + Vn)`` and ``VLIM' = max(0, VLIM - |v-| - d - v_margin)``,
+   with d the damping share below.
 #. ``v_s = v - Z_g i``, the source voltage seen through Z_g.
 #. ``v* = v_s + Z i*`` with ``Z = r_ss + j x_dec + Z_g``.
 #. Where ``|v*| > VLIM'``, the current is ``(v* VLIM' / |v*| - v_s) / Z``,
@@ -1072,12 +1073,21 @@ same frame, a link Vp + Vn, a reference i* and the Z_g of the case:
 
 With Z_g = 0 this is the rule on the filter voltage. The register values
 are read from the reset column of doc/regs_cc.rst (``x_dec``, ``r_ss``,
-``v_margin``, ``v_damp``, ``k_vn_lpf``), doc/regs_outer.rst (``IMAX``,
-``i_floor``) and doc/regs_mod.rst (``K_LIM``). ``test.py`` fails when a
-value is missing, and when ``K_LIM``, ``x_dec`` or ``IMAX`` differ from the
-package reset values that the testbench used. Every judged case runs on a
-balanced grid with zero negative-sequence references, so ``|v-|`` and
-``|I-|`` are taken as zero.
+``r_g``, ``x_g``, ``v_margin``, ``k_damp_fall``), doc/regs_outer.rst
+(``IMAX``, ``i_floor``) and doc/regs_mod.rst (``K_LIM``). ``test.py`` fails
+when a value is missing, when ``K_LIM``, ``x_dec`` or ``IMAX`` differ from
+the package reset values that the testbench used, and when Z_g does not
+reset to 0. Every judged case runs on a balanced grid with zero
+negative-sequence references and a stiff link, so ``|v-|`` and ``|I-|`` are
+taken as zero and the link hold of imb_cc equals VLIM.
+
+The damping share d is that of doc/cc.rst, taken from the plant. The
+damping bound of the plant at each apex (Observation, below) passes the
+filter of the specification, which rises at once and falls by
+``k_damp_fall`` of its distance per tick, and the rule of a tick uses the
+value of the tick before. The steady state uses the mean of d over the
+judged ticks, about 0.01 to 0.02 pu, which costs about 0.03 to 0.06 pu of
+current at the limit. ``top_windup`` and ``top_cut_start`` take d as zero.
 
 The rule is evaluated in two ways:
 
