@@ -489,7 +489,7 @@ class ModUnit(Unit):
 
     def anchor(self):
         """anchor_d and anchor_q of imb_cc."""
-        return self.ctrl.cc.anchor_exports()[:2]
+        return self.ctrl.cc.anchor()
 
     def root(self, radicand):
         if self.exact:
@@ -571,8 +571,6 @@ class ModUnit(Unit):
         if index == 8:
             return self.quotient_b(0, number)
         if index == 9:
-            if self.engine.flags[7] and self.result(number) < self.QUOT_ONE:
-                return -self.QUOT_ONE
             return self.quotient_b(self.QUOT_ONE, number)
         if index == 10:
             return -1 if self.regs[self.NB] < 0 else 1
@@ -627,7 +625,7 @@ class ModUnit(Unit):
             self.start_helper(clock, "root", self.root(regs[self.RAD]))
         elif clock == starts["DIV_SEG"]:
             if regs[self.NB] < 0:
-                c = regs[self.C] / 256 if self.exact else regs[self.C] >> 8
+                c = regs[self.C] / 64 if self.exact else regs[self.C] >> 6
                 value = self.divide(c, regs[self.W])
             else:
                 value = self.divide(regs[self.W], regs[self.SEG_SQ])
