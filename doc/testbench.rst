@@ -1460,6 +1460,68 @@ reached its end, every tick log matched the integer model, and
      - Rule current 0.741 - 0.171j pu. Up to 0.914 pu from it from tick 80,
        on the same path as ``top_cut_hold``. No trip.
 
+The same five tests, with ``top_cut_start`` and ``top_windup`` (whose rule
+code they share), were then run on the tree with Z_g in imb_cc, the limit
+towards the anchor in imb_mod and the clamp skip in imb_outer, one plain run
+each started from one job file, so the simulator was built once. Every run
+reached its end, every tick log matched the integer model, ``cut_valid`` was
+set in every tick and nothing tripped.
+
+.. list-table:: Results on the design with Z_g
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_cut_hold``
+     - fail
+     - 54 s
+     - Rule current 0.738 - 0.132j pu at a damping share of 0.034 pu. The
+       current leaves the rule along the vector limit (vector limit in
+       197 of 200 ticks, radial backstop in 9) to a mean of 0.42 - 0.04j pu from
+       tick 80, up to 0.433 pu from the rule, mean moving by 0.374 pu.
+   * - ``top_cut_highgrid``
+     - fail
+     - 55 s
+     - imb_cc flags a cut from a link of 1,118.9 V, the rule from 1,105.0 V.
+       Rule current 0.964 + 0.179j pu. Mean 0.89 + 0.27j pu from tick 80, up
+       to 0.146 pu from the rule and 0.080 pu in id, mean moving by
+       0.091 pu.
+   * - ``top_cut_scr3_zg0``
+     - fail
+     - 63 s
+     - Rule current 0.735 - 0.028j pu at a damping share of 0.079 pu (the
+       plant's damping bound reaches 0.21 pu). The current swings along the
+       limit (radial backstop in 252 ticks), up to 1.048 pu from the rule,
+       and moves by 0.119 pu in the last 50 ticks. The rule of each tick
+       cuts in 71 % of the judged ticks. Peak grid current from two cycles
+       after the step within 1.1 ``IMAX``.
+   * - ``top_cut_zg_commit``
+     - fail
+     - 56 s
+     - 0.158 pu from the rule of Z_g = 0 before the commit. From 80 ticks
+       after it, a mean of 0.35 + 0.24j pu against 0.734 - 0.110j pu, up to
+       0.561 pu from the rule.
+   * - ``top_cut_zg_twice``
+     - fail
+     - 54 s
+     - Rule current 0.734 - 0.132j pu. Mean 0.44 + 0.00j pu from tick 80, up
+       to 0.504 pu from the rule.
+   * - ``top_cut_start``
+     - fail
+     - 19 s
+     - Rule current 0.040 pu, bound 0.140 pu. imb_cc cuts the zero
+       reference to 0.25 pu of iq in the first tick after the enable, and
+       0.78 pu at tick 100. Peak grid current 0.590 pu.
+   * - ``top_windup``
+     - fail
+     - 22 s
+     - The rule of the second hold cuts in 81 % of its ticks (bound 90 %).
+       The first release never comes within 20 % of its step in 120 ticks
+       and the second takes 61 ticks (bound 40).
+
 Protection and trip bus
 -----------------------
 
