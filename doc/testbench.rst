@@ -1073,7 +1073,7 @@ same frame, a link Vp + Vn, a reference i* and the Z_g of the case:
 
 With Z_g = 0 this is the rule on the filter voltage. The register values
 are read from the reset column of doc/regs_cc.rst (``x_dec``, ``r_ss``,
-``r_g``, ``x_g``, ``v_margin``, ``k_damp_fall``), doc/regs_outer.rst
+``r_g``, ``x_g``, ``v_margin``, ``k_damp_lpf``), doc/regs_outer.rst
 (``IMAX``, ``i_floor``) and doc/regs_mod.rst (``K_LIM``). ``test.py`` fails
 when a value is missing, when ``K_LIM``, ``x_dec`` or ``IMAX`` differ from
 the package reset values that the testbench used, and when Z_g does not
@@ -1082,12 +1082,13 @@ negative-sequence references and a stiff link, so ``|v-|`` and ``|I-|`` are
 taken as zero and the link hold of imb_cc equals VLIM.
 
 The damping share d is that of doc/cc.rst, taken from the plant. The
-damping bound of the plant at each apex (Observation, below) passes the
-filter of the specification, which rises at once and falls by
-``k_damp_fall`` of its distance per tick, and the rule of a tick uses the
-value of the tick before. The steady state uses the mean of d over the
-judged ticks, about 0.01 to 0.02 pu, which costs about 0.03 to 0.06 pu of
-current at the limit. ``top_windup`` and ``top_cut_start`` take d as zero.
+damping bound of the plant at each apex (Observation, below) passes the low
+pass of the specification, with a gain of ``k_damp_lpf`` per tick, started
+on the ticks recorded before the hold, and the rule of a tick uses the value
+of the tick before. The steady state uses the mean of d over the judged
+ticks. In a quiet hold this is about 0.01 pu, which costs about 0.03 pu of
+current at the limit, but a current that swings along the limit rings the
+filter and raises it. ``top_windup`` and ``top_cut_start`` take d as zero.
 
 The rule is evaluated in two ways:
 

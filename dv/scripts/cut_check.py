@@ -22,15 +22,17 @@ def grid_impedance(data, plant, name, scale, judge):
     return want
 
 
-def damping_shares(records, reg):
+def damping_shares(records, reg, lead=()):
     """Damping share of VLIM' in each tick: the bound of the plant at the
-    apexes before it through the filter of doc/cc.rst, which rises at once
-    and falls by k_damp_fall of its distance a tick"""
-    shares, held = [], 0.0
+    apexes before it through the low pass of doc/cc.rst (gain k_damp_lpf per
+    tick), started on the lead records"""
+    held = 0.0
+    for record in lead:
+        held += reg["k_damp_lpf"] * (record[C_DAMP] - held)
+    shares = []
     for record in records:
         shares.append(held)
-        bound = record[C_DAMP]
-        held = bound if bound >= held else held + reg["k_damp_fall"] * (bound - held)
+        held += reg["k_damp_lpf"] * (record[C_DAMP] - held)
     return shares
 
 
@@ -59,10 +61,10 @@ def drift(records, early, late, width=10):
     return abs(rc.mean_current(records, late, late + width - 1) - rc.mean_current(records, early, early + width - 1))
 
 
-def judge_hold(judge, records, reg, v_base, plant, z_g, first, last, tolerance, prefix):
+def judge_hold(judge, records, reg, v_base, plant, z_g, first, last, tolerance, prefix, lead=()):
     """Judge ticks first to last against the fixed point of the rule, and report the rule of each tick"""
     judged = [r for r in records if first <= r[rc.C_TICK] <= last]
-    shares = damping_shares(records, reg)
+    shares = damping_shares(records, reg, lead)
     share = sum(shares[first:last + 1]) / len(judged)
     bounds = [r[C_DAMP] for r in judged]
     print(f"{prefix}: damping bound of the plant {sum(bounds) / len(bounds):.4f} pu on average, "

@@ -109,7 +109,7 @@ def jump_names(scr, rows):
 # it. With Z_g = 0 (the reset value) the rule works on the filter voltage v.
 DOC = Path(__file__).resolve().parents[2] / "doc"
 BANK_ROW = re.compile(r"\s*(\d+)\s+``(\w+)``\s+(Q\d+\.\d+)\s+(0x[0-9A-Fa-f_]+)\s")
-RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "r_g", "x_g", "v_margin", "k_damp_fall"],
+RULE_WORDS = {"regs_cc.rst": ["x_dec", "r_ss", "r_g", "x_g", "v_margin", "k_damp_lpf"],
               "regs_outer.rst": ["IMAX", "i_floor"]}
 
 

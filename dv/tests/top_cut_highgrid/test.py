@@ -31,7 +31,8 @@ def rule_check(build):
     flag_link = next((r[ride_check.C_LINK] for r in ramp if r[ride_check.C_CUT_D] or r[ride_check.C_CUT_Q]), None)
     print(f"on the ramp the rule cuts from a link of {rule_link} V, imb_cc flags a cut from {flag_link} V")
 
-    target = cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold")
+    target = cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold",
+                                  data["C"].get("before", []) + ramp)
     export = max(abs(r[ride_check.C_ID] - target.real) for r in hold[FIRST:])
     judge.figure("export_error_pu", export, TOLERANCE)
     judge.figure("hold_drift_pu", cut_check.drift(hold, FIRST, LATE), DRIFT)

@@ -28,7 +28,8 @@ def rule_check(build):
 
     before, _, _ = ride_check.follow_rule(data["C"].get("before", []), reg, v_base, 0, z_g)
     judge.figure("before_rule_error_pu", before, TOLERANCE, required=False)
-    cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold")
+    cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold",
+                         data["C"].get("before", []))
     judge.figure("hold_drift_pu", cut_check.drift(hold, FIRST, LATE), DRIFT)
     return judge.status
 

@@ -24,7 +24,8 @@ def rule_check(build):
     if hold is None:
         return 1
     z_g = cut_check.grid_impedance(data, plant, "hold", SCALE, judge)
-    cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold")
+    cut_check.judge_hold(judge, hold, reg, v_base, plant, z_g, FIRST, HOLD_TICKS - 1, TOLERANCE, "hold",
+                         data["C"].get("before", []))
     judge.figure("hold_drift_pu", cut_check.drift(hold, EARLY, LATE), DRIFT)
     return judge.status
 

@@ -29,7 +29,8 @@ def rule_check(build):
     worst, _ = cut_check.largest_distance(hold, old, COMMIT_TICK - 10, COMMIT_TICK - 1)
     judge.figure("before_commit_rule_error_pu", worst, TOLERANCE, required=False)
 
-    cut_check.judge_hold(judge, after, reg, v_base, plant, z_after, SETTLE, AFTER_TICKS - 1, TOLERANCE, "after")
+    cut_check.judge_hold(judge, after, reg, v_base, plant, z_after, SETTLE, AFTER_TICKS - 1, TOLERANCE, "after",
+                         data["C"].get("before", []) + hold)
     return judge.status
 
 
