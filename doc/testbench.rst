@@ -1482,50 +1482,50 @@ set in every tick and nothing tripped.
      - Figures
    * - ``top_cut_hold``
      - fail
-     - 54 s
-     - Rule current 0.738 - 0.132j pu at a damping share of 0.034 pu. The
-       current leaves the rule along the vector limit (vector limit in
-       197 of 200 ticks, radial backstop in 9) to a mean of 0.42 - 0.04j pu from
-       tick 80, up to 0.433 pu from the rule, mean moving by 0.374 pu.
+     - 66 s
+     - Rule current 0.748 - 0.192j pu at a damping share of 0.013 pu. The
+       current leaves the rule along the vector limit (197 of 200 ticks,
+       radial backstop in 9) to a mean of 0.41 - 0.07j pu from tick 80, up
+       to 0.490 pu from the rule, mean moving by 0.396 pu.
    * - ``top_cut_highgrid``
      - fail
-     - 55 s
-     - imb_cc flags a cut from a link of 1,118.9 V, the rule from 1,105.0 V.
-       Rule current 0.964 + 0.179j pu. Mean 0.89 + 0.27j pu from tick 80, up
-       to 0.146 pu from the rule and 0.080 pu in id, mean moving by
-       0.091 pu.
+     - 83 s
+     - imb_cc flags a cut from a link of 1,111.0 V, the rule from 1,095.2 V.
+       Rule current 0.977 + 0.113j pu. Vector limit in every hold tick, mean
+       0.82 + 0.35j pu from tick 80, up to 0.350 pu from the rule and
+       0.181 pu in id, mean moving by 0.201 pu.
    * - ``top_cut_scr3_zg0``
      - fail
-     - 63 s
-     - Rule current 0.735 - 0.028j pu at a damping share of 0.079 pu (the
-       plant's damping bound reaches 0.21 pu). The current swings along the
-       limit (radial backstop in 252 ticks), up to 1.048 pu from the rule,
-       and moves by 0.119 pu in the last 50 ticks. The rule of each tick
-       cuts in 71 % of the judged ticks. Peak grid current from two cycles
-       after the step within 1.1 ``IMAX``.
+     - 87 s
+     - Rule current 0.753 - 0.150j pu at the fixed point. The current swings
+       along the limit (vector limit in 513 of 960 ticks, radial backstop in
+       50), up to 0.520 pu from the rule (tick 172), and the rule of each
+       tick cuts in 65 % of the judged ticks. It ends at 0.76 - 0.12j pu
+       and moves by 0.019 pu in the last 50 ticks. Peak grid current
+       0.810 pu from two cycles after the step.
    * - ``top_cut_zg_commit``
      - fail
-     - 56 s
-     - 0.158 pu from the rule of Z_g = 0 before the commit. From 80 ticks
-       after it, a mean of 0.35 + 0.24j pu against 0.734 - 0.110j pu, up to
-       0.561 pu from the rule.
+     - 68 s
+     - From 80 ticks after the commit, a mean of 0.38 + 0.06j pu against
+       0.750 - 0.204j pu, up to 0.496 pu from the rule.
    * - ``top_cut_zg_twice``
      - fail
-     - 54 s
-     - Rule current 0.734 - 0.132j pu. Mean 0.44 + 0.00j pu from tick 80, up
-       to 0.504 pu from the rule.
+     - 69 s
+     - Rule current 0.745 - 0.191j pu. Mean 0.45 + 0.04j pu from tick 80, up
+       to 0.612 pu from the rule.
    * - ``top_cut_start``
      - fail
-     - 19 s
+     - 31 s
      - Rule current 0.040 pu, bound 0.140 pu. imb_cc cuts the zero
-       reference to 0.25 pu of iq in the first tick after the enable, and
-       0.78 pu at tick 100. Peak grid current 0.590 pu.
+       reference to 0.38 pu of iq from the first tick after the enable.
+       Peak grid current 0.246 pu.
    * - ``top_windup``
      - fail
-     - 22 s
-     - The rule of the second hold cuts in 81 % of its ticks (bound 90 %).
-       The first release never comes within 20 % of its step in 120 ticks
-       and the second takes 61 ticks (bound 40).
+     - 28 s
+     - Both holds beyond the link by the rule in every tick. The first
+       release never comes within 20 % of its step in 120 ticks (78 % of
+       the step at best), and after the second the current ends at
+       -1.03 - 0.80j pu with the limit applied.
 
 Protection and trip bus
 -----------------------
