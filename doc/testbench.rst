@@ -1482,47 +1482,49 @@ set in every tick and nothing tripped.
      - Figures
    * - ``top_cut_hold``
      - fail
-     - 66 s
+     - 61 s
      - Rule current 0.748 - 0.192j pu at a damping share of 0.013 pu. The
        current leaves the rule along the vector limit (197 of 200 ticks,
        radial backstop in 9) to a mean of 0.41 - 0.07j pu from tick 80, up
        to 0.490 pu from the rule, mean moving by 0.396 pu.
    * - ``top_cut_highgrid``
      - fail
-     - 83 s
+     - 65 s
      - imb_cc flags a cut from a link of 1,111.0 V, the rule from 1,095.2 V.
-       Rule current 0.977 + 0.113j pu. Vector limit in every hold tick, mean
-       0.82 + 0.35j pu from tick 80, up to 0.350 pu from the rule and
-       0.181 pu in id, mean moving by 0.201 pu.
+       Rule current 0.978 + 0.111j pu. Vector limit in every hold tick, mean
+       0.83 + 0.34j pu from tick 80, up to 0.324 pu from the rule and
+       0.166 pu in id, mean moving by 0.169 pu.
    * - ``top_cut_scr3_zg0``
      - fail
-     - 87 s
+     - 78 s
      - Rule current 0.753 - 0.150j pu at the fixed point. The current swings
-       along the limit (vector limit in 513 of 960 ticks, radial backstop in
-       50), up to 0.520 pu from the rule (tick 172), and the rule of each
+       along the limit (vector limit in 517 of 960 ticks, radial backstop in
+       51), up to 0.520 pu from the rule (tick 172), and the rule of each
        tick cuts in 65 % of the judged ticks. It ends at 0.76 - 0.12j pu
-       and moves by 0.019 pu in the last 50 ticks. Peak grid current
+       and moves by 0.011 pu in the last 50 ticks. Peak grid current
        0.810 pu from two cycles after the step.
    * - ``top_cut_zg_commit``
      - fail
-     - 68 s
+     - 61 s
      - From 80 ticks after the commit, a mean of 0.38 + 0.06j pu against
        0.750 - 0.204j pu, up to 0.496 pu from the rule.
    * - ``top_cut_zg_twice``
      - fail
-     - 69 s
+     - 60 s
      - Rule current 0.745 - 0.191j pu. Mean 0.45 + 0.04j pu from tick 80, up
        to 0.612 pu from the rule.
    * - ``top_cut_start``
-     - fail
-     - 31 s
-     - Rule current 0.040 pu, bound 0.140 pu. imb_cc cuts the zero
-       reference to 0.38 pu of iq from the first tick after the enable.
-       Peak grid current 0.246 pu.
+     - pass
+     - 30 s
+     - Rule current 0.040 pu, bound 0.140 pu. Peak grid current 0.127 pu.
+       imb_cc cuts the zero reference to 0.26 pu of iq in the first tick
+       after the enable.
    * - ``top_windup``
      - fail
      - 28 s
-     - Both holds beyond the link by the rule in every tick. The first
+     - Run once, on the tree before the last change of imb_cc (the filter
+       of ``|v-dq|`` loaded after a tick with the gates off). Both holds
+       beyond the link by the rule in every tick. The first
        release never comes within 20 % of its step in 120 ticks (78 % of
        the step at best), and after the second the current ends at
        -1.03 - 0.80j pu with the limit applied.
