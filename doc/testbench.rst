@@ -1034,57 +1034,103 @@ Feasible references
 
 These cases live in ``imb_tb_cases_cut.svh`` and check the cut of the
 positive-sequence references in imb_cc (doc/cc.rst) together with the hold
-of imb_outer against it (doc/outer.rst). Each one runs the whole chip against
-the plant, as the other top-level tests do, and judges the grid current of
-the plant. A reference that the link cannot carry is judged against the
-current of the rule, which ``test.py`` computes from the plant and from the
-reset values of the specification, never from the outputs of the design.
+of imb_outer against it (doc/outer.rst) and the vector limit of imb_mod
+towards the anchor of imb_cc (doc/mod.rst). Each one runs the whole chip
+against the plant, as the other top-level tests do, and judges the grid
+current of the plant. A reference that the link cannot carry is judged
+against the current of the rule, which ``test.py`` computes from the plant
+and from the specification, never from the outputs of the design.
+
+Grid impedance
+~~~~~~~~~~~~~~
+
+The rule of imb_cc works on the source voltage that it estimates through the
+grid impedance Z_g of the cc bank (``r_g`` and ``x_g``, reset 0). A case that
+sets Z_g writes it as a host that knows its grid would, from the plant's
+SCR and X/R, times the scale of the case:
+
+* ``r_g = scale (1 / SCR) / sqrt(1 + (X/R)^2)`` and ``x_g = (X/R) r_g``,
+  rounded to Q3.14.
+* At SCR 6 and X/R 10 the grid is 0.016584 + j 0.165840 pu (words 272 and
+  2,717), and at SCR 3 twice that.
+
+The words are written after the bring-up and committed on their own.
+``cut.txt`` records the values written, and ``test.py`` computes Z_g again
+from the plant record and fails when the two differ by more than one Q3.14
+step.
 
 Current of the rule
 ~~~~~~~~~~~~~~~~~~~
 
 ``dv/scripts/ride_check.py`` computes the current of the rule for a filter
-voltage v (a magnitude, so the d axis lies on it), a link Vp + Vn and a
-reference i*:
+voltage v (a magnitude, so the d axis lies on it), a grid current i in the
+same frame, a link Vp + Vn, a reference i* and the Z_g of the case:
 
-#. ``VLIM = K_LIM (Vp + Vn)`` and ``VLIM' = max(0, VLIM - |v-| - v_damp - v_margin)``.
-#. ``v* = v + (r_ss + j x_dec) i*``.
-#. Where ``|v*| > VLIM'``, the current is
-   ``(v* VLIM' / |v*| - v) / (r_ss + j x_dec)``, otherwise i*.
+#. ``VLIM = K_LIM (Vp + Vn)`` and ``VLIM' = max(0, VLIM - |v-| - d - v_margin)``,
+   with d the damping share below.
+#. ``v_s = v - Z_g i``, the source voltage seen through Z_g.
+#. ``v* = v_s + Z i*`` with ``Z = r_ss + j x_dec + Z_g``.
+#. Where ``|v*| > VLIM'``, the current is ``(v* VLIM' / |v*| - v_s) / Z``,
+   otherwise i*.
 #. Where that current is longer than ``IMAX - |I-|``, it is scaled radially
    onto that length.
 
-The register values are read from the reset column of doc/regs_cc.rst
-(``x_dec``, ``r_ss``, ``g_ss``, ``b_ss``, ``v_margin``, ``v_damp``,
-``k_vn_lpf``), doc/regs_outer.rst (``IMAX``, ``i_floor``) and doc/regs_mod.rst
-(``K_LIM``). ``test.py`` fails when a value is missing, when ``K_LIM``,
-``x_dec`` or ``IMAX`` differ from the package reset values that the testbench
-used, and when ``g_ss + j b_ss`` differs from ``1 / (r_ss + j x_dec)`` by
-more than 0.2 %. Every judged case runs on a balanced grid with zero
-negative-sequence references, so ``|v-|`` and ``|I-|`` are taken as zero.
+With Z_g = 0 this is the rule on the filter voltage. The register values
+are read from the reset column of doc/regs_cc.rst (``x_dec``, ``r_ss``,
+``r_g``, ``x_g``, ``v_margin``, ``k_damp_lpf``), doc/regs_outer.rst
+(``IMAX``, ``i_floor``) and doc/regs_mod.rst (``K_LIM``). ``test.py`` fails
+when a value is missing, when ``K_LIM``, ``x_dec`` or ``IMAX`` differ from
+the package reset values that the testbench used, and when Z_g does not
+reset to 0. Every judged case runs on a balanced grid with zero
+negative-sequence references and a stiff link, so ``|v-|`` and ``|I-|`` are
+taken as zero and the link hold of imb_cc equals VLIM.
+
+The damping share d is that of doc/cc.rst, taken from the plant. The
+damping bound of the plant at each apex (Observation, below) passes the low
+pass of the specification, with a gain of ``k_damp_lpf`` per tick, started
+on the ticks recorded before the hold, and the rule of a tick uses the value
+of the tick before. The steady state uses the mean of d over the judged
+ticks. In a quiet hold this is about 0.01 pu, which costs about 0.03 pu of
+current at the limit, but a current that swings along the limit rings the
+filter and raises it. ``top_windup`` and ``top_cut_start`` take d as zero.
 
 The rule is evaluated in two ways:
 
-* Per tick, from the tick mean of the filter voltage magnitude and the link
-  of the plant. The grid current of the same tick (tick mean in the frame of
-  the filter voltage) is compared with it.
-* In steady state, as the fixed point of the rule on the plant at the
-  fundamental. The grid source, the SCR with its X/R, L2 and R2 set the
-  filter voltage for a grid current, and the rule sets the grid current for
-  the filter voltage. ``test.py`` prints this current together with the
-  converter voltage that L1, R1 and Cf then need, beside VLIM. The start is
-  judged against this current, and it decides whether the reference of a
-  ``top_windup`` release is feasible.
+* In steady state, as the fixed point of the rule and the plant together at
+  the fundamental. The grid source, the SCR with its X/R, L2 and R2 set the
+  filter voltage for a grid current, and the rule sets the grid current from
+  that voltage and that current. With Z_g equal to the grid's, v_s is the
+  source plus the drop on L2, so the rule hardly moves with its own current.
+  With Z_g = 0 the filter voltage moves with the current through the grid and
+  L2, and only the fixed point of both is a steady state. ``test.py`` prints
+  this current together with the converter voltage that L1, R1 and Cf then
+  need, beside VLIM. The holds and the start are judged against it, and it
+  decides whether the reference of a ``top_windup`` release is feasible.
+* Per tick, from the tick mean of the filter voltage magnitude, the grid
+  current (tick mean in the frame of the filter voltage) and the link of the
+  plant. The share of ticks in which this rule cuts shows that a hold
+  stays beyond the link, and the distance of each tick from it is reported.
 
 The tolerance is 0.05 pu, the tracking bound of ``top_kff_commit``. It
 covers the ripple left in a tick mean, the filters of imb_sync and imb_cc,
 which work on the values of the tick before, and the angle error of the PLL,
-which turns the current by about 0.02 pu per degree at 1 pu.
+which turns the current by about 0.02 pu per degree at 1 pu. With Z_g = 0
+the rule turns an error of v+dq into a current error of that error over
+``x_dec`` (0.01 pu of voltage gives about 0.07 pu of current), and at SCR 3
+the loop through the grid and L2 has a gain of about 2.7, so that case has a
+tolerance of 0.1 pu.
 
-The rule is that of doc/cc.rst without the lag of the reference in use. Where the design lags
-its cut reference, the lag shows as a distance from the rule in the first
-ticks of a cut, and only the first 10 ticks of ``top_cut_hold`` and the first
-40 of ``top_cut_highgrid`` are left out of the judgment.
+A hold is judged from hold tick 80, counted from 0 at the link step. The
+plant itself cannot follow the rule at once: a search over the converter
+voltage of every tick within VLIM, with full knowledge of the plant
+(``python3 -m imb_model.reach`` in ``dv/model``, on the rule of the filter
+voltage), comes within 0.090 pu of the rule at best at hold tick 10 and
+within 0.05 pu only from tick 38, in both holds. The lag of the reference in
+use, which the rule above leaves out, adds to that. The bound of 0.05 pu
+from tick 10 that ``top_cut_hold`` had before was therefore beyond the
+plant, and tick 40 of ``top_cut_highgrid`` left a margin of two ticks. Both
+holds are now 200 ticks long, and their drift is the distance between the
+mean currents of ticks 80 to 89 and 190 to 199.
 
 Observation
 ~~~~~~~~~~~
@@ -1115,12 +1161,22 @@ Besides ``ride.txt`` each run writes ``cut.txt``, one record per line:
    * - ``C <phase> <tick> ...``
      - One tick: plant time, grid current (d, q), filter voltage, link,
        references, ``cut_valid``, both axis flags, ``cut_ilim``,
-       ``cut_d``, ``cut_q``, vector limit and radial backstop
+       ``cut_d``, ``cut_q``, vector limit, radial backstop and the damping
+       bound of the plant at the last apex
    * - ``S``, ``W``, ``E``
      - Start, eight samples a tick and the limit at the end of each release
        of ``top_windup``
    * - ``F <name> <value>``
-     - A figure whose bound ``test.py`` computes
+     - A figure whose bound ``test.py`` computes, and the ``r_g`` and
+       ``x_g`` that a case wrote (``hold_r_g_pu``, ``commit_x_g_pu`` and so
+       on), in pu
+
+The damping bound of the plant is the bound that imb_mod puts on the
+damping term of imb_cc (doc/mod.rst), applied to the plant at the apex:
+``k_d`` times the capacitor current (L1 current less L2 current) less the
+fundamental ``j c_f v`` of the filter voltage, in alpha-beta, with the reset
+``k_d`` and ``c_f``. ``test.py`` prints its mean and largest value in a hold
+beside the allowance of the rule.
 
 ``test.py`` fails on a line it cannot parse, and then replays every tick log
 through the integer model, as the other whole-chip tests do.
@@ -1137,19 +1193,47 @@ Tests
      - Bound
      - Run length and its source
    * - ``top_cut_hold``
-     - Host references at SCR 6 on a stiff link of 2 x 650 V (VLIM
-       1.332 pu). The references are ramped to id 0.8 and iq -0.5 pu in ten
-       steps of 20 ticks, the integrators are settled, and the PLL gets
-       2,000 ticks. Then the link steps to 2 x 540 V (VLIM 1.107 pu), where
-       the reference needs more voltage than the rule allows.
-     - The rule cuts in at least 90 % of the judged ticks. The grid current
-       is within 0.05 pu of the current of the rule in every tick from the
-       tenth to the hundredth, and the means of ticks 10 to 19 and 90 to 99
-       differ by at most 0.02 pu (no drift). ``cut_valid`` in every tick. No
-       trip.
-     - 100 ticks (the case). The ramp and the 2,000 ticks of the PLL come
+     - Host references at SCR 6 with Z_g of the grid on a stiff link of
+       2 x 650 V (VLIM 1.332 pu). The references are ramped to id 0.8 and
+       iq -0.5 pu in ten steps of 20 ticks, the integrators are settled, and
+       the PLL gets 2,000 ticks. Then the link steps to 2 x 540 V (VLIM
+       1.107 pu), where the reference needs more voltage than the rule
+       allows.
+     - From hold tick 80, the grid current is within 0.05 pu of the steady
+       current of the rule in every tick, and the means of ticks 80 to 89 and
+       190 to 199 differ by at most 0.02 pu (no drift). The rule cuts in at
+       least 90 % of those ticks. ``cut_valid`` in every tick. No trip.
+     - 200 ticks of hold (80 ticks that the plant needs, see Current of the
+       rule, and 120 judged). The ramp and the 2,000 ticks of the PLL come
        from ``top_kff_commit``, because the export turns the filter voltage
        by about 9 degrees.
+   * - ``top_cut_scr3_zg0``
+     - The hold of ``top_cut_hold`` at SCR 3 with Z_g left at 0, so the rule
+       works on the filter voltage and its loop through the grid and L2 has
+       a gain of about 2.7.
+     - From hold tick 80, the grid current is within 0.1 pu of the fixed
+       point of the rule at Z_g = 0 and the plant. The means of the first and
+       last 10 of the last 50 ticks differ by at most 0.02 pu. Peak grid
+       current at most 1.1 ``IMAX`` from two grid cycles after the step to
+       the end. No trip.
+     - 960 ticks of hold: two grid cycles (640 ticks) before the peak is
+       measured, as in ``top_cut_sag1ph``, and one cycle (320 ticks) in
+       which every phase passes its peak.
+   * - ``top_cut_zg_commit``
+     - The hold of ``top_cut_hold`` with Z_g left at 0. In hold tick 80 the
+       plant's Z_g is written and committed alone.
+     - From 80 ticks after the commit, the grid current is within 0.05 pu
+       of the steady current of the rule with the new Z_g in every tick. No
+       trip. The distance from the rule of Z_g = 0 in the 10 ticks before
+       the commit is reported.
+     - The 200 ticks of hold of ``top_cut_hold``: 80 before the commit, and
+       120 after it, of which the first 80 are the settling bound and the
+       last 40 are judged.
+   * - ``top_cut_zg_twice``
+     - The hold of ``top_cut_hold`` with Z_g at twice the plant's grid.
+     - As ``top_cut_hold`` against the rule with that Z_g, without the drift
+       figure.
+     - 200 ticks of hold, as ``top_cut_hold``.
    * - ``top_cut_sag1ph``
      - Outer loop at SCR 6, the PV source raised to 900 A (0.99 pu of
        power at the link reference) and the link settled. Phase a to 0.1 pu
@@ -1169,17 +1253,19 @@ Tests
        never entered, no trip of any source, no loss of sync.
      - 1 s (16,000 ticks, the case).
    * - ``top_cut_highgrid``
-     - Host references at SCR 6, grid source at 1.1 pu, stiff link of
-       2 x 600 V. The export is ramped to 1.0 pu as in ``top_cut_hold`` and
-       the PLL settled. The link is lowered by one step a tick past the
-       point where the cut acts, to 2 x 536.7 V (VLIM 1.10 pu, the grid
-       source voltage, so the cut acts whatever the allowances), and held.
-     - From the 40th tick of the hold, the export (id) and the whole
-       current are within 0.05 pu of the current of the rule in every tick.
-       The rule cuts in at least 90 % of those ticks. The links at which the
+     - Host references at SCR 6 with Z_g of the grid, grid source at
+       1.1 pu, stiff link of 2 x 600 V. The export is ramped to 1.0 pu as in
+       ``top_cut_hold`` and the PLL settled. The link is lowered by one step
+       a tick past the point where the cut acts, to 2 x 536.7 V (VLIM
+       1.10 pu, the grid source voltage, so the cut acts whatever the
+       allowances), and held.
+     - From hold tick 80, the export (id) and the whole current are within
+       0.05 pu of the steady current of the rule in every tick, and the
+       means of ticks 80 to 89 and 190 to 199 differ by at most 0.02 pu. The
+       rule cuts in at least 90 % of those ticks. The links at which the
        rule and imb_cc start to cut on the way down are printed. No trip.
-     - 64 ticks of ramp, 200 ticks of hold: 40 ticks for the current step
-       (the recovery bound of ``top_windup``) and 160 judged ticks.
+     - 64 ticks of ramp, 200 ticks of hold: 80 ticks that the plant needs,
+       as in ``top_cut_hold``, and 120 judged.
    * - ``top_cut_start``
      - Host references at zero, SCR 6, stiff link at the rectified line
        peak (2 x 488 V), where VLIM is about the grid voltage. PLL lock with
@@ -1243,6 +1329,8 @@ every tick log matched the integer model. Each test fails, because
 ``r_ss``. The rule figures below were computed by the same ``test.py`` with
 the values proposed for the reset bank (``r_ss`` 0.005 pu, ``g_ss`` 0.2547,
 ``b_ss`` -7.1335, ``v_margin`` 0.014 pu, ``v_damp`` 0.02 pu).
+``top_cut_hold`` and ``top_cut_highgrid`` have changed since (Z_g written,
+judged from hold tick 80), so their rows are in the last table.
 
 .. list-table:: Results on the design without the cut
    :header-rows: 1
@@ -1252,12 +1340,6 @@ the values proposed for the reset bank (``r_ss`` 0.005 pu, ``g_ss`` 0.2547,
      - Ticks
      - CPU time
      - Figures
-   * - ``top_cut_hold``
-     - 3,624
-     - 167 s
-     - Rule current 0.756 - 0.171j pu in steady state. The current drifts
-       along the vector limit to 0.55 - 0.52j pu, up to 0.78 pu from the
-       rule, mean moving by 0.30 pu. Radial backstop in 60 of 100 ticks.
    * - ``top_cut_sag1ph``
      - 5,514
      - 246 s
@@ -1268,12 +1350,6 @@ the values proposed for the reset bank (``r_ss`` 0.005 pu, ``g_ss`` 0.2547,
      - 830 s
      - Link up to 1,416 V, 25.6 % above its reference (bound 5 %), vector
        limit in 15,994 of 16,000 ticks, iq -0.85 pu. No trip.
-   * - ``top_cut_highgrid``
-     - 3,788
-     - 170 s
-     - Rule current 0.976 + 0.144j pu in steady state. The export falls to
-       0.41 pu (iq -0.30 pu), up to 1.05 pu below the rule. The rule starts to cut
-       at a link of 1,123 V.
    * - ``top_cut_start``
      - 1,442
      - 82 s
@@ -1306,13 +1382,6 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
      - Result
      - CPU time
      - Figures
-   * - ``top_cut_hold``
-     - fail
-     - 115 s
-     - Cut flag in 99 of 100 ticks, but the current drifts along the vector
-       limit on the same path as without the cut, up to 0.78 pu from the
-       rule (0.756 - 0.171j pu), mean moving by 0.30 pu. Radial backstop in
-       60 ticks.
    * - ``top_cut_sag1ph``
      - fail
      - 188 s
@@ -1325,13 +1394,6 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
      - Link within 3.72 % of its reference, cut in 15,996 of 16,000 ticks,
        iq -0.344 pu against -0.351 pu by the rule, vector limit in 6 ticks.
        No trip.
-   * - ``top_cut_highgrid``
-     - fail
-     - 114 s
-     - imb_cc and the rule both start to cut at a link of 1,123 V. In the
-       hold the export falls to 0.40 pu (iq -0.28 pu), up to 1.04 pu below
-       the rule (0.976 + 0.144j pu), with the vector limit in every tick,
-       the radial backstop in 153 and ``cut_ilim`` in 159.
    * - ``top_cut_start``
      - fail
      - 46 s
@@ -1350,6 +1412,122 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
        ticks (bound 40). The second hold is at the limit in 98 of 100
        ticks, and after the zero reference id drifts to -1.21 pu with the
        limit applied at the end.
+
+The holds with the grid impedance were run with ``make test-top_cut_hold``,
+``make test-top_cut_highgrid``, ``make test-top_cut_scr3_zg0``, ``make
+test-top_cut_zg_commit`` and ``make test-top_cut_zg_twice``, one plain run
+each on a shared machine, on a tree whose imb_cc has no Z_g yet. On that
+tree the cc words 30 and 31 are still ``g_ss`` and ``b_ss``, so the Z_g that
+a case writes becomes a wrong admittance (0.066 + j 0.663 for the grid of
+SCR 6), and imb_mod still keeps d before q in its vector limit. Every run
+reached its end, every tick log matched the integer model, and
+``cut_valid`` was set in every tick.
+
+.. list-table:: Results on the design without Z_g
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_cut_hold``
+     - fail
+     - 73 s
+     - Rule current 0.745 - 0.171j pu in steady state. The current drifts
+       along the vector limit to a mean of 0.19 - 0.56j pu from tick 80, up
+       to 0.898 pu from the rule, mean moving by 0.485 pu. Radial backstop in
+       88 of 200 ticks. No trip.
+   * - ``top_cut_highgrid``
+     - fail
+     - 75 s
+     - imb_cc and the rule start to cut at links of 1,122.9 V and 1,120.9 V.
+       Rule current 0.971 + 0.144j pu. The export falls to a mean of 0.30 pu
+       (iq -0.34 pu), up to 1.239 pu from the rule, mean moving by 0.749 pu.
+       The rule of each tick cuts in 88 % of the judged ticks. No trip.
+   * - ``top_cut_scr3_zg0``
+     - fail
+     - 69 s
+     - Rule current 0.752 - 0.144j pu at the fixed point. The current moves
+       along the vector limit to -0.85 - 0.14j pu at tick 600, up to
+       1.602 pu from the rule, and moves by 0.088 pu in the last 50 ticks.
+       Peak grid current 0.815 pu from two cycles after the step (bound
+       1.1 pu). No trip.
+   * - ``top_cut_zg_commit``
+     - fail
+     - 67 s
+     - 0.449 pu from the rule of Z_g = 0 (0.756 - 0.171j pu) before the
+       commit, and up to 0.931 pu from the rule of the plant's Z_g
+       (0.745 - 0.171j pu) from 80 ticks after it. No trip.
+   * - ``top_cut_zg_twice``
+     - fail
+     - 70 s
+     - Rule current 0.741 - 0.171j pu. Up to 0.914 pu from it from tick 80,
+       on the same path as ``top_cut_hold``. No trip.
+
+The same five tests, with ``top_cut_start`` and ``top_windup`` (whose rule
+code they share), were then run on the tree with Z_g in imb_cc, the limit
+towards the anchor in imb_mod and the clamp skip in imb_outer, one plain run
+each started from one job file, so the simulator was built once. Every run
+reached its end, every tick log matched the integer model, ``cut_valid`` was
+set in every tick and nothing tripped.
+
+.. list-table:: Results on the design with Z_g
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_cut_hold``
+     - fail
+     - 61 s
+     - Rule current 0.748 - 0.192j pu at a damping share of 0.013 pu. The
+       current leaves the rule along the vector limit (197 of 200 ticks,
+       radial backstop in 9) to a mean of 0.41 - 0.07j pu from tick 80, up
+       to 0.490 pu from the rule, mean moving by 0.396 pu.
+   * - ``top_cut_highgrid``
+     - fail
+     - 65 s
+     - imb_cc flags a cut from a link of 1,111.0 V, the rule from 1,095.2 V.
+       Rule current 0.978 + 0.111j pu. Vector limit in every hold tick, mean
+       0.83 + 0.34j pu from tick 80, up to 0.324 pu from the rule and
+       0.166 pu in id, mean moving by 0.169 pu.
+   * - ``top_cut_scr3_zg0``
+     - fail
+     - 78 s
+     - Rule current 0.753 - 0.150j pu at the fixed point. The current swings
+       along the limit (vector limit in 517 of 960 ticks, radial backstop in
+       51), up to 0.520 pu from the rule (tick 172), and the rule of each
+       tick cuts in 65 % of the judged ticks. It ends at 0.76 - 0.12j pu
+       and moves by 0.011 pu in the last 50 ticks. Peak grid current
+       0.810 pu from two cycles after the step.
+   * - ``top_cut_zg_commit``
+     - fail
+     - 61 s
+     - From 80 ticks after the commit, a mean of 0.38 + 0.06j pu against
+       0.750 - 0.204j pu, up to 0.496 pu from the rule.
+   * - ``top_cut_zg_twice``
+     - fail
+     - 60 s
+     - Rule current 0.745 - 0.191j pu. Mean 0.45 + 0.04j pu from tick 80, up
+       to 0.612 pu from the rule.
+   * - ``top_cut_start``
+     - pass
+     - 30 s
+     - Rule current 0.040 pu, bound 0.140 pu. Peak grid current 0.127 pu.
+       imb_cc cuts the zero reference to 0.26 pu of iq in the first tick
+       after the enable.
+   * - ``top_windup``
+     - fail
+     - 28 s
+     - Run once, on the tree before the last change of imb_cc (the filter
+       of ``|v-dq|`` loaded after a tick with the gates off). Both holds
+       beyond the link by the rule in every tick. The first
+       release never comes within 20 % of its step in 120 ticks (78 % of
+       the step at best), and after the second the current ends at
+       -1.03 - 0.80j pu with the limit applied.
 
 Protection and trip bus
 -----------------------
