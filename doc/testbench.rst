@@ -672,7 +672,9 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        grid current must pass the step from its value at the release to the
        reference by at most 5 %, come within 20 % of the step in 40 ticks (a
        linear step at SCR 6 takes 27 ticks to 90 %) and leave the limit
-       within 120 ticks. Compared with the model.
+       within 120 ticks. From 40 ms after each step to the next one the
+       peak grid current stays within 1.1 ``IMAX`` (Windup under the cut,
+       below). Compared with the model.
      - 3, 17
    * - ``top_sag``
      - Balanced-sag matrix under the outer loop, one run per required case,
@@ -766,6 +768,18 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        is not applied, because the positive sequence moves as well and
        spoils the tick value. Compared with the model.
      - 17
+   * - ``top_recover_1ph``
+     - Outer loop at SCR 6, phase a to 0.2 pu for 110 ms. No tick after the
+       return in which the cut turns the capacitive reference of imb_outer
+       into an absorbing one (`Sag return and unbalanced export`_).
+       Compared with the model.
+     - 30
+   * - ``top_export_unbal``
+     - Outer loop at SCR 6, 0.8 pu of PV power on a link reference of
+       1.85 pu, phase a to 0.5 pu for 150 ms with the cut acting. The 100 Hz
+       part of the reference in use stays within 0.02 pu (`Sag return and
+       unbalanced export`_). Compared with the model.
+     - 32
    * - ``tb_selftest``
      - The models alone, below.
      -
@@ -902,7 +916,25 @@ of the plant (``i2_peak``), switching ripple included. The fundamental of the
 peak phase current and ``|I-|`` come from the sequence meter over two grid
 cycles. The DC-link settling rule is that of ``top_outer_windup``. The link
 must stay within 2 % of its reference from 990 ticks on (doc/outer.rst,
-Tuning, gives where this bound comes from).
+Tuning, gives where this bound comes from), except in ``top_restart_voc``,
+whose bound is derived from the reset gains below.
+
+The 990 ticks are six time constants of the crossover of the DC-link loop
+of doc/outer.rst, Tuning, for the former gains. The loop is
+``L(s) = 315 (KP_DC + KI_DC / s) / s``, with the plant of 315 per second of
+that page and ``KI_DC = KI_TS_DC / 250 us``, and the crossover w_c is where
+``|L(j w_c)| = 1``:
+
+``w_c^2 = (a^2 + sqrt(a^4 + 4 b^2)) / 2``, with ``a = 315 KP_DC`` and
+``b = 315 KI_DC``, and the bound is ``6 / (w_c x 62.5 us)`` ticks.
+
+The former ``KP_DC`` of 0.30 and ``KI_TS_DC`` of 1.76e-3 (7.04 per second)
+give 97 rad/s and 6 / (97 rad/s x 62.5 us) = 990 ticks. The reset words of
+the register package, ``KP_DC`` 0x4000 (1.0) and ``KI_TS_DC`` 0x51EC (0.020,
+80.0 per second), give w_c = 324.4 rad/s and a bound of 296 ticks. The
+testbench computes the bound from the package words and the plant and stops
+with an error when it differs from 296, so a change of the reset gains
+needs the bound derived again here.
 
 .. list-table::
    :header-rows: 1
@@ -927,11 +959,13 @@ Tuning, gives where this bound comes from).
      - Peak grid current at most 0.1 pu above the largest reference of
        imb_outer (``|I+|``) in the 20 ms after the clear, because the DC
        loop asks for ``KP_DC`` times the link error from the first tick.
-       Link within 2 % of its reference from 990 ticks after the clear on.
+       Link within 2 % of its reference from 296 ticks after the clear on
+       (six time constants of the crossover of the reset gains, above).
        No trip.
      - 20 ms off (the idle link reaches 1 % of the open-circuit voltage in
-       under 10 ms). 1,100 ticks after the clear (the settling rule and 110
-       ticks to show the link stays).
+       under 10 ms). 406 ticks after the clear (the bound of 296 ticks and
+       110 ticks to show the link stays), which also covers the 320 ticks
+       of the inrush window.
    * - ``top_start_bare``
      - No PV source, link at the rectified line peak (976 V), ``Q_REF`` of
        -0.5 pu (capacitive) committed before the gates start.
@@ -1228,6 +1262,17 @@ converter voltage that zero grid current needs (0.995 pu, the filter
 capacitor current through L1 included) is within VLIM as well, so the plant
 can carry it.
 
+From two grid cycles (40 ms) after each step of the stimulus up to the next
+step, the peak grid current of the plant must stay within 1.1 ``IMAX``, the
+bound of the sag cases. The steps are the link lowered to 2 x 540 V, the
+reference of -0.8 pu, the link raised to 2 x 680 V, the link lowered again
+and the zero reference. Each of the first four is followed by the next one
+within 20 to 120 ticks (1.25 to 7.5 ms), so only the zero reference leaves
+time after its two cycles. The case therefore keeps the zero reference on
+until 80 ms after its step, two cycles for the transient and two cycles of
+window, and ``test.py`` requires ``release2_peak_from_40ms_pu``. The steps
+and their timing are those of the stimulus above, which is not changed.
+
 Results
 ~~~~~~~
 
@@ -1346,6 +1391,118 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
        ticks (bound 40). The second hold is at the limit in 98 of 100
        ticks, and after the zero reference id drifts to -1.21 pu with the
        limit applied at the end.
+
+Sag return and unbalanced export
+--------------------------------
+
+These cases live in ``imb_tb_cases_limit.svh``. They run the stage under the
+outer loop at SCR 6, as described under `Outer loop and ride-through`_, and
+judge the reference in use of imb_cc, which is the reference of imb_outer
+plus the cut, ``u = (id_p_ref + cut_d, iq_p_ref + cut_q)`` (doc/cc.rst,
+Feasible reference). The references are sampled from ``u_ctrl.o_outer_exp``
+at F, where the tick log writes its ``X`` record, and the cut from
+``u_ctrl.o_cc_exp`` in the clock of ``u_ctrl.o_cc_done``, as under
+`Observation`_. Every tick of a window goes to ``limit.txt`` in the run
+folder as one record::
+
+   U <phase> <n> <time> <id_ref> <iq_ref> <cut_d> <cut_q> <valid> <cut> <ilim> <state> <link> <pcc>
+
+``cut`` is set when ``cut_valid`` and either axis flag are set, ``ilim`` is
+``cut_ilim`` of a valid cut, ``state`` is the supervisor state and ``pcc``
+the magnitude of the filter voltage of the plant in pu. ``test.py`` prints
+the figures of ``ride.txt``, fails on a line it cannot parse and replays
+every tick log through the integer model.
+
+Return from a single-phase sag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recover_1ph`` sags phase a of the source to 0.2 pu for 110 ms. ``|V+|``
+falls to about 0.73 pu, so the supervisor enters SAG and the curve asks for
+capacitive current. When the sag clears, the curve follows ``|V+|`` back up
+until SAG is left, and RECOVERY ramps the curve value of the last SAG tick
+back to ``Q_REF`` (0). A tick is absorbing when the reference of
+imb_outer is capacitive (``iq_p_ref`` below 0) and the reference in use is
+absorbing (``iq_p_ref + cut_q`` above 0). From the first tick after the
+return to the end of the run the test requires:
+
+* no absorbing tick,
+* at least one tick with a capacitive reference, so that the check has run,
+* ``cut_valid`` in every tick, and
+* SAG entered, NORMAL at the end, no trip and no loss of sync.
+
+The ticks with the cut flag after the return and the ticks in which the
+supervisor went back from RECOVERY to SAG are reported. The sag lasts 110 ms, the sag of the balanced-sag matrix. It
+outlasts the 100 ms window of loss of sync, and the filters of the
+negative-sequence voltage settle well within it, so a share that is held
+over the return is at its full value. ``|V+|`` stays above 0.45 pu, so no
+breakpoint of the envelope counts. After the return the case follows the
+recovery rule of the matrix. The capacitive reference exists only in SAG
+and RECOVERY, so the window covers every tick of it after the return.
+
+Export in an unbalanced sag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_export_unbal`` raises the PV source to 0.8 pu of power at a link of
+1.85 pu (``pv_isc`` 768 A), lowers ``VDC_REF`` from 2.0 to 1.85 pu in 20
+steps of 10 ticks and waits until the link is within 1 % of 1,042 V. By the
+rule of `Current of the rule`_, 0.8 pu of export on the 1.0 pu grid needs a
+VLIM of about 1.05 pu, which this link gives (1.068 pu). Phase a then sags
+to 0.5 pu for 150 ms. The negative-sequence voltage of about 0.17 pu is
+taken from VLIM, VLIM' falls below the voltage of the export, the cut acts
+and the link rises until the export fits. The negative-sequence power puts
+a 100 Hz ripple of a few percent on the link.
+
+``test.py`` measures the 100 Hz part of the reference in use from the
+``U`` records of exactly ten periods of 100 Hz (1,600 ticks), from the
+first tick 40 ms after the onset (two grid cycles, as in the other sag
+bounds) to 140 ms. For each axis it forms the DFT coefficient at 100 Hz,
+``X = (2 / N) sum u(n) exp(-j 2 pi n / 160)`` over the N ticks, and the
+figure is the largest length over one period of the vector
+``(Re(X_d e^(j w t)), Re(X_q e^(j w t)))``. The test requires:
+
+* the 100 Hz part of the reference in use at most 0.02 pu,
+* the cut flag in at least 90 % of the ticks of the window, without which
+  the case would not measure the cut,
+* ``cut_valid`` in every tick, SAG entered, no trip and no loss of sync.
+
+The 100 Hz part of the references of imb_outer alone, the ripple of the
+link and the export before and in the sag are reported. The DC-link loop
+passes the link ripple to id+ through ``KP_DC``, and a deep cut removes that
+part again, because the reference in use then depends on the reference only
+through its angle.
+
+Results
+~~~~~~~
+
+Both tests were run on the tree before the change of the control units
+(VLIM' of imb_cc from the link of this frame and the filtered ``|v-dq|``),
+one plain run each on a shared machine with
+``make test-top_recover_1ph`` and ``make test-top_export_unbal``. Every run
+reached its end and every tick log matched the integer model.
+
+.. list-table:: Results before the change of the control units
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_recover_1ph``
+     - pass
+     - 91 s
+     - No absorbing tick. The reference is capacitive in the first 59 ticks
+       after the return, while SAG lasts and the curve follows ``|V+|`` up,
+       and RECOVERY then ramps from a curve value of 0. Cut flag in 595 of
+       1,000 ticks, no return to SAG, no trip.
+   * - ``top_export_unbal``
+     - fail
+     - 78 s
+     - 100 Hz part of the reference in use 0.045 pu (bound 0.02), 0.044 pu
+       of it from the cut and 0.010 pu in the references of imb_outer. Cut
+       flag in 745 of 1,600 ticks (bound 90 %). Link at 1,090 V with a
+       100 Hz ripple of 4.3 %, export 0.79 pu before and in the sag. No
+       trip.
 
 Protection and trip bus
 -----------------------
@@ -1660,9 +1817,29 @@ about 560 in the sag runs) and 40 more ticks.
    * - ``top_windup``
      - PLL lock, 250 and 20 ticks
      - two holds of 100 ticks at the vector limit
-     - 120 ticks after each release
+     - 120 ticks after each release, and the zero reference kept to 80 ms
+       (1,280 ticks) after its step
      - The error must be within 20 % after 40 ticks and the limit clear
-       after 120 ticks.
+       after 120 ticks. The peak grid current is judged from two cycles
+       after a step, over two cycles.
+   * - ``top_recover_1ph``
+     - outer-loop bring-up, 20 ms of sequence meter
+     - phase a at 0.2 pu for 110 ms (1,760 ticks)
+     - until the supervisor is in NORMAL, at most 200 outer ticks plus
+       25 ms, then 40 ticks
+     - The sag of the balanced-sag matrix, which outlasts the 100 ms
+       loss-of-sync window. ``|V+|`` stays above 0.45 pu, so no envelope
+       breakpoint counts. The capacitive reference ends with RECOVERY, so
+       the recovery rule of the matrix covers every tick of it.
+   * - ``top_export_unbal``
+     - outer-loop bring-up, 200 ticks of ``VDC_REF`` ramp, the wait until
+       the link is within 1 % (at most 1,200 ticks) and 40 ticks, 20 ms of
+       sequence meter
+     - phase a at 0.5 pu for 150 ms (2,400 ticks)
+     - none, the run ends with the sag
+     - The hold of the phase-jump cases. The judged window starts 40 ms
+       (two cycles) after the onset and holds ten periods of 100 Hz
+       (1,600 ticks), up to 140 ms.
    * - ``top_nseq_step``, ``top_nseq_windup``
      - PLL lock, 250 and 40 ticks
      - two steps, or two holds of 300 ticks at the limit

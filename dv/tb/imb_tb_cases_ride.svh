@@ -175,6 +175,31 @@
     if (error_count > 0) fail($sformatf("%0d checks failed", error_count));
   endtask
 
+  // Settling bound of the restart: six time constants of the crossover of
+  // the DC-link loop 315 (KP_DC + KI_DC / s) / s of the outer page, taken
+  // from the reset words of the package. The documented figure is kept
+  // beside it, so that a change of the reset gains fails here until the
+  // bound is derived again.
+  localparam int RESTART_SETTLE_DOC = 296;
+  localparam real RESTART_TIME_CONSTANTS = 6.0;
+  localparam int RESTART_STAY_TICKS = 110;
+
+  function automatic int restart_settle_ticks();
+    real kp, ki, gain, a, b, crossover, tick_s;
+    tick_s = real'(t_half) * T_CLK_NS * 1.0e-9;
+    kp = real'(signed'(OUTER_BANK_RESET[OUTER_K_KP_DC][17:0])) / 16384.0;
+    ki = real'(OUTER_BANK_RESET[OUTER_K_KI_TS_DC][17:0]) / 1048576.0 / (4.0 * tick_s);
+    gain = 1.5 * V_BASE * I_BASE / (u_plant.c_half / 2.0 * VDC_REF_V * V_BASE);
+
+    // solve |gain (kp + ki / jw) / jw| = 1
+    a = gain * kp;
+    b = gain * ki;
+    crossover = $sqrt((a * a + $sqrt(a ** 4 + 4.0 * b * b)) / 2.0);
+    $display("  DC-link crossover %0.1f rad/s (KP_DC %0.4f, KI_DC %0.2f /s, plant %0.1f /s)", crossover, kp, ki,
+             gain);
+    return int'(RESTART_TIME_CONSTANTS / (crossover * tick_s));
+  endfunction
+
   // Host trip under the outer loop, the PV source lifts the idle link to its
   // open-circuit voltage, then a clear restarts the stage. The DC loop asks
   // for KP_DC times the link error from the first tick after the clear, so
@@ -182,13 +207,19 @@
   // window.
   task automatic case_restart_voc();
     glb_stat_t st;
-    int settled, window;
+    int settled, window, bound, run_ticks;
     real v_clear, ref_size, ref_peak;
     ride_open();
     max_cycles = cycle + 64'(3000) * t_half;
     u_plant.scr = 6.0;
     new_log();
     bring_up_outer();
+    bound = restart_settle_ticks();
+    if (bound != RESTART_SETTLE_DOC)
+      error($sformatf("settling bound %0d ticks from the reset gains, %0d documented", bound, RESTART_SETTLE_DOC));
+    window = ticks_of(INRUSH_S);
+    run_ticks = bound + RESTART_STAY_TICKS > window ? bound + RESTART_STAY_TICKS : window;
+    $display("settling bound %0d ticks, %0d ticks followed after the clear", bound, run_ticks);
 
     $display("host trip with the link at %0.1f V", link_v());
     bus_write(glb_addr(GLB_CTRL_WORD), glb_ctrl | 32'h2);
@@ -202,16 +233,28 @@
     if (v_clear < u_plant.pv_voc - LINK_BAND * VDC_REF_V)
       fail("the link did not reach the open-circuit voltage before the clear");
 
+    // follow the references for the inrush and the link for the settling
     $display("clear and restart");
     clear_trip();
     start_watch();
-    window = ticks_of(INRUSH_S);
     ref_peak = 0.0;
-    for (int k = 1; k <= window; k++) begin
+    settled = -1;
+    for (int k = 1; k <= run_ticks; k++) begin
       wait_frames(1);
-      ref_size = $sqrt(q_real(u_dut.u_ctrl.o_outer_exp.id_p_ref) ** 2 +
-                       q_real(u_dut.u_ctrl.o_outer_exp.iq_p_ref) ** 2);
-      if (ref_size > ref_peak) ref_peak = ref_size;
+      if (k <= window) begin
+        ref_size = $sqrt(q_real(u_dut.u_ctrl.o_outer_exp.id_p_ref) ** 2 +
+                         q_real(u_dut.u_ctrl.o_outer_exp.iq_p_ref) ** 2);
+        if (ref_size > ref_peak) ref_peak = ref_size;
+      end
+      if (k == window) begin
+        $display("  peak grid current %f pu, largest reference %f pu", u_plant.i2_peak / I_BASE, ref_peak);
+        figure("inrush_20ms_pu", u_plant.i2_peak / I_BASE - ref_peak, INRUSH_PU);
+      end
+      if (abs_real(link_v() - VDC_REF_V) < LINK_BAND * VDC_REF_V) begin
+        if (settled < 0) settled = k;
+      end else begin
+        settled = -1;
+      end
       if (k % 40 == 0) begin
         measure_dq();
         $display("  tick %0d after the clear: id %f iq %f pu, references %f %f pu, link %0.1f V, peak %f pu",
@@ -221,10 +264,9 @@
     end
     bus_stat(st);
     if (st.tripped || !st.run) error($sformatf("stage not running after the clear (stat %08x)", 32'(st)));
-    $display("  peak grid current %f pu, largest reference %f pu", u_plant.i2_peak / I_BASE, ref_peak);
-    figure("inrush_20ms_pu", u_plant.i2_peak / I_BASE - ref_peak, INRUSH_PU);
-    follow_link(RELEASE_TICKS + 110 - window, VDC_REF_V, "restart", settled);
-    figure("link_settled_tick", real'(settled + window), real'(RELEASE_TICKS));
+    $display("  link %0.1f V at the end, %0.2f %% from its reference", link_v(),
+             100.0 * abs_real(link_v() - VDC_REF_V) / VDC_REF_V);
+    figure("link_settled_tick", real'(settled < 0 ? run_ticks : settled), real'(bound));
     rt_watch = 0;
     trip_figures("");
     if (error_count > 0) fail($sformatf("%0d checks failed", error_count));

@@ -1306,11 +1306,13 @@ module imb_tb_top;
     $display("link lowered to 2 x 540 V");
     u_plant.vp_set = 540.0;
     u_plant.vn_set = 540.0;
+    windup_step("lower");
     wait_frames(20);
     if (u_dut.u_ctrl.o_mod_exp.limit_cur) fail("limit applied at zero reference");
 
     $display("reactive reference %0.2f pu held for %0d ticks", iq_ref, ticks);
     set_current_ref(0.0, iq_ref);
+    windup_step("hold1");
     windup_iq_ref = iq_ref;
     windup_hold("first hold", "hold1");
     measure_dq();
@@ -1320,11 +1322,13 @@ module imb_tb_top;
     $display("release by raising the link to 2 x %0.0f V", WINDUP_RELEASE_V);
     u_plant.vp_set = WINDUP_RELEASE_V;
     u_plant.vn_set = WINDUP_RELEASE_V;
+    windup_step("release1");
     check_recovery(0.0, iq_ref, id_start, iq_start, "release1");
 
     $display("link lowered to 2 x 540 V again");
     u_plant.vp_set = 540.0;
     u_plant.vn_set = 540.0;
+    windup_step("hold2");
     windup_hold("second hold", "hold2");
     measure_dq();
     id_start = id_pcc;
@@ -1332,8 +1336,10 @@ module imb_tb_top;
 
     $display("release by a reference of zero");
     set_current_ref(0.0, 0.0);
+    windup_step("release2");
     windup_iq_ref = 0.0;
     check_recovery(0.0, 0.0, id_start, iq_start, "release2");
+    windup_tail();
 
     $display("anti-windup: %0d ticks checked, %0d under the limit, worst difference %0.2e pu", aw_ticks,
              aw_limited, aw_worst);
@@ -1354,6 +1360,7 @@ module imb_tb_top;
   `include "dv/tb/imb_tb_cases_prot.svh"
   `include "dv/tb/imb_tb_cases_ride.svh"
   `include "dv/tb/imb_tb_cases_cut.svh"
+  `include "dv/tb/imb_tb_cases_limit.svh"
 
   // Check every raw frame against the reference decimator. The window ends a
   // few bits before F, and the pin-to-capture delay is not fixed to the
@@ -1461,6 +1468,7 @@ module imb_tb_top;
       "droop": fork begin case_droop(); end_run(); end join_none
       "cut_hold", "cut_sag1ph", "cut_night", "cut_highgrid", "cut_start", "cut_jump20":
       fork begin case_cut(test_case); end_run(); end join_none
+      "recover_1ph", "export_unbal": fork begin case_limit(test_case); end_run(); end join_none
       default: fail($sformatf("unknown case %s", test_case));
     endcase
   end

@@ -82,4 +82,5 @@ def rule_check(build):
     return judge.status
 
 
-sys.exit(ride_check.main(sys.argv[1], ["hold1_limit_share", "hold2_limit_share", "limit_ticks"], extra=rule_check))
+sys.exit(ride_check.main(sys.argv[1], ["hold1_limit_share", "hold2_limit_share", "limit_ticks",
+                                       "release2_peak_from_40ms_pu"], extra=rule_check))
