@@ -929,7 +929,8 @@ that page and ``KI_DC = KI_TS_DC / 250 us``, and the crossover w_c is where
 ``b = 315 KI_DC``, and the bound is ``6 / (w_c x 62.5 us)`` ticks.
 
 The former ``KP_DC`` of 0.30 and ``KI_TS_DC`` of 1.76e-3 (7.04 per second)
-give 97 rad/s and 6 / (97 rad/s x 62.5 us) = 990 ticks. The reset words of
+give 97.2 rad/s and 988 ticks, and the 990 ticks were taken from the
+rounded 97 rad/s of the outer page. The reset words of
 the register package, ``KP_DC`` 0x4000 (1.0) and ``KI_TS_DC`` 0x51EC (0.020,
 80.0 per second), give w_c = 324.4 rad/s and a bound of 296 ticks. The
 testbench computes the bound from the package words and the plant and stops
