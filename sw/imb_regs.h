@@ -1057,22 +1057,22 @@
 #define IMB_CC_BANK29_RESET                      0x00000052u
 #define IMB_CC_BANK29_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK30                            0x578u
-#define IMB_CC_BANK30_RESET                      0x00000414u
+#define IMB_CC_BANK30_RESET                      0x00000000u
 #define IMB_CC_BANK30_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK31                            0x57Cu
-#define IMB_CC_BANK31_RESET                      0x00038DDFu
+#define IMB_CC_BANK31_RESET                      0x00000000u
 #define IMB_CC_BANK31_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK32                            0x580u
 #define IMB_CC_BANK32_RESET                      0x00003958u
 #define IMB_CC_BANK32_WMASK                      0xFFFFFFFFu
 #define IMB_CC_BANK33                            0x584u
-#define IMB_CC_BANK33_RESET                      0x000051ECu
-#define IMB_CC_BANK33_WMASK                      0xFFFFFFFFu
+#define IMB_CC_BANK33_RESET                      0x00002000u
+#define IMB_CC_BANK33_WMASK                      0x0003FFFFu
 #define IMB_CC_BANK34                            0x588u
-#define IMB_CC_BANK34_RESET                      0x00000200u
-#define IMB_CC_BANK34_WMASK                      0x0003FFFFu
+#define IMB_CC_BANK34_RESET                      0x00000100u
+#define IMB_CC_BANK34_WMASK                      0xFFFFFFFFu
 #define IMB_CC_BANK35                            0x58Cu
-#define IMB_CC_BANK35_RESET                      0x00000800u
+#define IMB_CC_BANK35_RESET                      0x00001000u
 #define IMB_CC_BANK35_WMASK                      0x0003FFFFu
 
 /* cc bank fields */
@@ -1080,32 +1080,32 @@
 #define IMB_CC_COEF_K_CUT_LAG_SHIFT              0u
 #define IMB_CC_COEF_K_CUT_LAG_WIDTH              32u
 #define IMB_CC_COEF_K_CUT_LAG_MASK               0xFFFFFFFFu
-#define IMB_CC_COEF_K_CUT_LAG_RESET              0x00000800u
-#define IMB_CC_COEF_K_VN_LPF_ADDR                0x588u
-#define IMB_CC_COEF_K_VN_LPF_SHIFT               0u
-#define IMB_CC_COEF_K_VN_LPF_WIDTH               32u
-#define IMB_CC_COEF_K_VN_LPF_MASK                0xFFFFFFFFu
-#define IMB_CC_COEF_K_VN_LPF_RESET               0x00000200u
-#define IMB_CC_COEF_V_DAMP_ADDR                  0x584u
-#define IMB_CC_COEF_V_DAMP_SHIFT                 0u
-#define IMB_CC_COEF_V_DAMP_WIDTH                 32u
-#define IMB_CC_COEF_V_DAMP_MASK                  0xFFFFFFFFu
-#define IMB_CC_COEF_V_DAMP_RESET                 0x000051ECu
+#define IMB_CC_COEF_K_CUT_LAG_RESET              0x00001000u
+#define IMB_CC_COEF_VLIM_RISE_ADDR               0x588u
+#define IMB_CC_COEF_VLIM_RISE_SHIFT              0u
+#define IMB_CC_COEF_VLIM_RISE_WIDTH              32u
+#define IMB_CC_COEF_VLIM_RISE_MASK               0xFFFFFFFFu
+#define IMB_CC_COEF_VLIM_RISE_RESET              0x00000100u
+#define IMB_CC_COEF_K_DAMP_FALL_ADDR             0x584u
+#define IMB_CC_COEF_K_DAMP_FALL_SHIFT            0u
+#define IMB_CC_COEF_K_DAMP_FALL_WIDTH            32u
+#define IMB_CC_COEF_K_DAMP_FALL_MASK             0xFFFFFFFFu
+#define IMB_CC_COEF_K_DAMP_FALL_RESET            0x00002000u
 #define IMB_CC_COEF_V_MARGIN_ADDR                0x580u
 #define IMB_CC_COEF_V_MARGIN_SHIFT               0u
 #define IMB_CC_COEF_V_MARGIN_WIDTH               32u
 #define IMB_CC_COEF_V_MARGIN_MASK                0xFFFFFFFFu
 #define IMB_CC_COEF_V_MARGIN_RESET               0x00003958u
-#define IMB_CC_COEF_B_SS_ADDR                    0x57Cu
-#define IMB_CC_COEF_B_SS_SHIFT                   0u
-#define IMB_CC_COEF_B_SS_WIDTH                   32u
-#define IMB_CC_COEF_B_SS_MASK                    0xFFFFFFFFu
-#define IMB_CC_COEF_B_SS_RESET                   0x00038DDFu
-#define IMB_CC_COEF_G_SS_ADDR                    0x578u
-#define IMB_CC_COEF_G_SS_SHIFT                   0u
-#define IMB_CC_COEF_G_SS_WIDTH                   32u
-#define IMB_CC_COEF_G_SS_MASK                    0xFFFFFFFFu
-#define IMB_CC_COEF_G_SS_RESET                   0x00000414u
+#define IMB_CC_COEF_X_G_ADDR                     0x57Cu
+#define IMB_CC_COEF_X_G_SHIFT                    0u
+#define IMB_CC_COEF_X_G_WIDTH                    32u
+#define IMB_CC_COEF_X_G_MASK                     0xFFFFFFFFu
+#define IMB_CC_COEF_X_G_RESET                    0x00000000u
+#define IMB_CC_COEF_R_G_ADDR                     0x578u
+#define IMB_CC_COEF_R_G_SHIFT                    0u
+#define IMB_CC_COEF_R_G_WIDTH                    32u
+#define IMB_CC_COEF_R_G_MASK                     0xFFFFFFFFu
+#define IMB_CC_COEF_R_G_RESET                    0x00000000u
 #define IMB_CC_COEF_R_SS_ADDR                    0x574u
 #define IMB_CC_COEF_R_SS_SHIFT                   0u
 #define IMB_CC_COEF_R_SS_WIDTH                   32u
@@ -1258,7 +1258,7 @@
 #define IMB_CC_COEF_OFS_IGA_RESET                0x00000000u
 
 /* mod coefficient bank */
-#define IMB_MOD_BANK_WORDS                       7u
+#define IMB_MOD_BANK_WORDS                       6u
 #define IMB_MOD_BANK0                            0x700u
 #define IMB_MOD_BANK0_RESET                      0x00000000u
 #define IMB_MOD_BANK0_WMASK                      0xFFFFFFFFu
@@ -1277,9 +1277,6 @@
 #define IMB_MOD_BANK5                            0x714u
 #define IMB_MOD_BANK5_RESET                      0x00004000u
 #define IMB_MOD_BANK5_WMASK                      0x0003FFFFu
-#define IMB_MOD_BANK6                            0x718u
-#define IMB_MOD_BANK6_RESET                      0x0004CCCDu
-#define IMB_MOD_BANK6_WMASK                      0xFFFFFFFFu
 
 /* mod bank words by name */
 #define IMB_MOD_W_OFS_VP                         0x700u
@@ -1288,14 +1285,8 @@
 #define IMB_MOD_W_GAIN_VN                        0x70Cu
 #define IMB_MOD_W_K_LIM                          0x710u
 #define IMB_MOD_W_K_NP                           0x714u
-#define IMB_MOD_W_RESERVE                        0x718u
 
 /* mod bank fields */
-#define IMB_MOD_COEF_RESERVE_ADDR                0x718u
-#define IMB_MOD_COEF_RESERVE_SHIFT               0u
-#define IMB_MOD_COEF_RESERVE_WIDTH               32u
-#define IMB_MOD_COEF_RESERVE_MASK                0xFFFFFFFFu
-#define IMB_MOD_COEF_RESERVE_RESET               0x0004CCCDu
 #define IMB_MOD_COEF_K_NP_ADDR                   0x714u
 #define IMB_MOD_COEF_K_NP_SHIFT                  0u
 #define IMB_MOD_COEF_K_NP_WIDTH                  32u
@@ -1328,7 +1319,7 @@
 #define IMB_MOD_COEF_OFS_VP_RESET                0x00000000u
 
 /* outer coefficient bank */
-#define IMB_OUTER_BANK_WORDS                     17u
+#define IMB_OUTER_BANK_WORDS                     18u
 #define IMB_OUTER_BANK0                          0x600u
 #define IMB_OUTER_BANK0_RESET                    0x00200000u
 #define IMB_OUTER_BANK0_WMASK                    0xFFFFFFFFu
@@ -1380,8 +1371,16 @@
 #define IMB_OUTER_BANK16                         0x640u
 #define IMB_OUTER_BANK16_RESET                   0x0000A3D7u
 #define IMB_OUTER_BANK16_WMASK                   0xFFFFFFFFu
+#define IMB_OUTER_BANK17                         0x644u
+#define IMB_OUTER_BANK17_RESET                   0x00010000u
+#define IMB_OUTER_BANK17_WMASK                   0xFFFFFFFFu
 
 /* outer bank fields */
+#define IMB_OUTER_COEF_REF_STEP_ADDR             0x644u
+#define IMB_OUTER_COEF_REF_STEP_SHIFT            0u
+#define IMB_OUTER_COEF_REF_STEP_WIDTH            32u
+#define IMB_OUTER_COEF_REF_STEP_MASK             0xFFFFFFFFu
+#define IMB_OUTER_COEF_REF_STEP_RESET            0x00010000u
 #define IMB_OUTER_COEF_I_FLOOR_ADDR              0x640u
 #define IMB_OUTER_COEF_I_FLOOR_SHIFT             0u
 #define IMB_OUTER_COEF_I_FLOOR_WIDTH             32u
