@@ -488,9 +488,8 @@ class ModUnit(Unit):
         return min(high + ((low + 1) >> 1), self.MAG_MAX)
 
     def anchor(self):
-        """anchor_d and anchor_q of imb_cc, which ties them to zero until it forms them."""
-        cc = self.ctrl.cc
-        return cc.anchor() if hasattr(cc, "anchor") else (0, 0)
+        """anchor_d and anchor_q of imb_cc."""
+        return self.ctrl.cc.anchor_exports()[:2]
 
     def root(self, radicand):
         if self.exact:
@@ -572,8 +571,6 @@ class ModUnit(Unit):
         if index == 8:
             return self.quotient_b(0, number)
         if index == 9:
-            if self.engine.flags[7] and self.result(number) < self.QUOT_ONE:
-                return -self.QUOT_ONE
             return self.quotient_b(self.QUOT_ONE, number)
         if index == 10:
             return -1 if self.regs[self.NB] < 0 else 1
@@ -628,7 +625,7 @@ class ModUnit(Unit):
             self.start_helper(clock, "root", self.root(regs[self.RAD]))
         elif clock == starts["DIV_SEG"]:
             if regs[self.NB] < 0:
-                c = regs[self.C] / 256 if self.exact else regs[self.C] >> 8
+                c = regs[self.C] / 64 if self.exact else regs[self.C] >> 6
                 value = self.divide(c, regs[self.W])
             else:
                 value = self.divide(regs[self.W], regs[self.SEG_SQ])
