@@ -1618,6 +1618,38 @@ reached its end and every tick log matched the integer model.
        100 Hz ripple of 4.3 %, export 0.79 pu before and in the sag. No
        trip.
 
+The same tests were then run on the tree with the changed control units:
+the cut of imb_cc between the apex and the sample on the source voltage
+behind ``r_g`` and ``x_g``, VLIM' from the link hold, the unfiltered
+negative-sequence share and the filtered damping share, the limit of
+imb_mod towards the anchor, and the clamp skip of imb_outer. Every run
+reached its end and every tick log matched the integer model.
+
+.. list-table:: Results after the change of the control units
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_recover_1ph``
+     - fail
+     - 74 s
+     - 90 absorbing ticks (bound 0) among the 107 ticks with a capacitive
+       reference after the return, from tick 17 to tick 138, with up to
+       0.276 pu absorbing in use. The supervisor stays in SAG until tick
+       163, and the filter voltage dips to 0.89 pu at tick 102. No return
+       to SAG from RECOVERY, no trip.
+   * - ``top_export_unbal``
+     - fail
+     - 76 s
+     - 100 Hz part of the reference in use 0.022 pu (bound 0.02), 0.024 pu
+       of it in the cut and 0.014 pu in the references of imb_outer. Cut
+       flag in 859 of 1,600 ticks (bound 90 %). Link at 1,086 V with a
+       100 Hz ripple of 3.8 %, export 0.79 pu before and in the sag. No
+       trip.
+
 Protection and trip bus
 -----------------------
 
