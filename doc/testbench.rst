@@ -1358,6 +1358,10 @@ time after its two cycles. The case therefore keeps the zero reference on
 until 80 ms after its step, two cycles for the transient and two cycles of
 window, and ``test.py`` requires ``release2_peak_from_40ms_pu``. The steps
 and their timing are those of the stimulus above, which is not changed.
+With ``make test-top_windup`` the peak from 40 ms after the zero reference
+was 0.143 pu on the design before the change of the control units, after
+id had reached -1.21 pu in the judged 120 ticks, and 0.013 pu after the
+change.
 
 Results
 ~~~~~~~
