@@ -23,6 +23,7 @@ class TickInputs:
     tripped: int = 0
     outer_cfg: list = None
     tripped_changes: list = field(default_factory=list)
+    apex_mode: int = None
 
 
 @dataclass
@@ -38,6 +39,13 @@ class TickOutputs:
 def outer_mode(cfg):
     """OUTER_MODE word of the configuration region, 0 when none is given."""
     return cfg[0] if cfg else 0
+
+
+def apex_mode(inputs):
+    """OUTER_MODE as imb_cc latched it at the apex, or at F for a log without it."""
+    if inputs.apex_mode is not None:
+        return inputs.apex_mode
+    return outer_mode(inputs.outer_cfg)
 
 
 def norm_fields(norm):
@@ -137,6 +145,7 @@ class CcUnit(Unit):
     CUT_D, CUT_Q = 45, 46
     ANCHOR_D, ANCHOR_Q = 42, 43
     LINK_HOLD = 44
+    HOLD_BAND = 1 << 15
     FILT_ID_N, FILT_IQ_N = 39, 40
     LAG_D, LAG_Q = 25, 26
     LAG_SPAN = 1 << 20
@@ -181,7 +190,7 @@ class CcUnit(Unit):
         """Run the cut schedule of the apex that starts the tick of these inputs."""
         self.bank = list(inputs.banks[self.name])
         self.imax = to_signed(inputs.banks["outer"][self.OUTER_IMAX_WORD], 32)
-        self.host_ref_r = outer_mode(inputs.outer_cfg) & 1
+        self.host_ref_r = apex_mode(inputs) & 1
         self.help_ops = [(0, self.help_value(1 << 30))]
         self.volt_cut = 0
         self.cut_ilim = 0
@@ -334,8 +343,10 @@ class CcUnit(Unit):
             return self.imax
         if index == 23:
             return self.help_value(number + 1)
-        if index in (24, 25):
-            return getattr(self.ctrl.mod, ("vn_share", "damp_share")[index - 24], 0)
+        if index == 24:
+            return sync.vn_mag()
+        if index == 25:
+            return getattr(self.ctrl.mod, "damp_share", 0)
         return 0
 
     def omega_b(self):
@@ -381,9 +392,8 @@ class CcUnit(Unit):
         if pair == 3:
             return 0, 0x7FFFFFFF
         if pair == 4:
-            return -self.Q_MAX - 1, self.ctrl.mod.regs[ModUnit.VLIM]
-        if pair == 5:
-            return getattr(self.ctrl.mod, "damp_share", 0), self.Q_MAX
+            vlim = self.ctrl.mod.regs[ModUnit.VLIM]
+            return vlim - self.HOLD_BAND, vlim
         return 0, 0
 
     def cond(self, index, number):
