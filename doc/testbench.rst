@@ -1112,7 +1112,7 @@ same frame, a link Vp + Vn, a reference i* and the Z_g of the case:
 
 With Z_g = 0 this is the rule on the filter voltage. The register values
 are read from the reset column of doc/regs_cc.rst (``x_dec``, ``r_ss``,
-``r_g``, ``x_g``, ``v_margin``, ``k_damp_fall``), doc/regs_outer.rst
+``r_g``, ``x_g``, ``v_margin``, ``k_damp_lpf``), doc/regs_outer.rst
 (``IMAX``, ``i_floor``) and doc/regs_mod.rst (``K_LIM``). ``test.py`` fails
 when a value is missing, when ``K_LIM``, ``x_dec`` or ``IMAX`` differ from
 the package reset values that the testbench used, and when Z_g does not
@@ -1121,12 +1121,13 @@ negative-sequence references and a stiff link, so ``|v-|`` and ``|I-|`` are
 taken as zero and the link hold of imb_cc equals VLIM.
 
 The damping share d is that of doc/cc.rst, taken from the plant. The
-damping bound of the plant at each apex (Observation, below) passes the
-filter of the specification, which rises at once and falls by
-``k_damp_fall`` of its distance per tick, and the rule of a tick uses the
-value of the tick before. The steady state uses the mean of d over the
-judged ticks, about 0.01 to 0.02 pu, which costs about 0.03 to 0.06 pu of
-current at the limit. ``top_windup`` and ``top_cut_start`` take d as zero.
+damping bound of the plant at each apex (Observation, below) passes the low
+pass of the specification, with a gain of ``k_damp_lpf`` per tick, started
+on the ticks recorded before the hold, and the rule of a tick uses the value
+of the tick before. The steady state uses the mean of d over the judged
+ticks. In a quiet hold this is about 0.01 pu, which costs about 0.03 pu of
+current at the limit, but a current that swings along the limit rings the
+filter and raises it. ``top_windup`` and ``top_cut_start`` take d as zero.
 
 The rule is evaluated in two ways:
 
@@ -1513,6 +1514,68 @@ reached its end, every tick log matched the integer model, and
      - 70 s
      - Rule current 0.741 - 0.171j pu. Up to 0.914 pu from it from tick 80,
        on the same path as ``top_cut_hold``. No trip.
+
+The same five tests, with ``top_cut_start`` and ``top_windup`` (whose rule
+code they share), were then run on the tree with Z_g in imb_cc, the limit
+towards the anchor in imb_mod and the clamp skip in imb_outer, one plain run
+each started from one job file, so the simulator was built once. Every run
+reached its end, every tick log matched the integer model, ``cut_valid`` was
+set in every tick and nothing tripped.
+
+.. list-table:: Results on the design with Z_g
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_cut_hold``
+     - fail
+     - 66 s
+     - Rule current 0.748 - 0.192j pu at a damping share of 0.013 pu. The
+       current leaves the rule along the vector limit (197 of 200 ticks,
+       radial backstop in 9) to a mean of 0.41 - 0.07j pu from tick 80, up
+       to 0.490 pu from the rule, mean moving by 0.396 pu.
+   * - ``top_cut_highgrid``
+     - fail
+     - 83 s
+     - imb_cc flags a cut from a link of 1,111.0 V, the rule from 1,095.2 V.
+       Rule current 0.977 + 0.113j pu. Vector limit in every hold tick, mean
+       0.82 + 0.35j pu from tick 80, up to 0.350 pu from the rule and
+       0.181 pu in id, mean moving by 0.201 pu.
+   * - ``top_cut_scr3_zg0``
+     - fail
+     - 87 s
+     - Rule current 0.753 - 0.150j pu at the fixed point. The current swings
+       along the limit (vector limit in 513 of 960 ticks, radial backstop in
+       50), up to 0.520 pu from the rule (tick 172), and the rule of each
+       tick cuts in 65 % of the judged ticks. It ends at 0.76 - 0.12j pu
+       and moves by 0.019 pu in the last 50 ticks. Peak grid current
+       0.810 pu from two cycles after the step.
+   * - ``top_cut_zg_commit``
+     - fail
+     - 68 s
+     - From 80 ticks after the commit, a mean of 0.38 + 0.06j pu against
+       0.750 - 0.204j pu, up to 0.496 pu from the rule.
+   * - ``top_cut_zg_twice``
+     - fail
+     - 69 s
+     - Rule current 0.745 - 0.191j pu. Mean 0.45 + 0.04j pu from tick 80, up
+       to 0.612 pu from the rule.
+   * - ``top_cut_start``
+     - fail
+     - 31 s
+     - Rule current 0.040 pu, bound 0.140 pu. imb_cc cuts the zero
+       reference to 0.38 pu of iq from the first tick after the enable.
+       Peak grid current 0.246 pu.
+   * - ``top_windup``
+     - fail
+     - 28 s
+     - Both holds beyond the link by the rule in every tick. The first
+       release never comes within 20 % of its step in 120 ticks (78 % of
+       the step at best), and after the second the current ends at
+       -1.03 - 0.80j pu with the limit applied.
 
 Sag return and unbalanced export
 --------------------------------
