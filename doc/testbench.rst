@@ -1365,8 +1365,8 @@ window, and ``test.py`` requires ``release2_peak_from_40ms_pu``. The steps
 and their timing are those of the stimulus above, which is not changed.
 With ``make test-top_windup`` the peak from 40 ms after the zero reference
 was 0.143 pu on the design before the change of the control units, after
-id had reached -1.21 pu in the judged 120 ticks, and 0.013 pu after the
-change.
+id had reached -1.21 pu in the judged 120 ticks, and 0.122 pu after the
+change, where the current ends the judged ticks at -1.03 - 0.80j pu.
 
 Results
 ~~~~~~~
@@ -1691,10 +1691,10 @@ reached its end and every tick log matched the integer model.
 
 The same tests were then run on the tree with the changed control units:
 the cut of imb_cc between the apex and the sample on the source voltage
-behind ``r_g`` and ``x_g``, VLIM' from the link hold, the unfiltered
-negative-sequence share and the filtered damping share, the limit of
-imb_mod towards the anchor, and the clamp skip of imb_outer. Every run
-reached its end and every tick log matched the integer model.
+behind ``r_g`` and ``x_g``, VLIM' from a banded link hold, the filtered
+``|v-dq|`` and the filtered damping share, the limit of imb_mod towards the
+anchor, and the clamp skip of imb_outer. Every run reached its end and every
+tick log matched the integer model.
 
 .. list-table:: Results after the change of the control units
    :header-rows: 1
@@ -1705,21 +1705,19 @@ reached its end and every tick log matched the integer model.
      - CPU time
      - Figures
    * - ``top_recover_1ph``
-     - fail
-     - 74 s
-     - 90 absorbing ticks (bound 0) among the 107 ticks with a capacitive
-       reference after the return, from tick 17 to tick 138, with up to
-       0.276 pu absorbing in use. The supervisor stays in SAG until tick
-       163, and the filter voltage dips to 0.89 pu at tick 102. No return
-       to SAG from RECOVERY, no trip.
+     - pass
+     - 61 s
+     - No absorbing tick. The reference is capacitive in 67 ticks after the
+       return, and the reference in use then has at most -0.021 pu of q
+       (capacitive). Cut flag in 609 of 1,000 ticks, no return to SAG from
+       RECOVERY, no trip.
    * - ``top_export_unbal``
      - fail
-     - 76 s
-     - 100 Hz part of the reference in use 0.022 pu (bound 0.02), 0.024 pu
-       of it in the cut and 0.014 pu in the references of imb_outer. Cut
-       flag in 859 of 1,600 ticks (bound 90 %). Link at 1,086 V with a
-       100 Hz ripple of 3.8 %, export 0.79 pu before and in the sag. No
-       trip.
+     - 68 s
+     - 100 Hz part of the reference in use 0.028 pu (bound 0.02), 0.028 pu
+       in the cut and 0.021 pu in the references of imb_outer. Cut flag in
+       706 of 1,600 ticks (bound 90 %). Link at 1,080 V with a 100 Hz
+       ripple of 3.9 %, export 0.79 pu before and in the sag. No trip.
 
 Protection and trip bus
 -----------------------

@@ -199,20 +199,18 @@ because the items below are open.
 - In `top_cut_highgrid` (grid at 1.1 pu) the export falls along the vector
   limit, up to 1.04 pu from the rule current (bound 0.05), for the same
   cause.
-- In `top_windup` the cut still acts after the link is raised, because the
-  link hold of imb_cc rises slowly, and the current swings to absorbing
-  instead of reaching the feasible reference (bound: within 20 % in 40
-  ticks).
+- In `top_windup` the cut still acts after the link is raised, so the
+  current reaches at most 78 % of the feasible step in 120 ticks (bound:
+  within 20 % in 40 ticks), and after the zero reference it moves away to
+  -1.03 - 0.80j pu under the vector limit.
 - In `top_restart_voc` the link is still 5.1 % above its reference 406
   ticks after the clear, against a bound of 296 ticks, six time constants
   of the crossover of the reset DC-link gains.
-- In `top_recover_1ph` the cut turns the capacitive reference absorbing in
-  90 ticks after a single-phase sag clears (bound 0).
 - In `top_export_unbal` the 100 Hz part of the reference in use is
-  0.022 pu (bound 0.02) and the cut flag toggles at 100 Hz.
-- In `top_overmod_sag` the stage absorbs reactive current under the cut, so
-  the link never falls below the need of the grid, and after the return the
-  current is 0.29 pu from the references of imb_outer (bound 0.05).
+  0.028 pu (bound 0.02) and the cut flag toggles at 100 Hz.
+- In `top_overmod_sag` the current is up to 0.23 pu from the references of
+  imb_outer after the return (bound 0.05), because the cut still moves the
+  reference in use there.
 - `model_ride` fails on six required cases of the floating-point model
   (`cut_hold`, `cut_hold_top`, `cut_highgrid_top`, `cut_jump20`, `windup`,
   `restart_voc`).
