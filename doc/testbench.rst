@@ -1365,8 +1365,8 @@ window, and ``test.py`` requires ``release2_peak_from_40ms_pu``. The steps
 and their timing are those of the stimulus above, which is not changed.
 With ``make test-top_windup`` the peak from 40 ms after the zero reference
 was 0.143 pu on the design before the change of the control units, after
-id had reached -1.21 pu in the judged 120 ticks, and 0.122 pu after the
-change, where the current ends the judged ticks at -1.03 - 0.80j pu.
+id had reached -1.21 pu in the judged 120 ticks, and 0.115 pu after the
+change, where the current ends the judged ticks at -1.01 - 0.79j pu.
 
 Results
 ~~~~~~~

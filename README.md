@@ -202,13 +202,13 @@ because the items below are open.
 - In `top_windup` the cut still acts after the link is raised, so the
   current reaches at most 78 % of the feasible step in 120 ticks (bound:
   within 20 % in 40 ticks), and after the zero reference it moves away to
-  -1.03 - 0.80j pu under the vector limit.
+  -1.01 - 0.79j pu under the vector limit.
 - In `top_restart_voc` the link is still 5.1 % above its reference 406
   ticks after the clear, against a bound of 296 ticks, six time constants
   of the crossover of the reset DC-link gains.
 - In `top_export_unbal` the 100 Hz part of the reference in use is
   0.028 pu (bound 0.02) and the cut flag toggles at 100 Hz.
-- In `top_overmod_sag` the current is up to 0.23 pu from the references of
+- In `top_overmod_sag` the current is up to 0.27 pu from the references of
   imb_outer after the return (bound 0.05), because the cut still moves the
   reference in use there.
 - `model_ride` fails on six required cases of the floating-point model
