@@ -1706,14 +1706,14 @@ tick log matched the integer model.
      - Figures
    * - ``top_recover_1ph``
      - pass
-     - 61 s
+     - 86 s
      - No absorbing tick. The reference is capacitive in 67 ticks after the
        return, and the reference in use then has at most -0.021 pu of q
        (capacitive). Cut flag in 609 of 1,000 ticks, no return to SAG from
        RECOVERY, no trip.
    * - ``top_export_unbal``
      - fail
-     - 68 s
+     - 97 s
      - 100 Hz part of the reference in use 0.028 pu (bound 0.02), 0.028 pu
        in the cut and 0.021 pu in the references of imb_outer. Cut flag in
        706 of 1,600 ticks (bound 90 %). Link at 1,080 V with a 100 Hz
