@@ -1036,11 +1036,15 @@ needs the bound derived again here.
        100 ticks and the cut or the vector limit in at least 100 ticks,
        fundamental of
        the peak phase current within 1.05 ``IMAX``, peak grid current within
-       1.1 ``IMAX``. After the return the limit must clear within 990 ticks,
-       the grid current (tick mean in the frame of the capacitor voltage)
-       must be within 0.05 pu of the references of imb_outer from 40 ticks
-       after the limit clears, and the link must end within 2 % of its
-       reference. No trip.
+       1.1 ``IMAX``. After the return the cut and the vector limit must
+       clear within 990 ticks, the grid current (tick mean in the frame of
+       the capacitor voltage) must be within 0.05 pu of the references of
+       imb_outer from 40 ticks after both clear, and the link must end
+       within 2 % of its reference. No trip. The release counts the cut as
+       the floating-point case ``overmod_sag`` does, because with the limit
+       towards the anchor the vector limit clears as soon as the cut has
+       made the references feasible, while the current still follows the
+       cut and not the references of imb_outer.
      - 640 ticks of hold (two grid cycles for the meter). 1,100 ticks after
        the return (the settling rule).
    * - ``top_droop``

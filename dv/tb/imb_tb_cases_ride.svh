@@ -642,12 +642,14 @@
     release_tick = -1;
     release_error = 0.0;
     worst = 0.0;
+    // The release needs both the cut and the vector limit clear, because
+    // the references of imb_outer can be tracked only once the cut is.
     for (int k = 0; k < recover_ticks; k++) begin
-      limited = u_dut.u_ctrl.o_mod_exp.limit_cur;
+      limited = u_dut.u_ctrl.o_mod_exp.limit_cur || limit_cut_seen;
       measure_tick_dq();
       error_size = $sqrt((tick_id - q_real(u_dut.u_ctrl.o_outer_exp.id_p_ref)) ** 2 +
                          (tick_iq - q_real(u_dut.u_ctrl.o_outer_exp.iq_p_ref)) ** 2);
-      if (limited || u_dut.u_ctrl.o_mod_exp.limit_cur) begin
+      if (limited || u_dut.u_ctrl.o_mod_exp.limit_cur || limit_cut_seen) begin
         release_tick = -1;
         worst = 0.0;
       end else if (release_tick < 0) begin
@@ -661,7 +663,7 @@
                  link_v(), tick_id, tick_iq, q_real(u_dut.u_ctrl.o_outer_exp.id_p_ref),
                  q_real(u_dut.u_ctrl.o_outer_exp.iq_p_ref), limited);
     end
-    $display("  limit clear from recovery tick %0d, error %f pu there, worst %f pu from %0d ticks later",
+    $display("  cut and limit clear from recovery tick %0d, error %f pu there, worst %f pu from %0d ticks later",
              release_tick, release_error, worst, TRACK_TICKS);
     figure("release_tick", real'(release_tick < 0 ? recover_ticks : release_tick), real'(RELEASE_TICKS));
     figure("tracking_error_pu", release_tick < 0 ? 1.0 : worst, TRACK_PU);
