@@ -14,6 +14,10 @@ sags with ``K_NEG`` 2.5 on the loop model and at the top level. Rows 37 to
 positive-sequence references are cut to what the link can give before they
 reach the PI, rows 42 and 43 from running that change on the loop model, and
 rows 44 and 45 from the top-level cases that still failed once it was built.
+Rows 46 to 53 come from the review of the voltage-limit change (the limit
+towards the anchor of imb_cc, the rule on the source voltage through a
+programmable grid impedance, the outer clamp against an uncut reference),
+and rows 54 to 56 from running that change on the top-level testbench.
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. The fixes are part of the specification. A covering test
 that fails is on the known-issues list (``dv/known_issues.txt``), and its
@@ -581,3 +585,132 @@ row says so.
      - ``make test-mod`` (segment, scaled-anchor and edge vectors), ``make
        test-ctrl_random`` (latency 398 clocks), ``make test-top_cut_hold``,
        ``make test-top_cut_highgrid``
+   * - 47
+     - Phase a sags to 0.2 pu at SCR 6 and clears. A negative-sequence share
+       held with a slow fall keeps VLIM' at 0.85 pu, below the 1.0 pu source,
+       so the 0.53 pu capacitive recovery reference is cut to 0.53 pu
+       absorbing and the PCC falls to 0.91 pu, at the threshold that enters
+       SAG again.
+     - high
+     - VLIM' takes the negative-sequence share from the filtered ``|v-dq|``
+       of imb_sync (2^-8 per tick), not from a held share. On the
+       floating-point model the unfiltered share of imb_mod fails the
+       negative-sequence recovery (0.089 pu of ``|I-|`` at 40 ms against
+       0.08), and the link hold rising 2^-12 pu per tick, not the share,
+       turned the capacitive reference in 113 ticks. The hold is banded
+       (row 49), and no tick is turned.
+     - ``make test-top_recover_1ph``@@RECOVER@@, ``make test-model_ride``
+       (``cut_recover``, ``nseq_recover``)
+   * - 48
+     - Q_REF steps at outer tick 400. The clamp of the DC-link integrator in
+       that outer tick uses the cut of the references of tick 396, and a
+       hold in the first outer tick after a step lands at 404, where the cut
+       is fresh. If every change counted, droop would move Iq+ in every outer
+       tick and the integrator would never move near the PV open-circuit
+       voltage.
+     - high
+     - In the outer tick in which iq+, ``|I-|`` or IMAX moves by more than
+       ``REF_STEP`` (reset 2^-4 pu), the clamp is skipped and the integrator
+       only holds in the direction of the cut. imb_cc exports with its cut
+       the outer-tick count of the references it cut, and an assertion
+       checks that a clamp never uses an older cut.
+     - ``make test-top_outer_overmod``, ``make test-top_overmod_sag``,
+       ``make test-top_droop``, ``make test-top_outer_windup``, ``make
+       test-outer``
+   * - 49
+     - The stage exports 0.8 pu in an unbalanced sag with the cut acting. A
+       VLIM from the link of this frame follows its 3.7 % ripple at 100 Hz,
+       so the cut reference swings by 0.38 pu at 100 Hz and the cut flag
+       toggles the hold of imb_outer.
+     - medium
+     - VLIM' takes the link of the previous tick through a banded hold that
+       falls at once, rises 2^-14 pu per tick and stays at most 2^-5 pu
+       below VLIM. A hold that only rises at a fixed slope follows the
+       ripple as a sawtooth with 2^-12 pu per tick (0.040 pu at 100 Hz in
+       the reference on the floating-point model) and lets overmodulation
+       on a sagging link clear too late with 2^-14.
+     - ``make test-top_export_unbal``@@UNBAL@@, ``make test-model_ride``
+       (``cut_export_unbal``, ``overmod_sag``)
+   * - 50
+     - With the cut on the latency path, VLIM' of this frame, two root and
+       divide pairs in series and the anchor segment of imb_mod take the
+       sample-to-shadow latency to about 465 clocks with 32-bit helpers.
+     - medium
+     - The cut uses only quantities of the previous tick and the references,
+       which are current from the apex, so it runs as a second engine table
+       between the apex and the sample (161 steps, at least 208 clocks
+       available at OSR 32). The latency is @@LAT@@ clocks against the 456 of
+       the 5 % margin.
+     - ``make test-ctrl_random``, ``make test-top_profile`` (latency of
+       every tick)
+   * - 51
+     - The host commits X_g but leaves a separate admittance word at
+       1/Z_f. The rule gives 1.08 pu instead of 0.43 pu, the anchor lies at
+       1.28 pu outside VLIM+ of 1.13 pu, and the vector limit sets the
+       current again.
+     - medium
+     - The admittance 1/(Z_f + Z_g) is formed by the divide helper of imb_cc
+       in every tick from ``r_ss``, ``x_dec``, ``r_g`` and ``x_g``. The bank
+       has no admittance word.
+     - ``make test-top_cut_zg_commit``@@COMMIT@@, ``make test-cc`` (first
+       tick after a commit of Z_g alone), ``make test-ctrl_random`` (random
+       commits of Z_g alone)
+   * - 52
+     - The loop gain of the rule on the filter voltage was given as 1.5
+       whether or not X_2 was counted, and the relaxation bound left out the
+       current loop and the voltage filter, which put a lag gain of 0.25 at
+       SCR 3 on the stability boundary.
+     - low
+     - The lag gain is chosen on the loop model with the DSOGI, the i+
+       filter and the current loop inside the loop. Every gain from 2^-1 to
+       2^-7 converges at SCR 3 with Z_g 0, and the reset 2^-6 still converges
+       at SCR 2 (largest mode radius 0.9939 at SCR 3).
+     - ``make test-model_tuning``, ``make test-top_cut_scr3_zg0``@@SCR3@@,
+       ``make test-model_ride`` (``cut_hold_zg0_scr3``, which fails, known
+       issue)
+   * - 53
+     - The damping share of imb_mod enters VLIM' at once. At a sag onset it
+       is 0.27 pu and in the LC ring of a gate enable 0.5 to 0.8 pu, so on
+       the floating-point model the single-phase sag is cut from tick 3, the
+       start at zero reference peaks at 0.32 pu and a restart draws 0.75 pu
+       of inrush.
+     - high
+     - The damping share passes a first-order filter with one gain
+       (``k_damp_lpf``, reset 2^-5) in both directions, and the filter is
+       cleared while the gates are off. A static allowance in its place costs
+       0.14 pu of current in every cut and fails the hold on the
+       floating-point model.
+     - ``make test-top_cut_sag1ph``, ``make test-top_cut_start``, ``make
+       test-top_restart_voc``, ``make test-model_ride``
+   * - 54
+     - At a gate enable with zero references on a link near the grid peak,
+       the filter of ``|v-dq|`` still holds 0.022 pu left from the PLL lock
+       while ``|v-dq|`` is 0.004 pu. VLIM' then lies below the source
+       voltage, the cut turns the zero reference to 0.385 pu of iq before
+       the gates run, and the start draws 0.246 pu against the 0.140 pu of
+       the rule.
+     - high
+     - The filter is loaded with ``|v-dq|`` in every cut after a tick with
+       the gates off, as the link hold is loaded with VLIM and the damping
+       filter cleared.
+     - ``make test-top_cut_start``, ``make test-cc``
+   * - 55
+     - A frame is missing before the watchdog trips. The cut runs at the next
+       apex as well, so the filters and the link hold of VLIM' step twice for
+       one tick of the units, and the tick log no longer matches the integer
+       model, which steps them once per frame.
+     - medium
+     - The cut starts only at an apex that follows a frame. The cut of the
+       earlier apex stays in force until the next frame.
+     - ``make test-top_watchdog`` (model replay)
+   * - 56
+     - After an overmodulated sag the cut makes the references feasible, so
+       the vector limit clears within a few ticks while the cut still acts
+       for about 200. A release taken from the vector limit alone judges the
+       current against the references of imb_outer, which the current is not
+       meant to follow yet (0.269 pu).
+     - medium
+     - The release of the test needs the cut and the vector limit clear, as
+       the floating-point case does. The bounds are unchanged.
+     - ``make test-top_overmod_sag``@@OVERMOD@@, ``make test-model_ride``
+       (``overmod_sag``)
