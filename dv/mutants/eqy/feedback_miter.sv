@@ -5,6 +5,7 @@ module feedback_miter
     input logic     i_clk,
     input logic     i_rst_n,
     input logic     i_start,
+    input logic     i_apex,
     input logic     i_run,
     input logic     i_host_ref,
     input mod_exp_t i_mod_exp
@@ -21,6 +22,7 @@ module feedback_miter
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (i_start),
+      .i_apex         (i_apex),
       .i_run          (i_run),
       .i_host_ref     (i_host_ref),
       .i_mod_exp      (i_mod_exp),
@@ -36,6 +38,7 @@ module feedback_miter
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (i_start),
+      .i_apex         (i_apex),
       .i_run          (i_run),
       .i_host_ref     (i_host_ref),
       .i_mod_exp      (i_mod_exp),

@@ -5,6 +5,7 @@ module `CUT_NAME
     input  logic     i_clk,
     input  logic     i_rst_n,
     input  logic     i_start,
+    input  logic     i_apex,
     input  logic     i_run,
     input  logic     i_host_ref,
     input  mod_exp_t i_mod_exp,
