@@ -354,8 +354,8 @@ prefix unless noted:
        clocks from F to the next F with ``o_sup_trip_evt`` and with
        ``o_sup_change_evt`` high
 
-The logger fails the run when a latency exceeds 480 clocks, whether or not a
-log is open. ``+verbose`` also prints the done clock of every unit, counted
+The logger fails the run when a latency exceeds its ``LATENCY_MAX`` (480
+clocks unless the test sets it), whether or not a log is open. ``+verbose`` also prints the done clock of every unit, counted
 from F.
 
 Control datapath harness
@@ -437,6 +437,40 @@ sets ``HOST_REF`` in a quarter of the draws, ``DROOP`` in half and clears
 breakpoint above the SAG exit. Banks, configuration and T_HALF change only in
 the apex clock, as at a commit.
 
+The grid impedance of the cut (``r_g`` and ``x_g``, cc words 30 and 31) is
+drawn at the start of a run and at about one apex in a hundred, from a seed
+of its own so that the other draws of a run stay as they were. A draw is
+zero in a fifth of the cases, the grid's at an SCR between 3 and 12 with
+X/R 10 in 45 %, twice that in a fifth, and a wild pair in the rest: both
+parts negative, a reactance of 2 to 7.9 pu, a resistance alone, a pair
+over the whole Q3.14 range, or a negative Z_g that nearly cancels Z_f. A
+wild pair can hold the cut, and a held cut holds the ramp of RECOVERY, so
+a sensible pair replaces it 20 to 40 ticks later, and none is drawn
+during an episode. Every draw after the first is committed alone: it waits for an
+apex at which no other word of any bank or of the outer configuration
+changes. The random bank changes above also move words 30 and 31 with
+the others.
+
+Infeasible stretches come every 300 ticks from tick 100. For 40 ticks the
+grid rises to 1.08 to 1.15 pu over halves of 0.55 to 0.95 pu, the gates
+stay on, and a capacitive reference of 0.6 to 1.2 pu (with up to 0.5 pu
+of d current) is held against the other draws. The stretches take the
+host references (``HOST_REF`` set) and the outer references (``HOST_REF``
+and ``DROOP`` clear, ``Q_REF`` at the capacitive value and ``IMAX`` 1.0
+to 1.5 pu) in turn. Twenty ticks into each stretch Z_g is committed alone
+while the cut acts. A stretch that falls due during an episode waits for
+its end, and no episode starts during a stretch.
+
+``REF_STEP`` (outer word 17) is drawn once per run between 0.02 and
+0.2 pu and kept through every change of the outer bank. At about one apex
+in 30 outside the stretches, Iq+, ``|I-|`` or ``IMAX`` steps by 0.3 to
+0.8 or by 1.5 to 4 times ``REF_STEP``, and the next such step takes it
+back. Iq+ moves through ``Q_REF``, or through ``V_REF`` divided by
+``K_DROOP`` under droop. ``|I-|`` moves through ``K_NEG`` divided by the
+negative sequence of the grid, and only in SAG and RECOVERY with more
+than 0.05 pu of it, since the negative-sequence reference is zero in
+NORMAL. Otherwise ``IMAX`` steps.
+
 The imb_prot stand-in sets ``i_tripped`` at the apex after
 ``o_sup_trip_evt``, and at random apexes outside episodes, and a clear
 follows 8 to 60 ticks later at an apex. ``i_run`` is low while tripped. Note
@@ -448,15 +482,20 @@ change at the top level.
 Checks
 ~~~~~~
 
-The simulation fails on a cycle watchdog, a unit that does not finish within
+The latency limit of the harness is 456 clocks, the 5 % margin that the
+specification keeps under the 480 clocks of the requirements. The
+simulation fails on a cycle watchdog, a unit that does not finish within
 480 clocks of F, a tick without exactly one done of each engine that runs
 every tick and one shadow request, an overrun or watchdog event of imb_seq, a
-compare set that imb_seq passes on changed, or a latency above 480 clocks.
-At the end it prints the outer runs per phase, the episodes completed and
-the count of every supervisor transition. ``test.py`` then fails on:
+compare set that imb_seq passes on changed, or a latency above 456 clocks.
+It also fails when a run has no commit of Z_g alone, no stretch of either
+reference source, or no step above or below ``REF_STEP``.
+At the end it prints the outer runs per phase, the episodes completed, the
+count of every supervisor transition, the commits of Z_g alone, the
+stretches and the reference steps. ``test.py`` then fails on:
 
 * any tick that differs from the integer model, a log that is not 1,500
-  ticks long, or a latency above 480 clocks,
+  ticks long, or a latency above 456 clocks,
 * a supervisor transition of doc/outer.rst that none of the three runs
   reaches, or a transition that the page does not allow,
 * a condition below that no matched tick reaches,
@@ -470,8 +509,14 @@ bank in each of the four outer phases, outer ticks, ``|V+|`` below 0.9 pu,
 ``|V-|`` above 0.05 pu, an unbalanced grid while imb_mod limits the vector,
 the vector limit itself, a tick right after the limit released in which an
 error of imb_cc opposes its output of the tick before, ticks with the host
-and with the outer references, and every outcome of the vector limit of
-imb_mod (doc/mod.rst). To reach the limit outcomes, the harness lowers both
+and with the outer references, every outcome of the vector limit of
+imb_mod (doc/mod.rst), a cut with Z_g zero and with Z_g non-zero, a commit
+of Z_g alone and one while the cut acts, a cut of the host and of the outer
+references with ``|V+|`` above 1.05 pu, and a change of Iq+, ``|I-|`` and
+``IMAX`` above and below ``REF_STEP``. A change of Iq+ or ``|I-|`` is taken
+from the references that reach imb_cc at the apex after an outer tick, and
+a change of ``IMAX`` from the banks of two outer ticks, each against
+``REF_STEP`` of the outer tick that made it. To reach the limit outcomes, the harness lowers both
 half-links for 24 of every 250 frames to 0.45, 0.75 or 0.95 pu in turn,
 without a random draw. ``test.py`` also prints the one-tick
 error bound of every register and the outer references against the
@@ -588,10 +633,18 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        settled. Compared with the model.
      -
    * - ``top_profile``
-     - PLL lock and settled integrators, then 400 ticks of current steps (id
-       and iq up to 0.4 pu), a 0.8 pu balanced sag of 4 ms and a 4 ms sag of
-       phase a to 0.6 pu with a 20 degree phase jump, on a stiff link. Every tick from reset is compared with the model, and the latency
-       of every tick is at most 480 clocks.
+     - PLL lock and settled integrators, then 400 ticks on a stiff link.
+       At tick 10 ``VDC_REF`` is set to the link and Z_g to the plant's
+       grid (SCR 6, X/R 10), committed alone. Current steps (id and iq up to
+       0.4 pu), a 0.8 pu balanced sag of 4 ms and a 4 ms sag of phase a to
+       0.6 pu with a 20 degree phase jump follow. From tick 330 the grid is
+       at 1.08 pu over 2 x 520 V and iq is -0.6 pu, which the link cannot
+       carry. Z_g is doubled alone at tick 345, the outer references take
+       over at tick 355 with ``Q_REF`` 0 and ``VDC_REF`` at the link, and
+       ``Q_REF`` steps to -0.6 pu at tick 365. The grid, the link and
+       ``Q_REF`` return at tick 385. Every tick from reset is compared with
+       the model, and ``test.py`` checks that the latency of every tick is
+       at most 456 clocks.
      - 6 (first tick after reset compared)
    * - ``top_overshoot``
      - SCR 6, PLL lock, integrators settled, then a 0.5 pu step of the
@@ -2143,6 +2196,33 @@ report are the same as with ``cover property``.
      - A trip comes in the tick whose apex loaded a committed bank.
    * - ``c_commit_tripped``
      - A pending commit is applied while the stage is tripped.
+   * - ``c_ctrl_anchor_limit``
+     - The vector limit of imb_mod moved the positive request towards the
+       anchor in the last tick: ``dv_d_cur`` or ``dv_q_cur`` non-zero with
+       ``backstop_cur`` clear, at the done of imb_cc.
+   * - ``c_ctrl_anchor_outside``
+     - The anchor of imb_cc lies outside a non-zero VLIM+ of the same tick
+       (``anchor_d``, ``anchor_q`` and ``vlim_pos``), at the done of imb_mod.
+   * - ``c_ctrl_cut_impedance``
+     - A cut of either axis with ``r_g`` or ``x_g`` non-zero.
+   * - ``c_ctrl_impedance_alone``, ``c_ctrl_impedance_alone_cut``
+     - The cc bank of a frame differs from that of the frame before in
+       ``r_g`` or ``x_g`` only, and the same while the cut of the last tick
+       acted.
+   * - ``c_ctrl_clamp_skip``
+     - Iq+ or ``|I-|`` of the references that an outer tick wrote, or
+       ``IMAX`` of its bank, differs from that of the outer tick before by
+       more than ``REF_STEP``, so imb_outer skips its DC-link clamp.
+   * - ``c_ctrl_clamp_next``
+     - The outer tick after such a tick, with no step of its own above
+       ``REF_STEP``, so imb_outer clamps again.
+
+The ``c_ctrl_`` points are bound to the ports of imb_ctrl
+(``dv/coverage/imb_cov_ctrl.sv``), so they count in the control datapath
+harness as well as in the whole chip. imb_outer does not export whether it
+skipped or applied its clamp, so the two clamp points count the outer ticks
+in which the rule of doc/outer.rst asks for the skip and for the clamp after
+it, from the references at the apex after the tick and from the bank.
 
 Every collision row of doc/interface.rst has a cover point except the CORDIC
 requests of imb_sync and imb_mod, which never meet and are checked by an

@@ -6,6 +6,7 @@ dv/coverage/imb_cov_bank.sv
 dv/coverage/imb_cov_rec.sv
 dv/coverage/imb_cov_pwm.sv
 dv/coverage/imb_cov_top.sv
+dv/coverage/imb_cov_ctrl.sv
 dv/coverage/imb_cov_bind.sv
 -CFLAGS -DVL_USER_STOP
 dv/coverage/imb_cov_stop.cpp

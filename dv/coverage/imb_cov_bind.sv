@@ -111,3 +111,18 @@ bind imb_top imb_cov_top u_cov_top (
     .i_trip_evt  (evt.trip),
     .i_tripped   (tripped)
 );
+
+bind imb_ctrl imb_cov_ctrl u_cov_ctrl (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_apex      (i_apex),
+    .i_start     (i_start),
+    .i_cc_done   (o_cc_done),
+    .i_mod_done  (o_mod_done),
+    .i_outer_done(o_outer_done),
+    .i_cc_bank   (i_cc_coef),
+    .i_outer_bank(i_outer_coef),
+    .i_cc_exp    (o_cc_exp),
+    .i_mod_exp   (o_mod_exp),
+    .i_outer_exp (o_outer_exp)
+);

@@ -431,10 +431,35 @@ module imb_tb_top;
     if (u_mon.edges == 0) fail("no gate edges");
   endtask
 
+  // Program the grid impedance of the cut and commit it alone. A bank whose
+  // words 30 and 31 still hold 1 / Z_f gets 1 / (Z_f + Z_g) there.
+  localparam int unsigned PROFILE_CC_R_G = 30;
+  localparam int unsigned PROFILE_CC_X_G = 31;
+  localparam real PROFILE_LOW_LINK_V = 520.0;
+  localparam real PROFILE_HIGH_GRID = 1.08;
+
+  task automatic set_grid_impedance(real scale);
+    real z = scale / u_plant.scr;
+    real r = z / $sqrt(1.0 + u_plant.x_over_r * u_plant.x_over_r);
+    real x = r * u_plant.x_over_r;
+    real r_sum = r + real'(signed'(CC_BANK_RESET[CC_K_R_SS][17:0])) / 16384.0;
+    real x_sum = x + real'(signed'(CC_BANK_RESET[CC_K_X_DEC][17:0])) / 16384.0;
+    $display("  Z_g %0.2f times the grid's, %0.4f + j %0.4f pu, committed alone", scale, r, x);
+    if (CC_BANK_RESET[PROFILE_CC_R_G] != 0) begin
+      r = r_sum / (r_sum * r_sum + x_sum * x_sum) / 4.0;
+      x = -x_sum / (r_sum * r_sum + x_sum * x_sum) / 4.0;
+    end
+    u_apb.write(cc_addr(PROFILE_CC_R_G), 32'(int'(r * 16384.0)) & 32'h0003_FFFF);
+    u_apb.write(cc_addr(PROFILE_CC_X_G), 32'(int'(x * 16384.0)) & 32'h0003_FFFF);
+    commit();
+  endtask
+
   // Profile of current steps, a shallow balanced sag and an unbalanced sag
   // with a phase jump once the PLL has locked, on a stiff link because no
-  // loop holds the link voltage yet. Every tick from reset is compared
-  // offline.
+  // loop holds the link voltage yet. It ends with a stretch at a high grid
+  // over a low link, where the host and then the outer references ask for
+  // more voltage than the link gives, with Z_g committed alone in the
+  // middle. Every tick from reset is compared offline.
   task automatic case_profile();
     int first;
     u_plant.dc_stiff = 1;
@@ -445,6 +470,10 @@ module imb_tb_top;
     $display("  profile starts at tick %0d", first);
     while (u_log.ticks - first < ticks) begin
       case (u_log.ticks - first)
+        10: begin
+          u_apb.write(outer_bank_addr(0), q_of(link_v() / V_BASE));
+          set_grid_impedance(1.0);
+        end
         20: set_current_ref(0.4, 0.0);
         80: set_current_ref(0.4, 0.3);
         140: begin
@@ -462,6 +491,36 @@ module imb_tb_top;
         end
         260: set_current_ref(-0.3, 0.0);
         320: set_current_ref(0.0, 0.0);
+        330: begin
+          $display("  grid at %0.2f pu over 2 x %0.0f V, iq -0.6 pu", PROFILE_HIGH_GRID,
+                   PROFILE_LOW_LINK_V);
+          u_plant.grid_pu = PROFILE_HIGH_GRID;
+          u_plant.vp_set = PROFILE_LOW_LINK_V;
+          u_plant.vn_set = PROFILE_LOW_LINK_V;
+          set_current_ref(0.0, -0.6);
+        end
+        345: set_grid_impedance(2.0);
+        355: begin
+          $display("  outer references, Q_REF 0");
+          u_apb.write(outer_bank_addr(0), q_of(link_v() / V_BASE));
+          commit();
+          u_apb.write(outer_addr(OUTER_MODE_WORD), 32'd0);
+          outer_mode_set = 1;
+        end
+        365: begin
+          $display("  Q_REF -0.6 pu");
+          u_apb.write(outer_bank_addr(OUTER_K_Q_REF), q_of(-0.6));
+          commit();
+        end
+        385: begin
+          $display("  grid at 1.0 pu over 2 x 600 V, Q_REF 0");
+          u_plant.grid_pu = 1.0;
+          u_plant.vp_set = 600.0;
+          u_plant.vn_set = 600.0;
+          u_apb.write(outer_bank_addr(0), q_of(1200.0 / V_BASE));
+          u_apb.write(outer_bank_addr(OUTER_K_Q_REF), 32'd0);
+          commit();
+        end
         default: ;
       endcase
       wait_frames(1);

@@ -16,6 +16,9 @@ module tb_ctrl_random;
   localparam int OSR_LIST[N_OSR] = '{32, 64, 100, 128, 200, 256};
   localparam int unsigned CC_WORD_K_LPF = 25;
 
+  // The latency limit keeps the 5 % margin under the 480 clocks of the chip
+  localparam int unsigned LATENCY_LIMIT = 456;
+
   // clock and reset
   logic clk;
   logic rst_n;
@@ -127,7 +130,9 @@ module tb_ctrl_random;
 
   logic [31:0] tick_count;
 
-  imb_tb_tick_log u_log (
+  imb_tb_tick_log #(
+      .LATENCY_MAX(LATENCY_LIMIT)
+  ) u_log (
       .i_clk(clk),
       .i_start(start),
       .i_frame(frame),
@@ -257,6 +262,7 @@ module tb_ctrl_random;
     real ig[3];
     real ic[3];
     real angle;
+    real grid_pos;
     outer_cfg_t cfg = outer_cfg_t'(outer_cfg);
 
     // move the operating point
@@ -304,11 +310,12 @@ module tb_ctrl_random;
     if (chance(0.01)) osr = OSR_LIST[$urandom_range(N_OSR-1)];
 
     // three-phase voltages and currents
+    grid_pos = stretch_on ? stretch_grid : v_pos;
     for (int p = 0; p < 3; p++) begin
       angle = 2.0 * PI * (theta - real'(p) / 3.0);
-      v[p]  = v_pos * $cos(angle) + v_neg * $cos(-angle + 2.0 * PI * neg_phase);
+      v[p]  = grid_pos * $cos(angle) + v_neg * $cos(-angle + 2.0 * PI * neg_phase);
       ig[p] = i_mag * $cos(angle + 2.0 * PI * i_angle) + i_neg * $cos(-angle);
-      ic[p] = ig[p] - 0.05 * v_pos * $sin(angle) + uniform(-0.02, 0.02);
+      ic[p] = ig[p] - 0.05 * grid_pos * $sin(angle) + uniform(-0.02, 0.02);
     end
 
     for (int p = 0; p < 3; p++) begin
@@ -316,8 +323,8 @@ module tb_ctrl_random;
       f.raw[CH_IGA+p] = to_raw(ig[p] + ofs_noise[CH_IGA+p], FS_I, osr);
       f.raw[CH_ICA+p] = to_raw(ic[p] + ofs_noise[CH_ICA+p], FS_I, osr);
     end
-    f.raw[CH_VP] = to_raw(limit_link(vp_dc), FS_DC, osr);
-    f.raw[CH_VN] = to_raw(limit_link(vn_dc), FS_DC, osr);
+    f.raw[CH_VP] = to_raw(stretch_on ? stretch_link : limit_link(vp_dc), FS_DC, osr);
+    f.raw[CH_VN] = to_raw(stretch_on ? stretch_link : limit_link(vn_dc), FS_DC, osr);
     limit_frames++;
     f.raw[CH_SPARE] = to_raw(uniform(-0.5, 0.5), 1.0, osr);
     f.norm = make_norm(osr);
@@ -437,6 +444,285 @@ module tb_ctrl_random;
     cc.k_ff = 32'($urandom_range(16384, 4096));
     cc_bank = cc;
     k_ff_commits++;
+  endtask
+
+  // Draws of the grid impedance, the infeasible stretches and the reference
+  // steps come from a seed of their own, so the other streams of a run stay
+  // as they were.
+  int cut_seed;
+
+  function automatic real cut_uniform(real low, real high);
+    return low + (high - low) * real'($dist_uniform(cut_seed, 0, 999999)) / 1.0e6;
+  endfunction
+
+  function automatic bit cut_chance(real probability);
+    return cut_uniform(0.0, 1.0) < probability;
+  endfunction
+
+  // grid impedance of the cut, cc words 30 and 31 (Q3.14)
+  localparam int unsigned CC_WORD_R_G = 30;
+  localparam int unsigned CC_WORD_X_G = 31;
+  localparam real GRID_X_OVER_R = 10.0;
+
+  int unsigned impedance_alone;
+  bit impedance_due;
+
+  function automatic logic [31:0] impedance_word(real pu);
+    return 32'($rtoi(clip(pu, -8.0, 7.9999) * 16384.0)) & 32'h0003_FFFF;
+  endfunction
+
+  // Draw R_g and X_g: none, the grid's at SCR 3 to 12 (X/R 10), twice the
+  // grid's, or a wild pair. The wild pairs include a negative Z_g that
+  // nearly cancels the filter, which gives the admittance divide its
+  // largest quotients. A wild pair can hold the cut for as long as it
+  // stays, and a held cut holds the ramp of RECOVERY, so a sensible pair
+  // replaces it 20 to 40 ticks later.
+  int unsigned impedance_return;
+
+  task automatic draw_impedance(output logic [31:0] r_word, output logic [31:0] x_word,
+                                input bit allow_wild);
+    cc_coef_t cc = cc_coef_t'(cc_bank);
+    real pick = cut_uniform(0.0, allow_wild ? 1.0 : 0.85);
+    real size = 1.0 / cut_uniform(3.0, 12.0);
+    real x = size * GRID_X_OVER_R / $sqrt(1.0 + GRID_X_OVER_R * GRID_X_OVER_R);
+    real r = x / GRID_X_OVER_R;
+    real x_filter = real'(signed'(cc.x_dec[17:0])) / 16384.0;
+    real r_filter = real'(signed'(cc.r_ss[17:0])) / 16384.0;
+
+    if (pick < 0.2) begin
+      r = 0.0;
+      x = 0.0;
+    end else if (pick >= 0.65 && pick < 0.85) begin
+      r = 2.0 * r;
+      x = 2.0 * x;
+    end else if (pick >= 0.85) begin
+      impedance_return = $dist_uniform(cut_seed, 20, 40);
+      case ($dist_uniform(cut_seed, 0, 4))
+        0: begin
+          r = cut_uniform(-1.0, 0.0);
+          x = cut_uniform(-1.0, 0.0);
+        end
+        1: begin
+          r = cut_uniform(0.0, 0.5);
+          x = cut_uniform(2.0, 7.9);
+        end
+        2: begin
+          r = -r_filter * cut_uniform(0.5, 1.0);
+          x = -x_filter * cut_uniform(0.7, 1.3);
+        end
+        3: begin
+          r = cut_uniform(2.0, 7.9);
+          x = 0.0;
+        end
+        default: begin
+          r = cut_uniform(-8.0, 7.9);
+          x = cut_uniform(-8.0, 7.9);
+        end
+      endcase
+    end
+    r_word = impedance_word(r);
+    x_word = impedance_word(x);
+
+    // A bank whose words 30 and 31 still hold 1 / Z_f gets 1 / (Z_f + Z_g)
+    if (CC_BANK_RESET[CC_WORD_R_G] != 0 && r_word == 0 && x_word == 0) begin
+      r_word = CC_BANK_RESET[CC_WORD_R_G];
+      x_word = CC_BANK_RESET[CC_WORD_X_G];
+    end else if (CC_BANK_RESET[CC_WORD_R_G] != 0) begin
+      r = r_filter + real'(signed'(r_word[17:0])) / 16384.0;
+      x = x_filter + real'(signed'(x_word[17:0])) / 16384.0;
+      r_word = 32'($rtoi(clip(r / (r * r + x * x), -32.0, 31.999) * 4096.0)) & 32'h0003_FFFF;
+      x_word = 32'($rtoi(clip(-x / (r * r + x * x), -32.0, 31.999) * 4096.0)) & 32'h0003_FFFF;
+    end
+  endtask
+
+  // Commit Z_g alone: only when nothing else of any bank changed in this
+  // apex, otherwise the commit waits for the next apex.
+  task automatic commit_impedance(bit others_changed);
+    logic [31:0] r_word;
+    logic [31:0] x_word;
+    if (impedance_return > 0 && --impedance_return == 0) impedance_due = 1;
+    if (!impedance_due || others_changed) return;
+    draw_impedance(r_word, x_word, !in_episode && impedance_return == 0);
+    cc_bank[CC_WORD_R_G] = r_word;
+    cc_bank[CC_WORD_X_G] = x_word;
+    impedance_due = 0;
+    impedance_alone++;
+    $display("tick %0d: Z_g %0.4f + j %0.4f pu committed alone", tick_count,
+             real'(signed'(r_word[17:0])) / 16384.0, real'(signed'(x_word[17:0])) / 16384.0);
+  endtask
+
+  // REF_STEP, outer word 17, exists once the outer bank has 18 words. The
+  // index is a variable, so the harness also builds against the 17-word bank.
+  localparam int unsigned OUTER_WORD_REF_STEP = 17;
+
+  real ref_step;
+
+  task automatic write_ref_step();
+    int unsigned word = OUTER_WORD_REF_STEP;
+    if (word < OUTER_BANK_WORDS) outer_bank[word] = q_word(ref_step);
+  endtask
+
+  // Steps of Iq+, |I-| and IMAX, from 0.3 to 0.8 or from 1.5 to 4 times
+  // REF_STEP. Iq+ moves through Q_REF, or V_REF under droop, and |I-|
+  // through K_NEG in SAG and RECOVERY, where the negative-sequence
+  // reference is live. Every second step takes the one before back, so
+  // the words do not wander off over a run.
+  typedef enum int {
+    STEP_Q_REF,
+    STEP_V_REF,
+    STEP_K_NEG,
+    STEP_IMAX
+  } ref_step_e;
+
+  int unsigned steps_above;
+  int unsigned steps_below;
+  bit step_back_due;
+  ref_step_e step_back_kind;
+  real step_back_change;
+  bit step_back_above;
+
+  task automatic step_reference();
+    outer_coef_t coef = outer_coef_t'(outer_bank);
+    outer_cfg_t cfg = outer_cfg_t'(outer_cfg);
+    bit above;
+    real size;
+    real gain;
+    real change;
+    ref_step_e kind;
+
+    // take the last step back, or draw a new one
+    if (step_back_due) begin
+      kind = step_back_kind;
+      change = -step_back_change;
+      above = step_back_above;
+    end else begin
+      above = cut_chance(0.5);
+      size = ref_step * (above ? cut_uniform(1.5, 4.0) : cut_uniform(0.3, 0.8));
+      if (cut_chance(0.5)) size = -size;
+      case ($dist_uniform(cut_seed, 0, 2))
+        0: begin
+          gain = real'(signed'(coef.k_droop[17:0])) / 16384.0;
+          kind = STEP_Q_REF;
+          change = size;
+          if (cfg.droop && (gain > 0.1 || gain < -0.1)) begin
+            kind = STEP_V_REF;
+            change = -size / gain;
+          end
+        end
+        1: begin
+          kind = STEP_IMAX;
+          change = size;
+        end
+        default: begin
+          kind = STEP_IMAX;
+          change = size;
+          if ((outer_stat.state == SUP_SAG || outer_stat.state == SUP_RECOVERY) && v_neg > 0.05) begin
+            kind = STEP_K_NEG;
+            change = size / v_neg;
+          end
+        end
+      endcase
+    end
+    step_back_due = !step_back_due;
+    step_back_kind = kind;
+    step_back_change = change;
+    step_back_above = above;
+
+    case (kind)
+      STEP_Q_REF: coef.q_ref = q_word(clip(q_value(coef.q_ref) + change, -1.5, 1.5));
+      STEP_V_REF: coef.v_ref = q_word(clip(q_value(coef.v_ref) + change, 0.8, 1.2));
+      STEP_K_NEG:
+      coef.k_neg = coef_word(clip(real'(signed'(coef.k_neg[17:0])) / 16384.0 + change, -7.9, 7.9),
+                             16384.0);
+      default: coef.imax = q_word(clip(q_value(coef.imax) + change, 0.0, 1.9));
+    endcase
+    outer_bank = coef;
+    if (above) steps_above++;
+    else steps_below++;
+  endtask
+
+  // Infeasible stretches. From tick 100, every 300 ticks, the grid rises
+  // to 1.08 to 1.15 pu for 40 ticks over a link of 0.55 to 0.95 pu per
+  // half, so that a capacitive reference needs more voltage than VLIM
+  // gives. The stretches take the host references and the outer references
+  // in turn, and in the middle of each, Z_g is committed alone while the
+  // cut acts. A stretch that falls due during an episode waits for its end.
+  localparam int unsigned STRETCH_FIRST = 100;
+  localparam int unsigned STRETCH_PERIOD = 300;
+  localparam int unsigned STRETCH_LENGTH = 40;
+  localparam int unsigned STRETCH_COMMIT = 20;
+
+  bit stretch_due;
+  bit stretch_on;
+  bit stretch_host;
+  int unsigned stretch_ticks;
+  real stretch_grid;
+  real stretch_link;
+  real stretch_id;
+  real stretch_iq;
+  real stretch_imax;
+  int unsigned stretches_host;
+  int unsigned stretches_outer;
+  logic saved_host_ref;
+  logic saved_droop;
+  logic [31:0] saved_q_ref;
+  logic [31:0] saved_imax;
+
+  task automatic step_stretch(int k);
+    outer_cfg_t cfg = outer_cfg_t'(outer_cfg);
+    outer_coef_t coef = outer_coef_t'(outer_bank);
+
+    if (k >= int'(STRETCH_FIRST) && (k - int'(STRETCH_FIRST)) % int'(STRETCH_PERIOD) == 0)
+      stretch_due = 1;
+
+    // start, with the source of the references in turn
+    if (stretch_due && !in_episode) begin
+      stretch_due = 0;
+      stretch_on = 1;
+      stretch_ticks = 0;
+      stretch_host = (stretches_host + stretches_outer) % 2 == 0;
+      stretch_grid = cut_uniform(1.08, 1.15);
+      stretch_link = cut_uniform(0.55, 0.95);
+      stretch_id = cut_uniform(-0.5, 0.5);
+      stretch_iq = cut_uniform(-1.2, -0.6);
+      stretch_imax = cut_uniform(1.0, 1.5);
+      saved_host_ref = cfg.host_ref;
+      saved_droop = cfg.droop;
+      saved_q_ref = coef.q_ref;
+      saved_imax = coef.imax;
+      if (stretch_host) stretches_host++;
+      else stretches_outer++;
+    end
+    if (!stretch_on) return;
+
+    // end, with the reference source and the outer words put back
+    if (stretch_ticks == STRETCH_LENGTH) begin
+      stretch_on = 0;
+      cfg.host_ref = saved_host_ref;
+      cfg.droop = saved_droop;
+      coef.q_ref = saved_q_ref;
+      coef.imax = saved_imax;
+      outer_cfg = cfg;
+      outer_bank = coef;
+      return;
+    end
+
+    // hold the references of the stretch against the other draws
+    cfg.host_ref = stretch_host;
+    cfg.droop = 1'b0;
+    if (stretch_host) begin
+      cc_bank[CC_WORD_ID_REF] = q_word(stretch_id);
+      cc_bank[CC_WORD_IQ_REF] = q_word(stretch_iq);
+      cc_bank[CC_WORD_ID_N_REF] = 32'd0;
+      cc_bank[CC_WORD_IQ_N_REF] = 32'd0;
+    end else begin
+      coef.q_ref = q_word(stretch_iq);
+      coef.imax = q_word(stretch_imax);
+    end
+    outer_cfg = cfg;
+    outer_bank = coef;
+    if (stretch_ticks == STRETCH_COMMIT) impedance_due = 1;
+    stretch_ticks++;
   endtask
 
   function automatic real q_value(logic [31:0] word);
@@ -808,6 +1094,13 @@ module tb_ctrl_random;
     string line;
     real wall_start;
     real wall;
+    logic [31:0] r_word;
+    logic [31:0] x_word;
+    logic [SYNC_BANK_WORDS-1:0][31:0] sync_before;
+    logic [CC_BANK_WORDS-1:0][31:0] cc_before;
+    logic [MOD_BANK_WORDS-1:0][31:0] mod_before;
+    logic [OUTER_BANK_WORDS-1:0][31:0] outer_before;
+    logic [OUTER_CFG_WORDS-1:0][31:0] cfg_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ticks=%d", ticks)) ticks = 1500;
@@ -835,6 +1128,23 @@ module tb_ctrl_random;
     shorten_sync_counts();
     cc_bank = CC_BANK_RESET;
     ref_seed = seed;
+
+    // start with a drawn Z_g and REF_STEP
+    cut_seed = 1000 + seed;
+    impedance_return = 0;
+    draw_impedance(r_word, x_word, 0);
+    cc_bank[CC_WORD_R_G] = r_word;
+    cc_bank[CC_WORD_X_G] = x_word;
+    ref_step = cut_uniform(0.02, 0.2);
+    impedance_due = 0;
+    impedance_alone = 0;
+    stretch_due = 0;
+    stretch_on = 0;
+    stretches_host = 0;
+    stretches_outer = 0;
+    steps_above = 0;
+    steps_below = 0;
+    step_back_due = 0;
     mod_bank = MOD_BANK_RESET;
     outer_bank = OUTER_BANK_RESET;
     change_outer_cfg();
@@ -868,16 +1178,30 @@ module tb_ctrl_random;
     for (int k = 0; k < ticks; k++) begin
       // apex: banks and half period change here, as at a commit
       apex <= 1'b1;
+      sync_before = sync_bank;
+      cc_before = cc_bank;
+      mod_before = mod_bank;
+      outer_before = outer_bank;
+      cfg_before = outer_cfg;
       if (k > 0 && disturb(0.01)) change_banks();
       if (k > 8 && chance(0.02)) commit_k_ff();
       if (k > 0 && $dist_uniform(ref_seed, 0, 99) == 0) change_host_refs();
       if (k > 0 && (chance(0.005) || disturb(0.003))) change_outer_bank();
       if (k > 0 && !in_episode && (chance(0.002) || disturb(0.002))) change_outer_cfg();
       if (in_episode) step_episode();
-      else if (k > 40 && !tripped && run && outer_stat.state == SUP_NORMAL && chance(0.04))
+      else if (k > 40 && !tripped && run && outer_stat.state == SUP_NORMAL && chance(0.04)
+               && !stretch_on)
         start_episode(episode_e'(episode_next++ % EP_KINDS));
       if (disturb(0.005)) t_half <= cnt_t'($urandom_range(6000, 3200));
       step_prot();
+
+      // infeasible stretches, reference steps and Z_g alone
+      step_stretch(k);
+      write_ref_step();
+      if (k > 40 && !stretch_on && $dist_uniform(cut_seed, 0, 29) == 0) step_reference();
+      if (k > 0 && !stretch_on && $dist_uniform(cut_seed, 0, 99) == 0) impedance_due = 1;
+      commit_impedance(sync_bank != sync_before || cc_bank != cc_before || mod_bank != mod_before
+                       || outer_bank != outer_before || outer_cfg != cfg_before);
       @(posedge clk);
       apex <= 1'b0;
       repeat (APEX_TO_FRAME - 1) @(posedge clk);
@@ -889,6 +1213,7 @@ module tb_ctrl_random;
       if (in_episode) gates_on = 1'b1;
       else if (k == 8 || (k > 8 && (gates_on ? disturb(0.005) : chance(0.03))))
         gates_on = ~gates_on;
+      if (stretch_on) gates_on = 1'b1;
       run <= gates_on && !tripped;
       tick_count <= 32'(k);
       @(posedge clk);
@@ -915,6 +1240,15 @@ module tb_ctrl_random;
     $display("outer runs per phase: %0d %0d %0d %0d, stage trips %0d", outer_runs[0],
              outer_runs[1], outer_runs[2], outer_runs[3], trip_count);
     $display("k_ff commits %0d", k_ff_commits);
+    $display("Z_g commits alone %0d, infeasible stretches on host references %0d, on outer references %0d",
+             impedance_alone, stretches_host, stretches_outer);
+    $display("ref_step %08x, reference steps above it %0d, below it %0d", q_word(ref_step),
+             steps_above, steps_below);
+    if (impedance_alone == 0) error("no commit of Z_g alone");
+    if (stretches_host == 0 || stretches_outer == 0) error("an infeasible stretch is missing");
+    if (steps_above == 0 || steps_below == 0) error("a reference step is missing");
+    if (u_log.latency_max > int'(LATENCY_LIMIT))
+      error($sformatf("latency %0d clocks, limit %0d", u_log.latency_max, LATENCY_LIMIT));
     $display("host clears and configuration writes inside outer ticks: %0d", host_writes);
     if (host_writes == 0) error("no host write inside an outer tick");
     line = "episodes completed:";

@@ -19,7 +19,7 @@ from imb_model.tables import TableError  # noqa: E402
 
 RUNS = 3
 TICKS = 1500
-LATENCY_MAX = 480
+LATENCY_MAX = 456
 CPU_LIMIT = 240.0
 CC_FLOAT_BOUND = 2e-4
 CUT_BOUND = 1e-3
@@ -44,7 +44,17 @@ LIMITS = ("limit none", "limit q cut", "limit reserve kept", "limit d cut at the
           "limit VLIM+ zero", "limit radial backstop", "limit compare backstop")
 CUTS = ("cut voltage limit", "cut current limit alone", "cut current limit won",
         "cut on host references", "cut on outer references")
-CASES += LIMITS + CUTS
+IMPEDANCE = ("cut with Z_g zero", "cut with Z_g non-zero", "Z_g commit alone",
+             "Z_g commit alone under the cut")
+HIGH_GRID = 1.05 * (1 << 20)
+INFEASIBLE = ("cut on host references at a high grid", "cut on outer references at a high grid")
+STEPS = tuple(f"{name} step {side} ref_step" for name in ("Iq+", "|I-|", "IMAX")
+              for side in ("above", "below"))
+CASES += LIMITS + CUTS + IMPEDANCE + INFEASIBLE + STEPS
+CC_WORD_R_G, CC_WORD_X_G = 30, 31
+# words 30 and 31 of a bank that holds 1 / Z_f there
+ADMITTANCE_RESET = (0x414, 0x38DDF)
+OUTER_WORD_IMAX, OUTER_WORD_REF_STEP = 6, 17
 
 
 def limit_outcomes(model, out):
@@ -67,13 +77,66 @@ class Coverage:
         self.counts = dict.fromkeys(CASES, 0)
         self.new_run()
 
-    def new_run(self):
+    def new_run(self, ref_step=None):
         self.limit_before = 0
         self.signs_before = None
         self.before = None
+        self.cut_before = False
+        self.run_ref_step = ref_step
+        self.ref_step = None
+        self.imax_before = None
+
+    def count_steps(self, tick, out):
+        """Steps of Iq+ and |I-| between two outer ticks and of IMAX between their banks.
+
+        The references of an outer tick reach the X record at the apex that
+        ends it, so a change of that record is compared with REF_STEP of
+        the outer tick that wrote it.
+        """
+        counts = self.counts
+        if self.before is not None and self.ref_step is not None:
+            old = [to_signed(word, 32) for word in self.before.outer_exp[:4]]
+            new = [to_signed(word, 32) for word in tick.outer_exp[:4]]
+            changes = (("Iq+", new[1] - old[1]),
+                       ("|I-|", math.hypot(new[2], new[3]) - math.hypot(old[2], old[3])))
+            for name, change in changes:
+                if change:
+                    side = "above" if abs(change) > self.ref_step else "below"
+                    counts[f"{name} step {side} ref_step"] += 1
+        if "outer" in out.regs:
+            bank = tick.banks["outer"]
+            step = bank[OUTER_WORD_REF_STEP] if len(bank) > OUTER_WORD_REF_STEP else self.run_ref_step
+            self.ref_step = to_signed(step, 32)
+            imax = to_signed(bank[OUTER_WORD_IMAX], 32)
+            if self.imax_before is not None and imax != self.imax_before:
+                side = "above" if abs(imax - self.imax_before) > self.ref_step else "below"
+                counts[f"IMAX step {side} ref_step"] += 1
+            self.imax_before = imax
+
+    def count_impedance(self, tick, model, out):
+        counts = self.counts
+        cut = model.cc.cut_exports()
+        acted = bool(cut[2] or cut[3])
+        bank = tick.banks["cc"]
+        if acted:
+            zero = (bank[CC_WORD_R_G], bank[CC_WORD_X_G]) in ((0, 0), ADMITTANCE_RESET)
+            counts["cut with Z_g zero" if zero else "cut with Z_g non-zero"] += 1
+            if to_signed(out.regs["sync"][32], 32) > HIGH_GRID:
+                counts["cut on host references at a high grid" if model.cc.host_ref_r
+                       else "cut on outer references at a high grid"] += 1
+        if self.before is not None:
+            old = self.before.banks["cc"]
+            changed = [word for word in range(len(bank)) if bank[word] != old[word]]
+            if changed and set(changed) <= {CC_WORD_R_G, CC_WORD_X_G}:
+                counts["Z_g commit alone"] += 1
+                if acted or self.cut_before:
+                    counts["Z_g commit alone under the cut"] += 1
+        self.cut_before = acted
 
     def __call__(self, tick, model, out):
         counts = self.counts
+        self.count_steps(tick, out)
+        self.count_impedance(tick, model, out)
         if self.before is not None:
             if tick.outer_cfg != self.before.outer_cfg:
                 counts[f"configuration change in outer phase {tick.outer_phase}"] += 1
@@ -297,12 +360,18 @@ for run in range(1, RUNS + 1):
             for name, count in re.findall(r"(\w+>\w+) (\d+)", line.group(1)):
                 transitions[name] = transitions.get(name, 0) + int(count)
 
+        # REF_STEP of the run, for a bank without its word
+        line = re.search(r"ref_step ([0-9a-f]{8})", sim_log)
+        if line is None:
+            raise Mismatch("no ref_step line in sim.log")
+        run_ref_step = int(line.group(1), 16)
+
         ticks = read_log(folder / "tick.log")
         if len(ticks) != TICKS:
             raise Mismatch(f"{len(ticks)} ticks logged, {TICKS} expected")
         worst = check_latency(ticks, LATENCY_MAX)
         print(f"run {run}: {len(ticks)} ticks, worst latency {worst} clocks")
-        coverage.new_run()
+        coverage.new_run(run_ref_step)
         outer_check.new_run()
         cc_check.new_run()
         cut_check.new_run()

@@ -15,7 +15,19 @@ if not logs:
 
 started = time.time()
 from imb_model import compare  # noqa: E402
+from imb_model.ticklog import LogError, read_log  # noqa: E402
+
+LATENCY_MAX = 456
 
 status = compare.main([str(path) for path in logs])
 print(f"model comparison {'passed' if status == 0 else 'failed'} in {time.time() - started:.1f} s")
+
+# every tick within the latency limit of the specification, 456 clocks
+for path in logs:
+    try:
+        worst = compare.check_latency(read_log(path), LATENCY_MAX)
+        print(f"{path.name}: worst latency {worst} clocks (limit {LATENCY_MAX})")
+    except (LogError, compare.Mismatch, OSError) as error:
+        print(f"{path.name}: {error}")
+        status = 1
 sys.exit(status)
