@@ -7,7 +7,6 @@ module tb_ctrl_random;
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int unsigned TICK_CLOCKS = 440;
   localparam int unsigned TICK_JITTER = 8;
   localparam int unsigned APEX_TO_FRAME = 12;
   localparam int unsigned DONE_TIMEOUT = 480;
@@ -16,8 +15,11 @@ module tb_ctrl_random;
   localparam int OSR_LIST[N_OSR] = '{32, 64, 100, 128, 200, 256};
   localparam int unsigned CC_WORD_K_LPF = 25;
 
-  // The latency limit keeps the 5 % margin under the 480 clocks of the chip
+  // The latency limit keeps the 5 % margin under the 480 clocks of the
+  // chip. The tick leaves room for a shadow load at the limit and the done
+  // of imb_mod after it, because an apex before the load is an overrun.
   localparam int unsigned LATENCY_LIMIT = 456;
+  localparam int unsigned TICK_CLOCKS = APEX_TO_FRAME + LATENCY_LIMIT + 16;
 
   // clock and reset
   logic clk;
