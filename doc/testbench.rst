@@ -365,11 +365,13 @@ Control datapath harness
 chip: imb_ctrl as ``u_ctrl`` (so the observation points of doc/interface.rst
 apply), imb_seq, and the shared tick logger. The banks and the outer
 configuration are driven directly, and a small stand-in takes the place of
-imb_prot. An apex comes every 484 clocks (plus or minus 4) and the frame
-strobe 12 clocks after it, so a run of 1,500 ticks takes 726,000 clocks
-instead of 7.5 million. The tick leaves room for a shadow load at the
-latency limit of 456 clocks and the done of imb_mod after it, because an
-apex between F and the shadow load is an overrun. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
+imb_prot. An apex comes every 680 clocks (plus or minus 4) and the frame
+strobe 208 clocks after it, the shortest time from an apex to its frame in
+the chip (1.5 R modulator bits at OSR 32, 192 clocks, and a few more), so a
+run of 1,500 ticks takes 1.02 million clocks instead of 7.5 million. The
+tick leaves room for a shadow load at the latency limit of 456 clocks and
+the done of imb_mod after it, because an apex between F and the shadow
+load is an overrun. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
 and imb_seq supplies the tick count and the outer phase, as in the chip, so
 every fourth tick is an outer tick. ``test.py`` replays ``tick.log`` of each
 run through the integer model (doc/model.rst).

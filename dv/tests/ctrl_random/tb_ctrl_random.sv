@@ -8,7 +8,7 @@ module tb_ctrl_random;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned TICK_JITTER = 8;
-  localparam int unsigned APEX_TO_FRAME = 12;
+  localparam int unsigned APEX_TO_FRAME = 208;
   localparam int unsigned DONE_TIMEOUT = 480;
   localparam int unsigned T_HALF_DEFAULT = 5000;
   localparam int unsigned N_OSR = 6;
