@@ -118,7 +118,7 @@ class Unit:
 class CcUnit(Unit):
     name = "cc"
     carried = ("run_r", "run_last_r", "host_ref_r", "k_ff_last", "k_ff_seen", "help_ops",
-               "volt_cut", "cut_ilim", "cut_valid", "lag")
+               "volt_cut", "cut_ilim", "cut_valid", "anchor_valid", "lag")
 
     # bank words of the host references id+, iq+, id-, iq-
     HOST_REF_WORDS = (19, 20, 23, 24)
@@ -126,28 +126,37 @@ class CcUnit(Unit):
     OUT_MAX_WORD = 18
     K_FF_WORD = 15
     R_SS_WORD = 29
-    B_SS_WORD = 31
+    R_G_WORD = 30
+    X_G_WORD = 31
     CUT_LAG_WORD = 35
     GAIN_ONE = 1 << 14
     SCALE_ONE = 1 << 16
 
-    # exported cut, the step against v* and the lag products, from doc/cc.rst
+    # exported cut and anchor, the step against v* and the lag products, and
+    # the link hold that resets open, from doc/cc.rst
     CUT_D, CUT_Q = 45, 46
+    ANCHOR_D, ANCHOR_Q = 42, 43
+    LINK_HOLD = 44
     FILT_ID_N, FILT_IQ_N = 39, 40
-    CROSS = 25
-    LAG_D, LAG_Q = 19, 20
+    LAG_D, LAG_Q = 25, 26
     LAG_SPAN = 1 << 20
     LAG_ONE = 1 << 17
+    Q_MAX = (1 << 31) - 1
 
     # IMAX of the outer bank
     OUTER_IMAX_WORD = 6
 
     def __init__(self, ctrl, exact=False):
-        super().__init__(ctrl, tables.cc_table(), [0] * ctrl.reg_counts["cc"], exact)
+        reset = [0] * ctrl.reg_counts["cc"]
+        reset[self.LINK_HOLD] = self.Q_MAX
+        super().__init__(ctrl, tables.cc_table(), reset, exact)
+        self.cut_engine = Engine(tables.cc_cut_table(), reset, name="cc cut", exact=exact)
         self.reg_names = tables.cc_names()
+        self.reg_names.update(tables.cc_cut_names())
         self.help_steps = tables.cc_helper()
         self.help_clocks = tables.helper_clocks()
-        self.cut_steps = tables.cc_cut_steps(tables.cc_table(), self.help_steps)
+        self.cut_steps = tables.cc_cut_steps(tables.cc_cut_table(), self.help_steps)
+        self.in_cut = False
 
     def reset(self):
         super().reset()
@@ -159,16 +168,62 @@ class CcUnit(Unit):
         self.volt_cut = 0
         self.cut_ilim = 0
         self.cut_valid = 0
+        self.anchor_valid = 0
         self.lag = 0
 
     def start(self, inputs):
         self.run_last_r = self.run_r
         super().start(inputs)
+
+    # cut schedule from the apex, before the frame of the tick
+    def cut(self, inputs):
+        """Run the cut schedule of the apex that starts the tick of these inputs."""
+        self.bank = list(inputs.banks[self.name])
         self.host_ref_r = outer_mode(inputs.outer_cfg) & 1
-        self.help_ops = self.help_ops[-1:]
+        self.help_ops = [(0, self.help_value(1 << 30))]
         self.volt_cut = 0
         self.cut_ilim = 0
         self.cut_valid = 0
+        self.anchor_valid = 0
+        main, eng = self.engine, self.cut_engine
+        eng.regs, eng.acc, eng.flags = main.regs, main.acc, main.flags
+        self.in_cut = True
+        for clock in range(eng.done_clock() + 1):
+            eng.clock(clock, self)
+            self.cut_side(clock)
+            eng.commit_clock()
+        self.in_cut = False
+        main.acc, main.flags = eng.acc, eng.flags
+
+    def cut_side(self, clock):
+        # start the helper in the read clock of its steps
+        for operation, step, operand, den in self.help_steps:
+            if clock == step + 1:
+                if den is None:
+                    self.help_start(clock, operation, self.regs[operand])
+                else:
+                    self.help_start(clock, operation, operand, self.regs[den])
+
+        # flag the voltage cut and the current limit winning over it
+        if clock == self.cut_steps["scale"] + 1:
+            self.volt_cut = int(self.help_value(clock) < self.SCALE_ONE)
+        if clock == self.cut_steps["bound"] + 1:
+            self.cut_ilim = int(self.volt_cut and self.help_value(clock) < self.SCALE_ONE)
+
+        # keep the lag acting while the reference in use is off its target
+        if clock == self.cut_steps["lag_flag"] + 1:
+            self.lag = self.lagging()
+
+        # valid bits of the cut and the anchor, the clock after their steps write
+        if clock == self.cut_steps["export"] + 3:
+            self.cut_valid = 1
+        if clock == self.cut_steps["anchor"] + 3:
+            self.anchor_valid = 1
+
+    def lagging(self):
+        """The voltage cut acts or a lag product is above 2^-7 pu."""
+        far = any(abs(self.regs[index]) > self.LAG_SPAN for index in (self.LAG_D, self.LAG_Q))
+        return int(bool(self.volt_cut) or far)
 
     # root and divide helper
     def help_value(self, clock):
@@ -176,25 +231,22 @@ class CcUnit(Unit):
         done = [value for due, value in self.help_ops if due <= clock]
         return done[-1] if done else 0
 
-    def help_start(self, clock, operation, numerator):
+    def help_start(self, clock, operation, numerator, denominator=None):
         length = self.help_clocks[operation]
         if operation == "root":
             value = helper_root(numerator, self.exact)
         else:
-            value = helper_divide(max(numerator, 0), self.help_value(clock), self.exact)
+            if denominator is None:
+                denominator = self.help_value(clock)
+            value = helper_divide(max(numerator, 0), denominator, self.exact)
         self.help_ops.append((clock + 1 + length, value))
 
     def keep_lag_b(self):
-        """B_EXT 12: one minus the lag gain in Q1.17, 0 when the gates are off or neither the cut
-        nor the lag acts."""
+        """B_EXT 12: one minus the lag gain in Q1.17, 0 when the gates were off in the last tick
+        or neither the cut nor the lag acts."""
         if not self.run_r or not (self.volt_cut or self.lag):
             return 0
-        gain = to_signed(self.coef(self.CUT_LAG_WORD), 18)
-        if not self.volt_cut:
-            gain *= 2
-        elif not self.regs[self.CROSS] > 0:
-            gain *= 4
-        keep = self.LAG_ONE - gain
+        keep = self.LAG_ONE - to_signed(self.coef(self.CUT_LAG_WORD), 18)
         return keep if self.exact else sat(keep, 18)
 
     def scale_b(self, number):
@@ -207,6 +259,10 @@ class CcUnit(Unit):
         cut_d, cut_q = regs[self.CUT_D], regs[self.CUT_Q]
         return cut_d, cut_q, int(cut_d != 0), int(cut_q != 0), self.cut_ilim, self.cut_valid
 
+    def anchor_exports(self):
+        """anchor_d, anchor_q and anchor_valid as imb_cc shows them."""
+        return self.regs[self.ANCHOR_D], self.regs[self.ANCHOR_Q], self.anchor_valid
+
     def neg_filtered(self):
         """id_n_filt and iq_n_filt as imb_cc shows them."""
         return self.regs[self.FILT_ID_N], self.regs[self.FILT_IQ_N]
@@ -216,6 +272,9 @@ class CcUnit(Unit):
 
     def _sat18(self, value):
         return value if self.exact else sat(value, 18)
+
+    def _neg_word(self, word):
+        return self._sat18(-to_signed(self.coef(word), 18))
 
     def keep_b(self):
         """B_EXT 5: 1.0 in Q3.14 while running, else 0."""
@@ -234,26 +293,6 @@ class CcUnit(Unit):
         if clock + 1 == self.engine.done_clock():
             self.k_ff_last = self.k_ff()
             self.k_ff_seen = 1
-
-        # start the helper in the read clock of its steps
-        for operation, step, register in self.help_steps:
-            if clock == step + 1:
-                self.help_start(clock, operation, self.regs[register])
-
-        # flag the voltage cut and the current limit winning over it
-        if clock == self.cut_steps["scale"] + 1:
-            self.volt_cut = int(self.help_value(clock) < self.SCALE_ONE)
-        if clock == self.cut_steps["bound"] + 1:
-            self.cut_ilim = int(self.volt_cut and self.help_value(clock) < self.SCALE_ONE)
-
-        # keep the lag acting while the reference in use is off its target
-        if clock == self.cut_steps["lag_flag"] + 1:
-            far = any(abs(self.regs[index]) > self.LAG_SPAN for index in (self.LAG_D, self.LAG_Q))
-            self.lag = int(self.volt_cut or far)
-
-        # valid bit of the cut, the clock after its export step writes
-        if clock == self.cut_steps["export"] + 3:
-            self.cut_valid = 1
 
     def feedback(self):
         """dv_d, dv_q, compare backstop and radial backstop, taken after a running tick only."""
@@ -293,8 +332,8 @@ class CcUnit(Unit):
             return to_signed(self.ctrl.outer.coef(self.OUTER_IMAX_WORD), 32)
         if index == 23:
             return self.help_value(number + 1)
-        if index == 24:
-            return sync.vn_mag()
+        if index in (24, 25):
+            return getattr(self.ctrl.mod, ("vn_share", "damp_share")[index - 24], 0)
         return 0
 
     def omega_b(self):
@@ -319,15 +358,18 @@ class CcUnit(Unit):
             return self.move_b()
         if index == 7:
             return -sync.sin_cur
-        if index in (8, 9):
-            word = to_signed(self.coef(self.R_SS_WORD if index == 8 else self.B_SS_WORD), 18)
-            return -word if self.exact else sat(-word, 18)
+        if index == 8:
+            return self._neg_word(self.R_SS_WORD)
+        if index == 9:
+            return self._neg_word(self.X_G_WORD)
         if index == 10:
             return self.scale_b(number)
         if index == 11:
             return self.scale_b(number) - self.SCALE_ONE
         if index == 12:
             return self.keep_lag_b()
+        if index == 13:
+            return self._neg_word(self.R_G_WORD)
         return 0
 
     def limit(self, pair):
@@ -336,6 +378,10 @@ class CcUnit(Unit):
             return ~high, high
         if pair == 3:
             return 0, 0x7FFFFFFF
+        if pair == 4:
+            return -self.Q_MAX - 1, self.ctrl.mod.regs[ModUnit.VLIM]
+        if pair == 5:
+            return getattr(self.ctrl.mod, "damp_share", 0), self.Q_MAX
         return 0, 0
 
     def cond(self, index, number):
@@ -349,6 +395,12 @@ class CcUnit(Unit):
             if index >= 3:
                 held = held or backstop
             return int(self.run_r and not held)
+        if index == 5:
+            return self.k_ff_seen
+        if index == 6:
+            return int(self.k_ff_seen and not self.run_r)
+        if index == 7:
+            return self.lagging()
         return 0
 
     def error_output_signs(self):
@@ -360,17 +412,17 @@ class CcUnit(Unit):
 class ModUnit(Unit):
     name = "mod"
     carried = ("run_r", "t_half", "limit_cur", "limit_next", "sat_cur", "sat_next",
-               "backstop_cur", "backstop_next", "dv_cur", "dv_next", "roots", "floor_source")
+               "backstop_cur", "backstop_next", "dv_cur", "dv_next", "helper")
     MAG_MAX = (1 << 31) - 1
+    DIV_MAX = (1 << 27) - 1
+    QUOT_ONE = 1 << 16
 
     # operands of the unit's CORDIC requests, in slot order
     DIVIDEND_P = 0x001FFF80
     DIVIDEND_N = to_signed(0xFFE00080, 32)
 
     # registers of the limit, from doc/mod.rst
-    VLIM, VLIM_POS, RAD, SUM, FLOOR, DV_D, DV_Q = 6, 15, 16, 17, 19, 4, 5
-    RESERVE_WORD = 6
-    FLOOR_STEP = 226
+    VLIM, VLIM_POS, RAD, C, SEG_SQ, NB, W, DV_D, DV_Q = 6, 15, 18, 20, 23, 24, 25, 4, 5
 
     # cc registers exported as vbase_nd and vbase_nq, from doc/cc.rst
     VBASE_N = (12, 13)
@@ -378,7 +430,8 @@ class ModUnit(Unit):
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.mod_table(), [0] * ctrl.reg_counts["mod"], exact)
         self.reg_names = tables.mod_names()
-        self.root_rows, self.root_clocks = tables.mod_roots()
+        self.helper_starts, lengths = tables.mod_helper()
+        self.helper_clocks = {"root": lengths["root"], "divide": lengths["divide"]}
         self.shadow_clock = tables.mod_shadow_clock()
 
     def reset(self):
@@ -388,8 +441,7 @@ class ModUnit(Unit):
         self.sat_cur = self.sat_next = 0
         self.backstop_cur = self.backstop_next = 0
         self.dv_cur = self.dv_next = (0, 0)
-        self.roots = []
-        self.floor_source = "d"
+        self.helper = (-1, -1, 0)
         self.shadow = None
 
     def start(self, inputs):
@@ -399,8 +451,6 @@ class ModUnit(Unit):
         self.sat_cur = self.sat_next
         self.backstop_cur = self.backstop_next
         self.dv_cur = self.dv_next
-        self.roots = self.roots[-1:]
-        self.floor_source = "d"
         self.shadow = None
 
     @property
@@ -410,6 +460,19 @@ class ModUnit(Unit):
     @property
     def dv_q_cur(self):
         return self.dv_cur[1]
+
+    # exports of the shares for the feasible limit of imb_cc
+    @property
+    def vn_share(self):
+        return self.regs[30]
+
+    @property
+    def damp_share(self):
+        return self.regs[31]
+
+    @property
+    def vlim_pos(self):
+        return self.regs[self.VLIM_POS]
 
     # side logic of the limit
     def magnitude(self, value):
@@ -422,52 +485,43 @@ class ModUnit(Unit):
             return high + low / 2
         return min(high + ((low + 1) >> 1), self.MAG_MAX)
 
-    def limit_pos(self):
-        return max(self.regs[self.VLIM_POS], 0)
+    def anchor(self):
+        """anchor_d and anchor_q of imb_cc, which ties them to zero until it forms them."""
+        cc = self.ctrl.cc
+        return cc.anchor() if hasattr(cc, "anchor") else (0, 0)
 
-    def q_res(self):
-        q = self.ctrl.cc.regs[31]
-        reserve = to_signed(self.coef(self.RESERVE_WORD), 32)
-        if q >= 0 or reserve < 0:
-            return 0
-        return min(self.magnitude(q), reserve, self.limit_pos())
-
-    def floor_q15(self, value):
-        return value / 32 if self.exact else sat(value >> 5, 18)
-
-    def root(self, number):
-        """Root result held in the read clock of a step, kept inside VLIM+."""
-        held = [value for due, value in self.roots if due <= number + 1]
-        value = held[-1] if held else 0
-        return min(value, self.limit_pos())
-
-    def start_root(self, clock, radicand):
-        radicand = max(radicand, 0)
+    def root(self, radicand):
         if self.exact:
-            value = math.sqrt(radicand * Q_ONE)
-        else:
-            value = math.isqrt(int(radicand) << 20)
-        self.roots.append((clock + self.root_clocks + 1, value))
+            return math.sqrt(max(radicand, 0) * Q_ONE)
+        return math.isqrt(max(int(radicand), 0) << 20)
+
+    def divide(self, num, den):
+        """Quotient in Q1.16, at most 1.0."""
+        if self.exact:
+            num, den = max(num, 0), max(den, 0)
+            return self.QUOT_ONE if num >= den else num / den * self.QUOT_ONE
+        num, den = (min(max(int(value), 0), self.DIV_MAX) for value in (num, den))
+        if num >= den:
+            return self.QUOT_ONE
+        return (num << 16) // den
+
+    def result(self, number):
+        """Helper result in the read clock of a step."""
+        started, due, value = self.helper
+        if number + 1 < due:
+            raise RuntimeError(f"mod step {number} reads the helper before its result")
+        return value
+
+    def start_helper(self, clock, kind, value):
+        self.helper = (clock, clock + self.helper_clocks[kind] + 1, value)
+
+    def quotient_b(self, offset, number):
+        value = self.result(number) - offset
+        return value if self.exact else to_signed(value, 18)
 
     def vbase_n(self):
         cc = self.ctrl.cc.regs
         return cc[self.VBASE_N[0]], cc[self.VBASE_N[1]]
-
-    def floor_terms(self, number):
-        """d and the grid voltage, both at least 0, and the bound that the reserve leaves."""
-        d = max(self.ctrl.cc.regs[30], 0)
-        grid = max(self.ctrl.sync.vp_d(), 0)
-        keep = self.root(number) if self.q_res() != 0 else self.limit_pos()
-        return d, grid, keep
-
-    def floor(self, number):
-        return min(self.floor_terms(number))
-
-    def source_of_floor(self, number):
-        d, grid, keep = self.floor_terms(number)
-        if self.q_res() != 0 and keep < min(d, grid):
-            return "reserve"
-        return "grid" if grid < d else "d"
 
     def a_ext(self, index, number):
         regs = self.regs
@@ -493,16 +547,10 @@ class ModUnit(Unit):
             return self.raw[6 + index - 13]
         if index == 16:
             return self.damp_bound()
-        if index == 17:
-            return self.q_res()
-        if index == 18:
-            return self.floor(number)
+        if index in (17, 18):
+            return self.anchor()[index - 17]
         if index == 19:
-            return self.root(number)
-        if index == 20:
-            return min(self.magnitude(self.ctrl.cc.regs[31]), self.root(number))
-        if index == 21:
-            return max(self.root(number), max(regs[self.FLOOR], 0))
+            return self.result(number)
         return 0
 
     def b_ext(self, index, number):
@@ -520,7 +568,13 @@ class ModUnit(Unit):
         if 5 <= index <= 7:
             return 1 if self.regs[21 + index - 5] < 0 else -1
         if index == 8:
-            return self.floor_q15(self.regs[self.SUM])
+            return self.quotient_b(0, number)
+        if index == 9:
+            if self.engine.flags[7] and self.result(number) < self.QUOT_ONE:
+                return -self.QUOT_ONE
+            return self.quotient_b(self.QUOT_ONE, number)
+        if index == 10:
+            return -1 if self.regs[self.NB] < 0 else 1
         return 0
 
     def limit(self, pair):
@@ -534,9 +588,7 @@ class ModUnit(Unit):
         if pair == 4:
             return 0, self.t_half
         if pair == 5:
-            return -regs[17], regs[17]
-        if pair == 6:
-            return -regs[18], regs[18]
+            return Q_ONE, 0x7FFFFFFF
         return 0, 0
 
     def cond(self, index, number):
@@ -563,21 +615,29 @@ class ModUnit(Unit):
             elif number == 4:
                 cordic.request(clock, OWN_MOD, mode, regs[6], 0, cordic.z)
 
-        # square roots of the positive-sequence limit
-        for start, register, _ in self.root_rows.values():
-            if clock == start:
-                self.start_root(clock, regs[register])
-
-        # where the floor of d came from, in the read clock of the step that keeps it
-        if clock == self.FLOOR_STEP + 1:
-            self.floor_source = self.source_of_floor(self.FLOOR_STEP)
+        # roots and divides of the segment, with operands of this clock
+        starts = self.helper_starts
+        if clock == starts["ROOT_ANCHOR"]:
+            self.start_helper(clock, "root", self.root(regs[self.RAD]))
+        elif clock == starts["DIV_SCALE"]:
+            value = self.divide(regs[self.VLIM_POS], self.result(clock - 1))
+            self.start_helper(clock, "divide", value)
+        elif clock == starts["ROOT_SEG"]:
+            self.start_helper(clock, "root", self.root(regs[self.RAD]))
+        elif clock == starts["DIV_SEG"]:
+            if regs[self.NB] < 0:
+                c = regs[self.C] / 256 if self.exact else regs[self.C] >> 8
+                value = self.divide(c, regs[self.W])
+            else:
+                value = self.divide(regs[self.W], regs[self.SEG_SQ])
+            self.start_helper(clock, "divide", value)
 
         flags = self.engine.flags
         cmp_sat = int(flags[3] or flags[4] or flags[5])
 
         # shadow request in the write-back clock of the last compare step
         if clock == self.shadow_clock:
-            cmp = tuple(int(regs[33 + p]) & 0xFFFF for p in range(3))
+            cmp = tuple(int(regs[24 + p]) & 0xFFFF for p in range(3))
             upper = sum(int(regs[27 + p] >= 0) << p for p in range(3))
             self.shadow = cmp + (upper, cmp_sat)
 
@@ -585,7 +645,7 @@ class ModUnit(Unit):
         if clock == self.engine.n_steps + 3:
             self.dv_next = (regs[self.DV_D], regs[self.DV_Q])
             self.backstop_next = flags[0]
-            self.limit_next = int(flags[0] or flags[6] or flags[7] or cmp_sat)
+            self.limit_next = int(flags[0] or flags[6] or cmp_sat)
             self.sat_next = cmp_sat
 
 
@@ -833,14 +893,19 @@ class OuterUnit(Unit):
     """imb_outer: engine, supervisor, helper and the reference copies."""
 
     name = "outer"
-    carried = ("run_r", "state", "state_ticks", "env_count", "helper", "written", "ref_cur")
+    carried = ("run_r", "state", "state_ticks", "env_count", "helper", "written", "ref_cur",
+               "count", "ref_tick")
 
     NEXT_REFS = (3, 4, 5, 6)
     OUTER_PHASE = 1
     KI_WORD = 2
     IMAX_WORD = 6
     K_NEG_WORD = 15
+    REF_STEP_WORD = 17
     LINK_ERROR = 0
+    # engine flags of the step tests of IMAX, |I-| and iq+
+    STEP_FLAGS = (3, 4, 5)
+    COUNT_MOD = 256
 
     def __init__(self, ctrl, exact=False):
         super().__init__(ctrl, tables.outer_table(), [0] * ctrl.reg_counts["outer"], exact)
@@ -862,6 +927,8 @@ class OuterUnit(Unit):
         self.helper_due = None
         self.written = 0
         self.ref_cur = [0, 0, 0, 0]
+        self.count = 0
+        self.ref_tick = 0
         self.events = [0, 0]
 
     def start(self, inputs):
@@ -869,6 +936,8 @@ class OuterUnit(Unit):
         self.cfg = list(inputs.outer_cfg) if inputs.outer_cfg else [0] * 12
         self.tripped = inputs.tripped & 1
         self.active_tick = inputs.outer_phase == self.OUTER_PHASE
+        if self.active_tick:
+            self.count = (self.count + 1) % self.COUNT_MOD
         self.events = [0, 0]
         self.reads = {}
 
@@ -909,6 +978,8 @@ class OuterUnit(Unit):
             value = self.cut()[1]
         elif index in (7, 8):
             value = self.neg_filtered()[index - 7]
+        elif index == 9:
+            value = self.ref_cur[1]
         self.reads[index] = value
         return value
 
@@ -974,7 +1045,20 @@ class OuterUnit(Unit):
         if pair == 4:
             root = self.helper if self.exact else int(self.helper) & 0xFFFFFFFF
             return root, 0x7FFFFFFF
+        if pair == 5:
+            step = to_signed(self.coef(self.REF_STEP_WORD), 32)
+            return (-step - 1 if self.exact else ~step), step
+        if pair == 6:
+            if self.skip_clamp():
+                return -0x80000000, 0x7FFFFFFF
+            return self.limit(2)
         return 0, 0
+
+    def skip_clamp(self):
+        """iq+, |I-| or IMAX stepped by more than REF_STEP since the last outer tick."""
+        skip = any(self.engine.flags[index] for index in self.STEP_FLAGS)
+        self.reads["skip"] = int(skip)
+        return skip
 
     def cond(self, index, number):
         if index == 0:
@@ -1076,6 +1160,7 @@ class OuterUnit(Unit):
         """Move a complete next copy of the references to the current copy."""
         if self.written:
             self.ref_cur = [self.regs[index] for index in self.NEXT_REFS]
+            self.ref_tick = self.count
             self.written = 0
 
 
@@ -1119,6 +1204,7 @@ class CtrlModel:
     def run_tick(self, inputs):
         """One tick from F to the apex that ends it."""
         out = TickOutputs()
+        self.cc.cut(inputs)
         for unit in self.unit_list:
             unit.start(inputs)
         out.outer_exp = self.outer.exports()
