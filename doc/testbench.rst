@@ -355,7 +355,8 @@ prefix unless noted:
        ``o_sup_change_evt`` high
 
 The logger fails the run when a latency exceeds its ``LATENCY_MAX`` (480
-clocks unless the test sets it), whether or not a log is open. ``+verbose`` also prints the done clock of every unit, counted
+clocks unless the test sets it), whether or not a log is open.
+``+verbose`` also prints the done clock of every unit, counted
 from F.
 
 Control datapath harness
@@ -446,13 +447,15 @@ of its own so that the other draws of a run stay as they were. A draw is
 zero in a fifth of the cases, the grid's at an SCR between 3 and 12 with
 X/R 10 in 45 %, twice that in a fifth, and a wild pair in the rest: both
 parts negative, a reactance of 2 to 7.9 pu, a resistance alone, a pair
-over the whole Q3.14 range, or a negative Z_g that nearly cancels Z_f. A
-wild pair can hold the cut, and a held cut holds the ramp of RECOVERY, so
-a sensible pair replaces it 20 to 40 ticks later, and none is drawn
-during an episode. Every draw after the first is committed alone: it waits for an
-apex at which no other word of any bank or of the outer configuration
-changes. The random bank changes above also move words 30 and 31 with
-the others.
+over the whole Q3.14 range, or a negative Z_g that nearly cancels Z_f,
+which drives the admittance quotient into its saturation below 1/16 pu.
+The harness keeps the resistance and the reactance of Z_f + Z_g inside
+[-8, 8), as doc/cc.rst requires, here and after the random bank changes,
+which move words 30 and 31 with the others. A wild pair can hold the cut,
+and a held cut holds the ramp of RECOVERY, so a sensible pair replaces it
+20 to 40 ticks later, and none is drawn during an episode. Every draw
+after the first is committed alone: it waits for an apex at which no other
+word of any bank or of the outer configuration changes.
 
 Infeasible stretches come every 300 ticks from tick 100. For 40 ticks the
 grid rises to 1.08 to 1.15 pu over halves of 0.55 to 0.95 pu, the gates
@@ -519,7 +522,8 @@ references with ``|V+|`` above 1.05 pu, and a change of Iq+, ``|I-|`` and
 ``IMAX`` above and below ``REF_STEP``. A change of Iq+ or ``|I-|`` is taken
 from the references that reach imb_cc at the apex after an outer tick, and
 a change of ``IMAX`` from the banks of two outer ticks, each against
-``REF_STEP`` of the outer tick that made it. To reach the limit outcomes, the harness lowers both
+``REF_STEP`` of the outer tick that made it. To reach the limit outcomes,
+the harness lowers both
 half-links for 24 of every 250 frames to 0.45, 0.75 or 0.95 pu in turn,
 without a random draw. ``test.py`` also prints the one-tick
 error bound of every register and the outer references against the

@@ -121,7 +121,7 @@ bind imb_ctrl imb_cov_ctrl u_cov_ctrl (
     .i_mod_done  (o_mod_done),
     .i_outer_done(o_outer_done),
     .i_cc_bank   (i_cc_coef),
-    .i_outer_bank(i_outer_coef),
+    .i_outer_coef(i_outer_coef),
     .i_cc_exp    (o_cc_exp),
     .i_mod_exp   (o_mod_exp),
     .i_outer_exp (o_outer_exp)

@@ -3,36 +3,25 @@ module imb_cov_ctrl
   import imb_pkg::*;
   import imb_reg_pkg::*;
 (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input logic                                    i_apex,
-    input logic                                    i_start,
-    input logic                                    i_cc_done,
-    input logic                                    i_mod_done,
-    input logic                                    i_outer_done,
-    input logic       [   CC_BANK_WORDS-1:0][31:0] i_cc_bank,
-    input logic       [OUTER_BANK_WORDS-1:0][31:0] i_outer_bank,
-    input cc_exp_t                                 i_cc_exp,
-    input mod_exp_t                                i_mod_exp,
-    input outer_exp_t                              i_outer_exp
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_apex,
+    input logic                                  i_start,
+    input logic                                  i_cc_done,
+    input logic                                  i_mod_done,
+    input logic                                  i_outer_done,
+    input logic        [CC_BANK_WORDS-1:0][31:0] i_cc_bank,
+    input outer_coef_t                           i_outer_coef,
+    input cc_exp_t                               i_cc_exp,
+    input mod_exp_t                              i_mod_exp,
+    input outer_exp_t                            i_outer_exp
 );
 
   localparam int unsigned CC_WORD_R_G = 30;
   localparam int unsigned CC_WORD_X_G = 31;
-  localparam int unsigned OUTER_WORD_IMAX = 6;
-  localparam int unsigned OUTER_WORD_REF_STEP = 17;
 
   localparam logic [CC_BANK_WORDS-1:0][31:0] IMPEDANCE_WORDS =
       (CC_BANK_WORDS * 32)'({32'hFFFF_FFFF, 32'hFFFF_FFFF}) << (32 * CC_WORD_R_G);
-
-  // REF_STEP of the outer bank
-  logic [31:0] ref_step;
-
-  if (OUTER_BANK_WORDS > OUTER_WORD_REF_STEP) begin : g_ref_step
-    assign ref_step = i_outer_bank[OUTER_WORD_REF_STEP];
-  end else begin : g_no_ref_step
-    assign ref_step = '0;
-  end
 
   // Z_g committed alone. The bank is compared from frame to frame, because
   // it is steady for many clocks before F in the chip and in the harness.
@@ -95,8 +84,8 @@ module imb_cov_ctrl
       apex_r <= i_apex;
       if (i_outer_done) begin
         outer_ran_r <= 1'b1;
-        imax_tick_r <= i_outer_bank[OUTER_WORD_IMAX];
-        step_tick_r <= ref_step;
+        imax_tick_r <= i_outer_coef.imax;
+        step_tick_r <= i_outer_coef.ref_step;
       end else if (apex_r && outer_ran_r) begin
         outer_ran_r    <= 1'b0;
         measured_r     <= 1'b1;

@@ -431,8 +431,7 @@ module imb_tb_top;
     if (u_mon.edges == 0) fail("no gate edges");
   endtask
 
-  // Program the grid impedance of the cut and commit it alone. A bank whose
-  // words 30 and 31 still hold 1 / Z_f gets 1 / (Z_f + Z_g) there.
+  // Program the grid impedance of the cut and commit it alone
   localparam int unsigned PROFILE_CC_R_G = 30;
   localparam int unsigned PROFILE_CC_X_G = 31;
   localparam real PROFILE_LOW_LINK_V = 520.0;
@@ -442,13 +441,7 @@ module imb_tb_top;
     real z = scale / u_plant.scr;
     real r = z / $sqrt(1.0 + u_plant.x_over_r * u_plant.x_over_r);
     real x = r * u_plant.x_over_r;
-    real r_sum = r + real'(signed'(CC_BANK_RESET[CC_K_R_SS][17:0])) / 16384.0;
-    real x_sum = x + real'(signed'(CC_BANK_RESET[CC_K_X_DEC][17:0])) / 16384.0;
     $display("  Z_g %0.2f times the grid's, %0.4f + j %0.4f pu, committed alone", scale, r, x);
-    if (CC_BANK_RESET[PROFILE_CC_R_G] != 0) begin
-      r = r_sum / (r_sum * r_sum + x_sum * x_sum) / 4.0;
-      x = -x_sum / (r_sum * r_sum + x_sum * x_sum) / 4.0;
-    end
     u_apb.write(cc_addr(PROFILE_CC_R_G), 32'(int'(r * 16384.0)) & 32'h0003_FFFF);
     u_apb.write(cc_addr(PROFILE_CC_X_G), 32'(int'(x * 16384.0)) & 32'h0003_FFFF);
     commit();

@@ -13,7 +13,11 @@ module tb_ctrl_random;
   localparam int unsigned T_HALF_DEFAULT = 5000;
   localparam int unsigned N_OSR = 6;
   localparam int OSR_LIST[N_OSR] = '{32, 64, 100, 128, 200, 256};
+  localparam int unsigned CC_WORD_X_DEC = 14;
   localparam int unsigned CC_WORD_K_LPF = 25;
+  localparam int unsigned CC_WORD_R_SS = 29;
+  localparam int unsigned CC_WORD_R_G = 30;
+  localparam int unsigned CC_WORD_X_G = 31;
 
   // The latency limit keeps the 5 % margin under the 480 clocks of the
   // chip. The tick leaves room for a shadow load at the limit and the done
@@ -375,6 +379,12 @@ module tb_ctrl_random;
     cc.k_lpf_keep = 32'(18'd131072 - cc.k_lpf[17:0]);
     cc_bank = cc;
 
+    // R and X of Z_f + Z_g must stay inside [-8, 8)
+    if (!impedance_sum_legal(cc_bank[CC_WORD_R_SS], cc_bank[CC_WORD_R_G]))
+      cc_bank[CC_WORD_R_G] = 32'd0;
+    if (!impedance_sum_legal(cc_bank[CC_WORD_X_DEC], cc_bank[CC_WORD_X_G]))
+      cc_bank[CC_WORD_X_G] = 32'd0;
+
     sync = sync_coef_t'(sync_bank);
     sync_reset = sync_coef_t'(SYNC_BANK_RESET);
     sync.ki[17] = 1'b0;
@@ -461,13 +471,16 @@ module tb_ctrl_random;
     return cut_uniform(0.0, 1.0) < probability;
   endfunction
 
-  // grid impedance of the cut, cc words 30 and 31 (Q3.14)
-  localparam int unsigned CC_WORD_R_G = 30;
-  localparam int unsigned CC_WORD_X_G = 31;
+  // grid impedance of the cut (Q3.14)
   localparam real GRID_X_OVER_R = 10.0;
 
   int unsigned impedance_alone;
   bit impedance_due;
+
+  function automatic bit impedance_sum_legal(logic [31:0] filter, logic [31:0] grid);
+    int sum = int'(signed'(filter[17:0])) + int'(signed'(grid[17:0]));
+    return sum >= -131072 && sum < 131072;
+  endfunction
 
   function automatic logic [31:0] impedance_word(real pu);
     return 32'($rtoi(clip(pu, -8.0, 7.9999) * 16384.0)) & 32'h0003_FFFF;
@@ -522,19 +535,10 @@ module tb_ctrl_random;
         end
       endcase
     end
-    r_word = impedance_word(r);
-    x_word = impedance_word(x);
 
-    // A bank whose words 30 and 31 still hold 1 / Z_f gets 1 / (Z_f + Z_g)
-    if (CC_BANK_RESET[CC_WORD_R_G] != 0 && r_word == 0 && x_word == 0) begin
-      r_word = CC_BANK_RESET[CC_WORD_R_G];
-      x_word = CC_BANK_RESET[CC_WORD_X_G];
-    end else if (CC_BANK_RESET[CC_WORD_R_G] != 0) begin
-      r = r_filter + real'(signed'(r_word[17:0])) / 16384.0;
-      x = x_filter + real'(signed'(x_word[17:0])) / 16384.0;
-      r_word = 32'($rtoi(clip(r / (r * r + x * x), -32.0, 31.999) * 4096.0)) & 32'h0003_FFFF;
-      x_word = 32'($rtoi(clip(-x / (r * r + x * x), -32.0, 31.999) * 4096.0)) & 32'h0003_FFFF;
-    end
+    // keep R and X of Z_f + Z_g inside [-8, 8)
+    r_word = impedance_word(clip(r, -8.0 - r_filter, 7.999 - r_filter));
+    x_word = impedance_word(clip(x, -8.0 - x_filter, 7.999 - x_filter));
   endtask
 
   // Commit Z_g alone: only when nothing else of any bank changed in this
@@ -553,15 +557,13 @@ module tb_ctrl_random;
              real'(signed'(r_word[17:0])) / 16384.0, real'(signed'(x_word[17:0])) / 16384.0);
   endtask
 
-  // REF_STEP, outer word 17, exists once the outer bank has 18 words. The
-  // index is a variable, so the harness also builds against the 17-word bank.
-  localparam int unsigned OUTER_WORD_REF_STEP = 17;
-
+  // REF_STEP of the run, kept through every change of the outer bank
   real ref_step;
 
   task automatic write_ref_step();
-    int unsigned word = OUTER_WORD_REF_STEP;
-    if (word < OUTER_BANK_WORDS) outer_bank[word] = q_word(ref_step);
+    outer_coef_t coef = outer_coef_t'(outer_bank);
+    coef.ref_step = q_word(ref_step);
+    outer_bank = coef;
   endtask
 
   // Steps of Iq+, |I-| and IMAX, from 0.3 to 0.8 or from 1.5 to 4 times

@@ -52,8 +52,6 @@ STEPS = tuple(f"{name} step {side} ref_step" for name in ("Iq+", "|I-|", "IMAX")
               for side in ("above", "below"))
 CASES += LIMITS + CUTS + IMPEDANCE + INFEASIBLE + STEPS
 CC_WORD_R_G, CC_WORD_X_G = 30, 31
-# words 30 and 31 of a bank that holds 1 / Z_f there
-ADMITTANCE_RESET = (0x414, 0x38DDF)
 OUTER_WORD_IMAX, OUTER_WORD_REF_STEP = 6, 17
 
 
@@ -117,7 +115,7 @@ class Coverage:
         acted = bool(cut[2] or cut[3])
         bank = tick.banks["cc"]
         if acted:
-            zero = (bank[CC_WORD_R_G], bank[CC_WORD_X_G]) in ((0, 0), ADMITTANCE_RESET)
+            zero = bank[CC_WORD_R_G] == 0 and bank[CC_WORD_X_G] == 0
             counts["cut with Z_g zero" if zero else "cut with Z_g non-zero"] += 1
             if to_signed(out.regs["sync"][32], 32) > HIGH_GRID:
                 counts["cut on host references at a high grid" if model.cc.host_ref_r
