@@ -507,8 +507,24 @@ stretches and the reference steps. ``test.py`` then fails on:
 * a condition below that no matched tick reaches,
 * a difference above 2e-4 between imb_cc of the integer model and its
   real-number equations (doc/model.rst),
+* a cut of imb_cc that differs from the rule of doc/cc.rst (Feasible
+  reference) in real numbers by more than 1e-3 pu plus one step of the
+  admittance quotient, or a ``cut_ilim`` flag that the rule does not give,
 * a run that takes more than 240 s of CPU time for simulation and replay
   together.
+
+The rule of the cut is formed for each tick from what the tick used: the
+references, v+dq of imb_sync and the filtered positive-sequence current of
+the tick before, VLIM and the two shares of imb_mod of the tick before, and
+the link hold, the damping filter and the reference in use that imb_cc left
+in its registers, so rounding does not pile up from tick to tick. The
+admittance quotient q of the unit, ``floor(2^-8 / |Z|^2 65536)``, has a
+coarse step where Z_g is large (q is 587 at twice the grid of SCR 3 and 5
+at 6.8 pu), so the rule uses it and allows one step of it, ``(1 - s) |Z|
+|v_s| / 256``. Ticks in which a vector reaches 15 pu, ticks with ``|Z|``
+below 1/16 pu and ticks whose lag residual lies within 1e-3 pu of its
+threshold are counted and left out, and the flag is compared only where
+every limit is more than 2e-3 pu from its decision.
 
 The conditions are a change of the outer configuration and of the outer
 bank in each of the four outer phases, outer ticks, ``|V+|`` below 0.9 pu,

@@ -193,11 +193,14 @@ class CutCheck:
     the filtered positive-sequence current (r37, r38), VLIM (r6 of imb_mod)
     and the shares of imb_mod, the link hold and the damping filter (r44,
     r49), the reference in use (r47, r48), the lag flag and the run state,
-    with the banks and references of this tick. The voltage cut is the radial
-    cut (s v* - v_s) / Z with Z = r_ss + r_g + j (x_dec + x_g) of the bank.
-    The integer cut may differ from it by the rounding of the squares (13
-    fractional bits per factor) and of the quotients (16 fractional bits)
-    times the size of the vectors, so the bound is 1e-3 pu. The flags are
+    with the banks and references of this tick. The voltage cut is
+    s i* + (s - 1) Y v_s with Z = r_ss + r_g + j (x_dec + x_g) of the bank
+    and Y = conj(Z) q / 256, where q = floor(2^-8 / |Z|^2 65536) is the
+    admittance quotient of the unit. Its step is coarse at a large Z_g (q is
+    587 at twice the grid of SCR 3 and 5 at 6.8 pu), and an error of one
+    step, (1 - s) |Z| |v_s| / 256, is allowed on top of the bound of 1e-3 pu,
+    which covers the rounding of the squares (13 fractional bits per factor)
+    and of the other quotients (16 fractional bits). The flags are
     compared only where every limit is more than 2e-3 pu from its decision.
     Ticks in which a vector of the cut reaches 15 pu, beyond which the Q5.27
     scratch format saturates, ticks whose impedance is below 1/16 pu, where
@@ -239,8 +242,13 @@ class CutCheck:
         magnitude = abs(star)
         target = complex(refs[0], refs[1])
         voltage = magnitude > limit
+        allowance = CUT_BOUND
         if voltage:
-            target = (limit / magnitude * star - source) / z
+            scale = limit / magnitude
+            quotient = min(65536, math.floor(2.0**-8 / abs(z) ** 2 * 65536))
+            admittance = z.conjugate() * quotient / 256
+            target = scale * target + (scale - 1) * admittance * source
+            allowance += (1 - scale) * abs(z) * abs(source) / 256
         lag_edge = float("inf")
         step_size = 0.0
         if self.run_before and (voltage or self.lag_before):
@@ -260,7 +268,8 @@ class CutCheck:
         edge = min(abs(magnitude - limit), abs(size - current_limit))
         in_range = (max(magnitude, size, abs(source), step_size, *map(abs, refs)) < RANGE
                     and abs(z) >= 1 / 16 and lag_edge > CROSS_EDGE)
-        return target.real - refs[0], target.imag - refs[1], voltage, current, edge, in_range
+        return (target.real - refs[0], target.imag - refs[1], voltage, current, edge, in_range,
+                allowance)
 
     def keep(self, tick, model, out):
         self.before = out.regs["cc"]
@@ -273,7 +282,7 @@ class CutCheck:
 
     def __call__(self, tick, model, out):
         if self.before is not None:
-            cut_d, cut_q, voltage, current, edge, in_range = self.law(tick, model, out)
+            cut_d, cut_q, voltage, current, edge, in_range, allowance = self.law(tick, model, out)
             seen = model.cc.cut_exports()
             if not in_range:
                 self.outside += 1
@@ -281,9 +290,10 @@ class CutCheck:
                 return
             error = max(abs(cut_d - seen[0] / float(1 << 20)), abs(cut_q - seen[1] / float(1 << 20)))
             self.ticks += 1
-            if error > self.worst:
-                self.worst = error
-                self.where = f"tick {tick.number}: law ({cut_d:.5f}, {cut_q:.5f})"
+            if error / allowance > self.worst:
+                self.worst = error / allowance
+                self.where = (f"tick {tick.number}: {error:.2e} pu against {allowance:.2e} pu, "
+                              f"law ({cut_d:.5f}, {cut_q:.5f})")
             if edge > CUT_EDGE and bool(seen[4]) != (voltage and current):
                 self.flag_faults.append(f"tick {tick.number}: cut_ilim {seen[4]}, law "
                                         f"{int(voltage and current)}")
@@ -429,11 +439,12 @@ for name, count in cc_check.events.items():
         failures += 1
 
 # the cut against the law in floating point
-print(f"cut of imb_cc against the law over {cut_check.ticks} ticks (bound {CUT_BOUND:g} pu):")
-print(f"  largest difference {cut_check.worst:.2e} pu ({cut_check.where}), "
+print(f"cut of imb_cc against the law over {cut_check.ticks} ticks (bound {CUT_BOUND:g} pu "
+      f"and one step of the admittance quotient):")
+print(f"  largest difference {cut_check.worst:.2f} of its bound ({cut_check.where}), "
       f"{cut_check.outside} ticks beyond {RANGE:g} pu, below the impedance floor or at the "
       "lag threshold left out")
-if cut_check.ticks == 0 or cut_check.worst > CUT_BOUND:
+if cut_check.ticks == 0 or cut_check.worst > 1.0:
     failures += 1
 for fault in cut_check.flag_faults[:10]:
     print(f"  {fault}")
