@@ -565,10 +565,10 @@ checked elsewhere (``model_outer``).
 Results
 ~~~~~~~
 
-The figures below come from one run of the ``ctrl_random`` jobs of
-``make COV=1 test``, started with the other tests of a subset, on a machine
-shared with other builds. That run came before the model replayed a tick
-from its plan, which halves the replay column (Model replay below).
+The figures below come from ``make test-ctrl_random COV=1`` with two jobs,
+on the tree with the cut of imb_cc from the apex, the limit of imb_mod
+towards the anchor and the clamp skip of imb_outer, on a machine shared
+with other builds.
 
 .. list-table:: Results of ``ctrl_random`` built for coverage
    :header-rows: 1
@@ -580,23 +580,30 @@ from its plan, which halves the replay column (Model replay below).
      - CPU time, replay
    * - 1
      - 1,500 of 1,500
-     - 411 clocks
-     - 4.0 s
-     - 20.1 s
+     - 398 clocks
+     - 5.5 s
+     - 8.7 s
    * - 2
      - 1,500 of 1,500
-     - 411 clocks
-     - 4.0 s
-     - 20.5 s
+     - 398 clocks
+     - 5.8 s
+     - 8.0 s
    * - 3
      - 1,500 of 1,500
-     - 411 clocks
-     - 3.7 s
-     - 20.4 s
+     - 398 clocks
+     - 5.8 s
+     - 6.0 s
 
-Each run simulates 660,000 clocks. The replay runs the integer model and its
-exact twin and checks imb_cc and the outer references against their
-real-number equations.
+Each run simulates 1.02 million clocks. The replay runs the integer model
+and its exact twin and checks imb_cc, its cut and the outer references
+against their real-number equations. Every condition and every supervisor
+transition is reached, and the seven ``c_ctrl_`` cover points count in
+every run. The test fails on the cut against its rule, in seed 1 from
+tick 85, where Z_g = 0.257 + j 6.630 pu is committed alone: the cut is
+0.124 pu from the rule against an allowance of 0.068 pu. imb_cc holds
+``|Z|^2`` times 2^26 in a 32-bit register, which saturates above
+``|Z|^2`` = 32 (``|Z|`` = 5.66 pu), while doc/cc.rst allows the resistance
+and the reactance of Z_f + Z_g each in [-8, 8) pu (known issue).
 
 .. list-table:: Supervisor transitions over the three runs
    :header-rows: 1
@@ -608,27 +615,27 @@ real-number equations.
      - To TRIP
    * - NORMAL
      -
-     - 22
+     - 16
      - 0 (not allowed)
      - 4
    * - SAG
+     - 3
+     -
+     - 12
+     - 4
+   * - RECOVERY
+     - 5
      - 4
      -
-     - 17
-     - 6
-   * - RECOVERY
-     - 6
-     - 5
-     -
-     - 6
+     - 3
    * - TRIP
-     - 15
+     - 10
      - 0 (not allowed)
      - 0 (not allowed)
      -
 
-The largest differences from the real-number models were 1.28e-5 for imb_cc
-(a voltage reference) and 2.61e-5 pu^2 for the square of id+ of imb_outer.
+The largest differences from the real-number models were 1.59e-5 for imb_cc
+(a decoupled current) and 3.69e-5 pu^2 for the square of id+ of imb_outer.
 
 Tests
 -----
