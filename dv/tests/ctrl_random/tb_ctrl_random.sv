@@ -141,6 +141,7 @@ module tb_ctrl_random;
   ) u_log (
       .i_clk(clk),
       .i_start(start),
+      .i_apex(apex),
       .i_frame(frame),
       .i_run(run),
       .i_tripped(tripped),

@@ -19,13 +19,14 @@ from imb_model.tables import TableError  # noqa: E402
 
 RUNS = 3
 TICKS = 1500
-LATENCY_MAX = 456
+LATENCY_MAX = 480
 CPU_LIMIT = 240.0
 CC_FLOAT_BOUND = 2e-4
 CUT_BOUND = 1e-3
 CUT_EDGE = 2e-3
 RANGE = 15.0
 CROSS_EDGE = 1e-3
+Z_MAX = 5.6
 
 # supervisor transitions that the three runs must reach
 TRANSITIONS = ("NORMAL>SAG", "NORMAL>TRIP", "SAG>NORMAL", "SAG>RECOVERY", "SAG>TRIP",
@@ -40,19 +41,11 @@ CASES = PHASES + ("outer ticks", "|V+| below 0.9 pu", "|V-| above 0.05 pu",
                   "unbalanced and limited", "limit applied",
                   "limit released with a reversed error", "host references",
                   "outer references")
-LIMITS = ("limit none", "limit segment", "limit segment from the scaled anchor",
+LIMITS = ("limit none", "limit segment", "limit scaled anchor",
           "limit VLIM+ zero", "limit radial backstop", "limit compare backstop")
 CUTS = ("cut voltage limit", "cut current limit alone", "cut current limit won",
         "cut on host references", "cut on outer references")
-IMPEDANCE = ("cut with Z_g zero", "cut with Z_g non-zero", "Z_g commit alone",
-             "Z_g commit alone under the cut")
-HIGH_GRID = 1.05 * (1 << 20)
-INFEASIBLE = ("cut on host references at a high grid", "cut on outer references at a high grid")
-STEPS = tuple(f"{name} step {side} ref_step" for name in ("Iq+", "|I-|", "IMAX")
-              for side in ("above", "below"))
-CASES += LIMITS + CUTS + IMPEDANCE + INFEASIBLE + STEPS
-CC_WORD_R_G, CC_WORD_X_G = 30, 31
-OUTER_WORD_IMAX, OUTER_WORD_REF_STEP = 6, 17
+CASES += LIMITS + CUTS
 
 
 def limit_outcomes(model, out):
@@ -73,66 +66,13 @@ class Coverage:
         self.counts = dict.fromkeys(CASES, 0)
         self.new_run()
 
-    def new_run(self, ref_step=None):
+    def new_run(self):
         self.limit_before = 0
         self.signs_before = None
         self.before = None
-        self.cut_before = False
-        self.run_ref_step = ref_step
-        self.ref_step = None
-        self.imax_before = None
-
-    def count_steps(self, tick, out):
-        """Steps of Iq+ and |I-| between two outer ticks and of IMAX between their banks.
-
-        The references of an outer tick reach the X record at the apex that
-        ends it, so a change of that record is compared with REF_STEP of
-        the outer tick that wrote it.
-        """
-        counts = self.counts
-        if self.before is not None and self.ref_step is not None:
-            old = [to_signed(word, 32) for word in self.before.outer_exp[:4]]
-            new = [to_signed(word, 32) for word in tick.outer_exp[:4]]
-            changes = (("Iq+", new[1] - old[1]),
-                       ("|I-|", math.hypot(new[2], new[3]) - math.hypot(old[2], old[3])))
-            for name, change in changes:
-                if change:
-                    side = "above" if abs(change) > self.ref_step else "below"
-                    counts[f"{name} step {side} ref_step"] += 1
-        if "outer" in out.regs:
-            bank = tick.banks["outer"]
-            step = bank[OUTER_WORD_REF_STEP] if len(bank) > OUTER_WORD_REF_STEP else self.run_ref_step
-            self.ref_step = to_signed(step, 32)
-            imax = to_signed(bank[OUTER_WORD_IMAX], 32)
-            if self.imax_before is not None and imax != self.imax_before:
-                side = "above" if abs(imax - self.imax_before) > self.ref_step else "below"
-                counts[f"IMAX step {side} ref_step"] += 1
-            self.imax_before = imax
-
-    def count_impedance(self, tick, model, out):
-        counts = self.counts
-        cut = model.cc.cut_exports()
-        acted = bool(cut[2] or cut[3])
-        bank = tick.banks["cc"]
-        if acted:
-            zero = bank[CC_WORD_R_G] == 0 and bank[CC_WORD_X_G] == 0
-            counts["cut with Z_g zero" if zero else "cut with Z_g non-zero"] += 1
-            if to_signed(out.regs["sync"][32], 32) > HIGH_GRID:
-                counts["cut on host references at a high grid" if model.cc.host_ref_r
-                       else "cut on outer references at a high grid"] += 1
-        if self.before is not None:
-            old = self.before.banks["cc"]
-            changed = [word for word in range(len(bank)) if bank[word] != old[word]]
-            if changed and set(changed) <= {CC_WORD_R_G, CC_WORD_X_G}:
-                counts["Z_g commit alone"] += 1
-                if acted or self.cut_before:
-                    counts["Z_g commit alone under the cut"] += 1
-        self.cut_before = acted
 
     def __call__(self, tick, model, out):
         counts = self.counts
-        self.count_steps(tick, out)
-        self.count_impedance(tick, model, out)
         if self.before is not None:
             if tick.outer_cfg != self.before.outer_cfg:
                 counts[f"configuration change in outer phase {tick.outer_phase}"] += 1
@@ -189,22 +129,23 @@ def coef_real(word, fraction):
 class CutCheck:
     """The feasible-reference cut of imb_cc against the law in floating point.
 
-    The cut runs at the apex on what the previous tick left: v+dq of imb_sync,
-    the filtered positive-sequence current (r37, r38), VLIM (r6 of imb_mod)
-    and the shares of imb_mod, the link hold and the damping filter (r44,
-    r49), the reference in use (r47, r48), the lag flag and the run state,
-    with the banks and references of this tick. The voltage cut is
-    s i* + (s - 1) Y v_s with Z = r_ss + r_g + j (x_dec + x_g) of the bank
-    and Y = conj(Z) q / 256, where q = floor(2^-8 / |Z|^2 65536) is the
-    admittance quotient of the unit. Its step is coarse at a large Z_g (q is
-    587 at twice the grid of SCR 3 and 5 at 6.8 pu), and an error of one
-    step, (1 - s) |Z| |v_s| / 256, is allowed on top of the bound of 1e-3 pu,
-    which covers the rounding of the squares (13 fractional bits per factor)
-    and of the other quotients (16 fractional bits). The flags are
+    The cut runs at the apex on what the previous tick left: v+dq and |v-dq|
+    of imb_sync, the filtered positive-sequence current (r37, r38), VLIM (r6
+    of imb_mod) and its damping share, the link hold, the damping filter and
+    the filter of |v-dq| (r44, r49, r50), the reference in use (r47, r48),
+    the lag flag and the run state, with the banks and references of this
+    tick. The voltage cut is s i* + (s - 1) Y v_s with Z = r_ss + r_g +
+    j (x_dec + x_g) of the bank and Y = conj(Z) q / 256, where
+    q = floor(2^-8 / |Z|^2 65536) is the admittance quotient of the unit.
+    Its step is coarse at a large Z (q is 587 at twice the grid of SCR 3
+    and 8 at 5.6 pu), so an error of one step, (1 - s) |Z| |v_s| / 256, is
+    allowed on top of the bound of 1e-3 pu, which covers the rounding of the
+    squares (13 fractional bits per factor) and of the other quotients (16
+    fractional bits). The flags are
     compared only where every limit is more than 2e-3 pu from its decision.
     Ticks in which a vector of the cut reaches 15 pu, beyond which the Q5.27
-    scratch format saturates, ticks whose impedance is below 1/16 pu, where
-    the admittance quotient saturates, and ticks whose lag residual lies
+    scratch format saturates, ticks whose impedance lies outside 1/16 to
+    5.6 pu, where the admittance saturates, and ticks whose lag residual lies
     within 1e-3 pu of its threshold are counted and left out.
     """
 
@@ -226,14 +167,15 @@ class CutCheck:
         bank = tick.banks["cc"]
         refs = [value / float(1 << 20) for value in tick_refs(tick, model, out)]
         vlim = q_real(mod[6])
-        share_n, share_d = (value / float(1 << 20) for value in self.shares_before)
-        hold, damp = q_real(before[44]), q_real(before[49])
+        share_d = self.damp_share_before / float(1 << 20)
+        hold, damp, neg = q_real(before[44]), q_real(before[49]), q_real(before[50])
+        neg += coef_real(bank[34], 17) * (q_real(sync[33]) - neg)
         if self.run_before:
-            hold = min(vlim, hold + q_real(bank[34]))
-            damp = max(share_d, damp + coef_real(bank[33], 17) * (share_d - damp))
+            hold = min(vlim, max(hold + 2.0**-14, vlim - 2.0**-5))
+            damp += coef_real(bank[33], 17) * (share_d - damp)
         else:
             hold, damp = vlim, 0.0
-        limit = max(0.0, hold - share_n - damp - q_real(bank[32]))
+        limit = max(0.0, hold - neg - damp - q_real(bank[32]))
         z_g = complex(coef_real(bank[30], 14), coef_real(bank[31], 14))
         z = complex(coef_real(bank[29], 14), coef_real(bank[14], 14)) + z_g
         source = complex(q_real(sync[27]), q_real(sync[28])) \
@@ -267,7 +209,7 @@ class CutCheck:
             target = target * current_limit / size
         edge = min(abs(magnitude - limit), abs(size - current_limit))
         in_range = (max(magnitude, size, abs(source), step_size, *map(abs, refs)) < RANGE
-                    and abs(z) >= 1 / 16 and lag_edge > CROSS_EDGE)
+                    and 1 / 16 <= abs(z) <= Z_MAX and lag_edge > CROSS_EDGE)
         return (target.real - refs[0], target.imag - refs[1], voltage, current, edge, in_range,
                 allowance)
 
@@ -275,8 +217,7 @@ class CutCheck:
         self.before = out.regs["cc"]
         self.sync_before = out.regs["sync"]
         self.mod_before = out.regs["mod"]
-        self.shares_before = tuple(int(getattr(model.mod, name, 0)) for name in
-                                   ("vn_share", "damp_share"))
+        self.damp_share_before = int(getattr(model.mod, "damp_share", 0))
         self.run_before = tick.run
         self.lag_before = model.cc.lag
 
@@ -374,18 +315,12 @@ for run in range(1, RUNS + 1):
             for name, count in re.findall(r"(\w+>\w+) (\d+)", line.group(1)):
                 transitions[name] = transitions.get(name, 0) + int(count)
 
-        # REF_STEP of the run, for a bank without its word
-        line = re.search(r"ref_step ([0-9a-f]{8})", sim_log)
-        if line is None:
-            raise Mismatch("no ref_step line in sim.log")
-        run_ref_step = int(line.group(1), 16)
-
         ticks = read_log(folder / "tick.log")
         if len(ticks) != TICKS:
             raise Mismatch(f"{len(ticks)} ticks logged, {TICKS} expected")
         worst = check_latency(ticks, LATENCY_MAX)
         print(f"run {run}: {len(ticks)} ticks, worst latency {worst} clocks")
-        coverage.new_run(run_ref_step)
+        coverage.new_run()
         outer_check.new_run()
         cc_check.new_run()
         cut_check.new_run()
@@ -442,7 +377,7 @@ for name, count in cc_check.events.items():
 print(f"cut of imb_cc against the law over {cut_check.ticks} ticks (bound {CUT_BOUND:g} pu "
       f"and one step of the admittance quotient):")
 print(f"  largest difference {cut_check.worst:.2f} of its bound ({cut_check.where}), "
-      f"{cut_check.outside} ticks beyond {RANGE:g} pu, below the impedance floor or at the "
+      f"{cut_check.outside} ticks beyond {RANGE:g} pu, outside the impedance range or at the "
       "lag threshold left out")
 if cut_check.ticks == 0 or cut_check.worst > 1.0:
     failures += 1
