@@ -605,8 +605,8 @@ and its exact twin and checks imb_cc, its cut and the outer references
 against their real-number equations. Every condition and every supervisor
 transition is reached, and the seven ``c_ctrl_`` cover points count in
 every run. The cut stays within 0.20 of its bound over 3,995 compared
-ticks, and 502 ticks are left out, most of them with a wild Z_g outside the
-legal range.
+ticks. 502 ticks are left out, with a vector beyond 15 pu, a Z outside its
+legal range or a lag residual at its threshold.
 
 .. list-table:: Supervisor transitions over the three runs
    :header-rows: 1
