@@ -372,8 +372,8 @@ apply), imb_seq, and the shared tick logger. The banks and the outer
 configuration are driven directly, and a small stand-in takes the place of
 imb_prot. An apex comes every 680 clocks (plus or minus 4) and the frame
 strobe 208 clocks after it, the shortest time from an apex to its frame in
-the chip (1.5 R modulator bits at OSR 32, 192 clocks, and a few more),
-which imb_cc needs for the cut that it runs from the apex. A run of 1,500
+the chip (6 R + 16 clocks at OSR 32), which imb_cc needs for the cut that
+it runs from the apex. A run of 1,500
 ticks takes 1.02 million clocks instead of 7.5 million. The
 tick leaves room for a shadow load at the latency limit of 456 clocks and
 the done of imb_mod after it, because an apex between F and the shadow
