@@ -472,7 +472,7 @@ module tb_ctrl_random;
     return cut_uniform(0.0, 1.0) < probability;
   endfunction
 
-  // grid impedance of the cut (Q3.14)
+  // X/R of the drawn grids
   localparam real GRID_X_OVER_R = 10.0;
 
   int unsigned impedance_alone;
