@@ -588,25 +588,25 @@ with other builds.
    * - 1
      - 1,500 of 1,500
      - 398 clocks
-     - 3.6 s
-     - 8.2 s
+     - 3.8 s
+     - 5.3 s
    * - 2
      - 1,500 of 1,500
      - 398 clocks
-     - 4.0 s
-     - 6.2 s
+     - 3.4 s
+     - 5.1 s
    * - 3
      - 1,500 of 1,500
      - 398 clocks
-     - 3.7 s
-     - 6.0 s
+     - 3.0 s
+     - 5.6 s
 
 Each run simulates 1.02 million clocks. The replay runs the integer model
 and its exact twin and checks imb_cc, its cut and the outer references
 against their real-number equations. Every condition and every supervisor
 transition is reached, and the seven ``c_ctrl_`` cover points count in
-every run. The cut stays within 0.20 of its bound over 3,995 compared
-ticks. 502 ticks are left out, with a vector beyond 15 pu, a Z outside its
+every run. The cut stays within 0.21 of its bound over 3,956 compared
+ticks. 541 ticks are left out, with a vector beyond 15 pu, a Z outside its
 legal range or a lag residual at its threshold.
 
 .. list-table:: Supervisor transitions over the three runs
@@ -625,11 +625,11 @@ legal range or a lag residual at its threshold.
    * - SAG
      - 3
      -
-     - 12
+     - 13
      - 4
    * - RECOVERY
      - 4
-     - 4
+     - 5
      -
      - 3
    * - TRIP
@@ -639,7 +639,7 @@ legal range or a lag residual at its threshold.
      -
 
 The largest differences from the real-number models were 1.59e-5 for imb_cc
-(a decoupled current) and 2.36e-5 pu^2 for the square of id+ of imb_outer.
+(a decoupled current) and 3.03e-5 pu^2 for the square of id+ of imb_outer.
 
 Tests
 -----
