@@ -588,17 +588,17 @@ with other builds.
    * - 1
      - 1,500 of 1,500
      - 398 clocks
-     - 3.8 s
-     - 5.3 s
+     - 4.9 s
+     - 6.7 s
    * - 2
      - 1,500 of 1,500
      - 398 clocks
-     - 3.4 s
-     - 5.1 s
+     - 4.2 s
+     - 6.4 s
    * - 3
      - 1,500 of 1,500
      - 398 clocks
-     - 3.0 s
+     - 3.7 s
      - 5.6 s
 
 Each run simulates 1.02 million clocks. The replay runs the integer model
