@@ -358,8 +358,9 @@ prefix unless noted:
        clocks from F to the next F with ``o_sup_trip_evt`` and with
        ``o_sup_change_evt`` high
 
-The logger fails the run when a latency exceeds 480 clocks, whether or not a
-log is open. ``+verbose`` also prints the done clock of every unit, counted
+The logger fails the run when a latency exceeds its ``LATENCY_MAX`` (480
+clocks unless the test sets it), whether or not a log is open.
+``+verbose`` also prints the done clock of every unit, counted
 from F.
 
 Control datapath harness
@@ -369,10 +370,14 @@ Control datapath harness
 chip: imb_ctrl as ``u_ctrl`` (so the observation points of doc/interface.rst
 apply), imb_seq, and the shared tick logger. The banks and the outer
 configuration are driven directly, and a small stand-in takes the place of
-imb_prot. An apex comes every 440 clocks (plus or minus 4) and the frame
-strobe 12 clocks after it, so a run of 1,500 ticks takes 660,000 clocks
-instead of 7.5 million. imb_mod is done at F+404, so the tick cannot be much
-shorter. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
+imb_prot. An apex comes every 680 clocks (plus or minus 4) and the frame
+strobe 208 clocks after it, the shortest time from an apex to its frame in
+the chip (6 R + 16 clocks at OSR 32), which imb_cc needs for the cut that
+it runs from the apex. A run of 1,500
+ticks takes 1.02 million clocks instead of 7.5 million. The
+tick leaves room for a shadow load at the latency limit of 456 clocks and
+the done of imb_mod after it, because an apex between F and the shadow
+load is an overrun. The apex drives ``i_apex`` of imb_ctrl and imb_seq,
 and imb_seq supplies the tick count and the outer phase, as in the chip, so
 every fourth tick is an outer tick. ``test.py`` replays ``tick.log`` of each
 run through the integer model (doc/model.rst).
@@ -441,6 +446,43 @@ sets ``HOST_REF`` in a quarter of the draws, ``DROOP`` in half and clears
 breakpoint above the SAG exit. Banks, configuration and T_HALF change only in
 the apex clock, as at a commit.
 
+The grid impedance of the cut (``r_g`` and ``x_g``, cc words 30 and 31) is
+drawn at the start of a run and at about one apex in a hundred, from a seed
+of its own so that the other draws of a run stay as they were. A draw is
+zero in a fifth of the cases, the grid's at an SCR between 3 and 12 with
+X/R 10 in 45 %, twice that in a fifth, and a wild pair in the rest: both
+parts negative, a reactance of 2 to 7.9 pu, a resistance alone, a pair
+over the whole Q3.14 range, or a negative Z_g that nearly cancels Z_f.
+Pairs that put ``|Z|`` outside its legal range of 1/16 to 5.6 pu drive the
+cut into saturation, where only the agreement with the model is checked.
+The harness keeps the resistance and the reactance of Z_f + Z_g inside
+[-8, 8), as doc/cc.rst requires, here and after the random bank changes,
+which move words 30 and 31 with the others. A wild pair can hold the cut,
+and a held cut holds the ramp of RECOVERY, so a sensible pair replaces it
+20 to 40 ticks later, and none is drawn during an episode. Every draw
+after the first is committed alone: it waits for an apex at which no other
+word of any bank or of the outer configuration changes.
+
+Infeasible stretches come every 300 ticks from tick 100. For 40 ticks the
+grid rises to 1.08 to 1.15 pu over halves of 0.55 to 0.95 pu, the gates
+stay on, and a capacitive reference of 0.6 to 1.2 pu (with up to 0.5 pu
+of d current) is held against the other draws. The stretches take the
+host references (``HOST_REF`` set) and the outer references (``HOST_REF``
+and ``DROOP`` clear, ``Q_REF`` at the capacitive value and ``IMAX`` 1.0
+to 1.5 pu) in turn. Twenty ticks into each stretch Z_g is committed alone
+while the cut acts. A stretch that falls due during an episode waits for
+its end, and no episode starts during a stretch.
+
+``REF_STEP`` (outer word 17) is drawn once per run between 0.02 and
+0.2 pu and kept through every change of the outer bank. At about one apex
+in 30 outside the stretches, Iq+, ``|I-|`` or ``IMAX`` steps by 0.3 to
+0.8 or by 1.5 to 4 times ``REF_STEP``, and the next such step takes it
+back. Iq+ moves through ``Q_REF``, or through ``V_REF`` divided by
+``K_DROOP`` under droop. ``|I-|`` moves through ``K_NEG`` divided by the
+negative sequence of the grid, and only in SAG and RECOVERY with more
+than 0.05 pu of it, since the negative-sequence reference is zero in
+NORMAL. Otherwise ``IMAX`` steps.
+
 The imb_prot stand-in sets ``i_tripped`` at the apex after
 ``o_sup_trip_evt``, and at random apexes outside episodes, and a clear
 follows 8 to 60 ticks later at an apex. ``i_run`` is low while tripped. Note
@@ -452,30 +494,59 @@ change at the top level.
 Checks
 ~~~~~~
 
-The simulation fails on a cycle watchdog, a unit that does not finish within
+The latency limit of the harness is 456 clocks, the 5 % margin that the
+specification keeps under the 480 clocks of the requirements. The
+simulation fails on a cycle watchdog, a unit that does not finish within
 480 clocks of F, a tick without exactly one done of each engine that runs
 every tick and one shadow request, an overrun or watchdog event of imb_seq, a
-compare set that imb_seq passes on changed, or a latency above 480 clocks.
-At the end it prints the outer runs per phase, the episodes completed and
-the count of every supervisor transition. ``test.py`` then fails on:
+compare set that imb_seq passes on changed, or a latency above 456 clocks.
+It also fails when a run has no commit of Z_g alone, no stretch of either
+reference source, or no step above or below ``REF_STEP``.
+At the end it prints the outer runs per phase, the episodes completed, the
+count of every supervisor transition, the commits of Z_g alone, the
+stretches and the reference steps. ``test.py`` then fails on:
 
 * any tick that differs from the integer model, a log that is not 1,500
-  ticks long, or a latency above 480 clocks,
+  ticks long, or a latency above 456 clocks,
 * a supervisor transition of doc/outer.rst that none of the three runs
   reaches, or a transition that the page does not allow,
 * a condition below that no matched tick reaches,
 * a difference above 2e-4 between imb_cc of the integer model and its
   real-number equations (doc/model.rst),
+* a cut of imb_cc that differs from the rule of doc/cc.rst (Feasible
+  reference) in real numbers by more than 1e-3 pu plus one step of the
+  admittance quotient, or a ``cut_ilim`` flag that the rule does not give,
 * a run that takes more than 240 s of CPU time for simulation and replay
   together.
+
+The rule of the cut is formed for each tick from what the tick used: the
+references, v+dq and ``|v-dq|`` of imb_sync and the filtered
+positive-sequence current of the tick before, VLIM and the damping share of
+imb_mod of the tick before, and the link hold, the two filters and the
+reference in use that imb_cc left in its registers, so rounding does not
+pile up from tick to tick. The admittance quotient q of the unit,
+``floor(2^-8 / |Z|^2 65536)``, has a coarse step where Z is large (q is 587
+at twice the grid of SCR 3 and 8 at 5.6 pu), so the rule uses it and allows
+one step of it, ``(1 - s) |Z| |v_s| / 256``. Ticks in which a vector
+reaches 15 pu, ticks with ``|Z|`` outside its legal range of 1/16 to 5.6 pu,
+where the cut saturates, and ticks whose lag residual lies within 1e-3 pu
+of its threshold are counted and left out, and the flag is compared only
+where every limit is more than 2e-3 pu from its decision.
 
 The conditions are a change of the outer configuration and of the outer
 bank in each of the four outer phases, outer ticks, ``|V+|`` below 0.9 pu,
 ``|V-|`` above 0.05 pu, an unbalanced grid while imb_mod limits the vector,
 the vector limit itself, a tick right after the limit released in which an
 error of imb_cc opposes its output of the tick before, ticks with the host
-and with the outer references, and every outcome of the vector limit of
-imb_mod (doc/mod.rst). To reach the limit outcomes, the harness lowers both
+and with the outer references, every outcome of the vector limit of
+imb_mod (doc/mod.rst), a cut with Z_g zero and with Z_g non-zero, a commit
+of Z_g alone and one while the cut acts, a cut of the host and of the outer
+references with ``|V+|`` above 1.05 pu, and a change of Iq+, ``|I-|`` and
+``IMAX`` above and below ``REF_STEP``. A change of Iq+ or ``|I-|`` is taken
+from the references that reach imb_cc at the apex after an outer tick, and
+a change of ``IMAX`` from the banks of two outer ticks, each against
+``REF_STEP`` of the outer tick that made it. To reach the limit outcomes,
+the harness lowers both
 half-links for 24 of every 250 frames to 0.45, 0.75 or 0.95 pu in turn,
 without a random draw. ``test.py`` also prints the one-tick
 error bound of every register and the outer references against the
@@ -501,10 +572,10 @@ checked elsewhere (``model_outer``).
 Results
 ~~~~~~~
 
-The figures below come from one run of the ``ctrl_random`` jobs of
-``make COV=1 test``, started with the other tests of a subset, on a machine
-shared with other builds. That run came before the model replayed a tick
-from its plan, which halves the replay column (Model replay below).
+The figures below come from ``make test-ctrl_random COV=1`` with two jobs,
+on the tree with the cut of imb_cc from the apex, the limit of imb_mod
+towards the anchor and the clamp skip of imb_outer, on a machine shared
+with other builds.
 
 .. list-table:: Results of ``ctrl_random`` built for coverage
    :header-rows: 1
@@ -516,23 +587,27 @@ from its plan, which halves the replay column (Model replay below).
      - CPU time, replay
    * - 1
      - 1,500 of 1,500
-     - 411 clocks
-     - 4.0 s
-     - 20.1 s
+     - 398 clocks
+     - 4.9 s
+     - 6.7 s
    * - 2
      - 1,500 of 1,500
-     - 411 clocks
-     - 4.0 s
-     - 20.5 s
+     - 398 clocks
+     - 4.2 s
+     - 6.4 s
    * - 3
      - 1,500 of 1,500
-     - 411 clocks
+     - 398 clocks
      - 3.7 s
-     - 20.4 s
+     - 5.6 s
 
-Each run simulates 660,000 clocks. The replay runs the integer model and its
-exact twin and checks imb_cc and the outer references against their
-real-number equations.
+Each run simulates 1.02 million clocks. The replay runs the integer model
+and its exact twin and checks imb_cc, its cut and the outer references
+against their real-number equations. Every condition and every supervisor
+transition is reached, and the seven ``c_ctrl_`` cover points count in
+every run. The cut stays within 0.21 of its bound over 3,956 compared
+ticks. 541 ticks are left out, with a vector beyond 15 pu, a Z outside its
+legal range or a lag residual at its threshold.
 
 .. list-table:: Supervisor transitions over the three runs
    :header-rows: 1
@@ -544,27 +619,27 @@ real-number equations.
      - To TRIP
    * - NORMAL
      -
-     - 22
+     - 16
      - 0 (not allowed)
      - 4
    * - SAG
-     - 4
+     - 3
      -
-     - 17
-     - 6
+     - 13
+     - 4
    * - RECOVERY
-     - 6
+     - 4
      - 5
      -
-     - 6
+     - 3
    * - TRIP
-     - 15
+     - 10
      - 0 (not allowed)
      - 0 (not allowed)
      -
 
-The largest differences from the real-number models were 1.28e-5 for imb_cc
-(a voltage reference) and 2.61e-5 pu^2 for the square of id+ of imb_outer.
+The largest differences from the real-number models were 1.59e-5 for imb_cc
+(a decoupled current) and 3.03e-5 pu^2 for the square of id+ of imb_outer.
 
 Tests
 -----
@@ -592,10 +667,18 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        settled. Compared with the model.
      -
    * - ``top_profile``
-     - PLL lock and settled integrators, then 400 ticks of current steps (id
-       and iq up to 0.4 pu), a 0.8 pu balanced sag of 4 ms and a 4 ms sag of
-       phase a to 0.6 pu with a 20 degree phase jump, on a stiff link. Every tick from reset is compared with the model, and the latency
-       of every tick is at most 480 clocks.
+     - PLL lock and settled integrators, then 400 ticks on a stiff link.
+       At tick 10 ``VDC_REF`` is set to the link and Z_g to the plant's
+       grid (SCR 6, X/R 10), committed alone. Current steps (id and iq up to
+       0.4 pu), a 0.8 pu balanced sag of 4 ms and a 4 ms sag of phase a to
+       0.6 pu with a 20 degree phase jump follow. From tick 330 the grid is
+       at 1.08 pu over 2 x 520 V and iq is -0.6 pu, which the link cannot
+       carry. Z_g is doubled alone at tick 345, the outer references take
+       over at tick 355 with ``Q_REF`` 0 and ``VDC_REF`` at the link, and
+       ``Q_REF`` steps to -0.6 pu at tick 365. The grid, the link and
+       ``Q_REF`` return at tick 385. Every tick from reset is compared with
+       the model, and ``test.py`` checks that the latency of every tick is
+       at most 456 clocks.
      - 6 (first tick after reset compared)
    * - ``top_overshoot``
      - SCR 6, PLL lock, integrators settled, then a 0.5 pu step of the
@@ -2541,6 +2624,33 @@ report are the same as with ``cover property``.
      - A trip comes in the tick whose apex loaded a committed bank.
    * - ``c_commit_tripped``
      - A pending commit is applied while the stage is tripped.
+   * - ``c_ctrl_anchor_limit``
+     - The vector limit of imb_mod moved the positive request towards the
+       anchor in the last tick: ``dv_d_cur`` or ``dv_q_cur`` non-zero with
+       ``backstop_cur`` clear, at the done of imb_cc.
+   * - ``c_ctrl_anchor_outside``
+     - The anchor of imb_cc lies outside a non-zero VLIM+ of the same tick
+       (``anchor_d``, ``anchor_q`` and ``vlim_pos``), at the done of imb_mod.
+   * - ``c_ctrl_cut_impedance``
+     - A cut of either axis with ``r_g`` or ``x_g`` non-zero.
+   * - ``c_ctrl_impedance_alone``, ``c_ctrl_impedance_alone_cut``
+     - The cc bank of a frame differs from that of the frame before in
+       ``r_g`` or ``x_g`` only, and the same while the cut of the last tick
+       acted.
+   * - ``c_ctrl_clamp_skip``
+     - Iq+ or ``|I-|`` of the references that an outer tick wrote, or
+       ``IMAX`` of its bank, differs from that of the outer tick before by
+       more than ``REF_STEP``, so imb_outer skips its DC-link clamp.
+   * - ``c_ctrl_clamp_next``
+     - The outer tick after such a tick, with no step of its own above
+       ``REF_STEP``, so imb_outer clamps again.
+
+The ``c_ctrl_`` points are bound to the ports of imb_ctrl
+(``dv/coverage/imb_cov_ctrl.sv``), so they count in the control datapath
+harness as well as in the whole chip. imb_outer does not export whether it
+skipped or applied its clamp, so the two clamp points count the outer ticks
+in which the rule of doc/outer.rst asks for the skip and for the clamp after
+it, from the references at the apex after the tick and from the bank.
 
 Every collision row of doc/interface.rst has a cover point except the CORDIC
 requests of imb_sync and imb_mod, which never meet and are checked by an

@@ -41,7 +41,7 @@ CASES = PHASES + ("outer ticks", "|V+| below 0.9 pu", "|V-| above 0.05 pu",
                   "unbalanced and limited", "limit applied",
                   "limit released with a reversed error", "host references",
                   "outer references")
-LIMITS = ("limit none", "limit segment", "limit segment from the scaled anchor",
+LIMITS = ("limit none", "limit segment", "limit scaled anchor",
           "limit VLIM+ zero", "limit radial backstop", "limit compare backstop")
 CUTS = ("cut voltage limit", "cut current limit alone", "cut current limit won",
         "cut on host references", "cut on outer references")
@@ -134,11 +134,14 @@ class CutCheck:
     of imb_mod) and its damping share, the link hold, the damping filter and
     the filter of |v-dq| (r44, r49, r50), the reference in use (r47, r48),
     the lag flag and the run state, with the banks and references of this
-    tick. The voltage cut is the radial
-    cut (s v* - v_s) / Z with Z = r_ss + r_g + j (x_dec + x_g) of the bank.
-    The integer cut may differ from it by the rounding of the squares (13
-    fractional bits per factor) and of the quotients (16 fractional bits)
-    times the size of the vectors, so the bound is 1e-3 pu. The flags are
+    tick. The voltage cut is s i* + (s - 1) Y v_s with Z = r_ss + r_g +
+    j (x_dec + x_g) of the bank and Y = conj(Z) q / 256, where
+    q = floor(2^-8 / |Z|^2 65536) is the admittance quotient of the unit.
+    Its step is coarse at a large Z (q is 587 at twice the grid of SCR 3
+    and 8 at 5.6 pu), so an error of one step, (1 - s) |Z| |v_s| / 256, is
+    allowed on top of the bound of 1e-3 pu, which covers the rounding of the
+    squares (13 fractional bits per factor) and of the other quotients (16
+    fractional bits). The flags are
     compared only where every limit is more than 2e-3 pu from its decision.
     Ticks in which a vector of the cut reaches 15 pu, beyond which the Q5.27
     scratch format saturates, ticks whose impedance lies outside 1/16 to
@@ -181,8 +184,13 @@ class CutCheck:
         magnitude = abs(star)
         target = complex(refs[0], refs[1])
         voltage = magnitude > limit
+        allowance = CUT_BOUND
         if voltage:
-            target = (limit / magnitude * star - source) / z
+            scale = limit / magnitude
+            quotient = min(65536, math.floor(2.0**-8 / abs(z) ** 2 * 65536))
+            admittance = z.conjugate() * quotient / 256
+            target = scale * target + (scale - 1) * admittance * source
+            allowance += (1 - scale) * abs(z) * abs(source) / 256
         lag_edge = float("inf")
         step_size = 0.0
         if self.run_before and (voltage or self.lag_before):
@@ -202,7 +210,8 @@ class CutCheck:
         edge = min(abs(magnitude - limit), abs(size - current_limit))
         in_range = (max(magnitude, size, abs(source), step_size, *map(abs, refs)) < RANGE
                     and 1 / 16 <= abs(z) <= Z_MAX and lag_edge > CROSS_EDGE)
-        return target.real - refs[0], target.imag - refs[1], voltage, current, edge, in_range
+        return (target.real - refs[0], target.imag - refs[1], voltage, current, edge, in_range,
+                allowance)
 
     def keep(self, tick, model, out):
         self.before = out.regs["cc"]
@@ -214,7 +223,7 @@ class CutCheck:
 
     def __call__(self, tick, model, out):
         if self.before is not None:
-            cut_d, cut_q, voltage, current, edge, in_range = self.law(tick, model, out)
+            cut_d, cut_q, voltage, current, edge, in_range, allowance = self.law(tick, model, out)
             seen = model.cc.cut_exports()
             if not in_range:
                 self.outside += 1
@@ -222,9 +231,10 @@ class CutCheck:
                 return
             error = max(abs(cut_d - seen[0] / float(1 << 20)), abs(cut_q - seen[1] / float(1 << 20)))
             self.ticks += 1
-            if error > self.worst:
-                self.worst = error
-                self.where = f"tick {tick.number}: law ({cut_d:.5f}, {cut_q:.5f})"
+            if error / allowance > self.worst:
+                self.worst = error / allowance
+                self.where = (f"tick {tick.number}: {error:.2e} pu against {allowance:.2e} pu, "
+                              f"law ({cut_d:.5f}, {cut_q:.5f})")
             if edge > CUT_EDGE and bool(seen[4]) != (voltage and current):
                 self.flag_faults.append(f"tick {tick.number}: cut_ilim {seen[4]}, law "
                                         f"{int(voltage and current)}")
@@ -364,11 +374,12 @@ for name, count in cc_check.events.items():
         failures += 1
 
 # the cut against the law in floating point
-print(f"cut of imb_cc against the law over {cut_check.ticks} ticks (bound {CUT_BOUND:g} pu):")
-print(f"  largest difference {cut_check.worst:.2e} pu ({cut_check.where}), "
+print(f"cut of imb_cc against the law over {cut_check.ticks} ticks (bound {CUT_BOUND:g} pu "
+      f"and one step of the admittance quotient):")
+print(f"  largest difference {cut_check.worst:.2f} of its bound ({cut_check.where}), "
       f"{cut_check.outside} ticks beyond {RANGE:g} pu, outside the impedance range or at the "
       "lag threshold left out")
-if cut_check.ticks == 0 or cut_check.worst > CUT_BOUND:
+if cut_check.ticks == 0 or cut_check.worst > 1.0:
     failures += 1
 for fault in cut_check.flag_faults[:10]:
     print(f"  {fault}")
