@@ -18,11 +18,12 @@ Synthesis
 it to the SG13G2 cells, times it at the slow corner (1.08 V, 125 C) at
 80 MHz before placement, and lists the area of every unit and the
 multipliers that synthesis inferred. It needs ``$PDK_ROOT`` and takes
-about five minutes. The table below comes from one run on the tree that
-counts the measured negative-sequence current in the limit of imb_outer.
-The worst path runs from the write-control pipeline of the imb_outer engine
-to its register file, with +1.132 ns of slack, and no path runs from an
-input port to an output port. Exactly four
+about five minutes. The table below comes from one run on the tree with
+the limit towards the anchor of imb_cc, the cut on the source voltage
+between the apex and the sample, the outer clamp skip and the registered
+read address of imb_regs. The worst path runs from the write-control
+pipeline of the imb_mod engine to its register file, with +1.170 ns of
+slack, and no path runs from an input port to an output port. Exactly four
 32x18 multipliers are inferred, one in each engine.
 
 .. list-table:: Area per unit, slow-corner library (``make synth``)
@@ -44,35 +45,35 @@ input port to an output port. Exactly four
      - 15,910
      - 231,625
    * - imb_eng in imb_cc
-     - 16,712
-     - 264,083
+     - 16,237
+     - 265,235
    * - imb_eng in imb_outer
-     - 9,546
-     - 137,794
+     - 8,992
+     - 137,469
    * - imb_eng in imb_mod
-     - 14,323
-     - 205,806
+     - 12,181
+     - 188,541
    * - imb_cordic
-     - 7,186
-     - 84,890
+     - 7,200
+     - 85,220
    * - imb_sync
-     - 3,053
-     - 42,035
+     - 3,031
+     - 41,941
    * - imb_cc
-     - 3,132
-     - 34,292
+     - 3,466
+     - 37,767
    * - imb_outer
-     - 5,296
-     - 70,024
+     - 5,544
+     - 72,827
    * - imb_mod
-     - 5,481
-     - 64,064
+     - 4,363
+     - 51,315
    * - imb_seq
-     - 1,112
-     - 17,287
+     - 1,122
+     - 17,334
    * - imb_regs
-     - 26,844
-     - 420,180
+     - 27,418
+     - 421,310
    * - imb_rec without the macro
      - 2,034
      - 21,608
@@ -83,22 +84,26 @@ input port to an output port. Exactly four
      - 251
      - 5,343
    * - Total
-     - 127,364
-     - 1,991,101
+     - 124,233
+     - 1,969,605
 
-Against the area table of the tree before the feasible references (same
-script), the chip grew by about 98,000 um2 (5 %). Most of it is the cut of
-imb_cc: its side logic with its own divide and square-root helper
-(+20,000 um2), nine more engine registers and 57 more schedule steps
-(+31,000 um2), and the eight new bank words of imb_cc and imb_outer, which
-imb_regs holds twice (+30,000 um2). The measured negative-sequence current
-in the limit of imb_outer then added about 7,000 um2 (28 schedule steps and
-one more root on the existing helper). The chip total moves by a few
-hundred um2 between runs of the same units, because ABC maps the whole chip
-at once. imb_regs is the
-largest unit because
-every coefficient bank is held as a pending and an active copy. The helper
-of imb_outer is idle while imb_cc uses its own, so one shared helper would
+Against the last table (tree with the measured negative-sequence current in
+the limit of imb_outer, same script) the chip shrank by about 21,500 um2
+(1.1 %). imb_mod lost 29,000 um2: its engine register file went from 36 to
+32 words (-17,300 um2) because the tail of the schedule reuses scratch
+registers, and its side logic lost the d priority, the grid-voltage floor
+and the import reserve (-12,700 um2), while its root helper now also
+divides for the segment towards the anchor. imb_cc grew by 4,600 um2 with
+the same 51 engine registers: 36 more multiply steps in the cut table that
+starts at the apex, a second table, and the divide of the admittance on the
+helper it already had. imb_outer grew by 2,500 um2 for the outer-tick
+count, the ``ref_tick`` of the current copy and the bank word ``REF_STEP``,
+and imb_regs by 1,100 um2 for the registered read address (12 flops) and
+the new bank word, less the reserve word of imb_mod. The chip total moves
+by a few hundred um2 between runs of the same units, because ABC maps the
+whole chip at once. imb_regs is the largest unit because every
+coefficient bank is held as a pending and an active copy. The helper of
+imb_outer is idle while imb_cc uses its own, so one shared helper would
 save about 90 flops and a 34-bit subtractor.
 
 Running a layout
@@ -484,18 +489,18 @@ laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - +0.279 / +5.717
      - +0.595 / +0.102
      - 148 min on 2 cores
-   * - ``imb_regs`` (misses)
-     - 215ffe4
+   * - ``imb_regs``
+     - 5ae51d4
      - ``make pnr PNR_UNITS=imb_regs``
-     - 45,439
-     - 614,546
-     - 1,174.7 x 1,174.7
+     - 45,989
+     - 619,913
+     - 1,180.0 x 1,180.0
      - 48 %
      - 0
      - 0
-     - **-0.014** / +3.995
-     - +0.682 / +0.163
-     - 162 min on 3 cores
+     - +0.742 / +4.032
+     - +0.350 / +0.068
+     - 145 min on 3 cores
 
 The sources of imb_sync and its engine have not changed since the imb_sync
 run. Its first two runs failed in the detailed router: 26,242 violations
@@ -508,23 +513,21 @@ not apply. With the script left out (``FASTROUTE_TCL`` empty, as for
 imb_rec) the detailed router went from 18,323 violations after its first
 pass to 0 after its sixth.
 
-The logic of imb_mod is that of the final tree. Since its run, the export
-structure of imb_cc has two more fields (the filtered negative-sequence
-currents), which imb_mod does not read, so the block of the final tree has
-64 more input pins without a load. imb_mod converged from 18,447 violations
-after the first pass to 0 after the eighth.
+The imb_mod row is of the unit before the limit towards the anchor, so it
+is not a layout of the final imb_mod (below). That run converged from
+18,447 violations after the first pass to 0 after the eighth.
 
-imb_regs routes without a violation (35,043 after the first pass, 0 after
-the fifth) and meets hold at both corners and setup at the fast corner, but
-misses setup at the slow corner by 14 ps. The path runs from the input port
-``i_paddr[2]`` (3.0 ns of input delay) through nine placement buffers that
-carry the address across the 1,175 um die to the read multiplexer, and into
-the registered read data (``prdata_r[27]``). Hold repair put five delay
-cells of 0.63 to 0.74 ns on the same path, because the minimum input delay
-is 0.5 ns against 0.9 ns of clock insertion delay at the flop. The read
-path of the RTL is now registered (the address registered in the setup
-phase, with the read multiplexer in the access phase), and the layout of the
-new imb_regs is a separate run.
+The first imb_regs run that routed clean (tree 215ffe4) missed setup at the
+slow corner by 14 ps on the path from the input port ``i_paddr[2]`` (3.0 ns
+of input delay) through nine placement buffers across the die to the read
+multiplexer and into the registered read data, with five hold-repair delay
+cells on the same path. The read address is now registered in every clock
+and the read data selected from it in the first access clock, so a
+register read has one wait state (doc/interface.rst), and the row above is
+of that RTL. Since its commit the outer bank has gained ``REF_STEP`` and the
+mod bank has lost ``RESERVE``, so imb_regs of the final tree holds the same
+number of bank words with other reset values and write masks. That block
+has not been laid out again.
 
 Commit 03eafee of the imb_rec run is not in the history of this tree. The
 run had the 1,173 unit pins of the imb_rec of this tree, with its thirty
@@ -544,17 +547,14 @@ synthesized unit is the same.
 Units without a finished layout
 -------------------------------
 
-Three blocks miss the release target of ``make pnr``, each after two runs.
-The known issues of the README list them.
+Three blocks of the final tree have no finished layout. The known issues of
+the README list them.
 
-- imb_regs misses setup at the slow corner by 14 ps (above). Its first run
-  (tree 462a367, density 0.60) was stopped in the detailed router.
-- imb_cc and imb_outer. The first runs (tree bf413dd, the platform's layer
-  adjustment) were stopped in the detailed router (imb_outer at 10,728
-  violations in its first pass), because the RTL of both was about to
-  change. The second runs (tree 77ea15c) were still in the detailed router
-  when these figures were taken (imb_outer at 15,010 violations after its
-  first pass). Their imb_cc is that of the final tree, but their imb_outer
-  still holds the clamp of the DC-link integrator one outer tick late, which
-  was taken out again, so an imb_outer layout of the final tree is still to
-  be made. Neither routing nor timing is known for these two blocks.
+- imb_outer. Its run on the final imb_outer (tree 9ed91f2) was still in the
+  detailed router when these figures were taken. The two runs before it, on
+  earlier RTL, were stopped in the detailed router.
+- imb_cc and imb_mod. Both were rewritten for the limit towards the anchor
+  and the cut between the apex and the sample, and neither has been laid
+  out since. The imb_mod row above is of tree 215ffe4, before the rewrite.
+  The earlier imb_cc runs (trees bf413dd and 77ea15c) were stopped in the
+  detailed router.
