@@ -135,9 +135,12 @@ because it runs the length of the longer table from either start, and
 at least 208 at the smallest OSR of 32, so the cut has ended before every
 frame, and an elaboration check fails if the cut table grows past that.
 
-The cut starts only at an apex that follows a frame (and at the first apex
-after reset). When a frame is missing, for example before the watchdog
-trips, the next apex starts no cut, and the cut of the earlier apex, its
+The cut starts only at an apex that follows a frame, and at every apex
+from reset to the first frame, because the first windows after a reset give
+no frame. Until then every input of the cut holds its reset value and the
+gates are off, so the repeated cut gives the same result. When a frame is
+missing later, for example before the watchdog trips, the next apex starts
+no cut, and the cut of the earlier apex, its
 reference source (``OUTER_MODE.HOST_REF`` latched at that apex), its flags
 and its anchor stay in force until the next frame. Each tick of the units
 therefore sees exactly one step of the filters of VLIM'.

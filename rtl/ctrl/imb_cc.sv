@@ -131,7 +131,11 @@ module imb_cc
   // Start the cut only at an apex that follows a frame
   // An apex without its frame (a missing frame before the watchdog trips)
   // would step the filters of the cut twice for one tick of the units, so
-  // the cut of the earlier apex stays in force until the next frame.
+  // the cut of the earlier apex stays in force until the next frame. Until
+  // the first frame after reset every apex starts the cut, because the
+  // first windows after a reset give no frame and the cut must see the
+  // references of the apex before the first frame.
+  logic framed_r;
   logic frame_seen_r;
   logic cut_apex;
 
@@ -139,10 +143,12 @@ module imb_cc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      framed_r     <= 1'b0;
       frame_seen_r <= 1'b1;
     end else if (i_start) begin
+      framed_r     <= 1'b1;
       frame_seen_r <= 1'b1;
-    end else if (i_apex) begin
+    end else if (i_apex && framed_r) begin
       frame_seen_r <= 1'b0;
     end
   end
