@@ -51,28 +51,36 @@ and one iterative CORDIC, each on a fixed schedule.
 - Dual-sequence dq current control with DDSRF decoupling, omega L
   decoupling, grid-voltage feedforward, capacitor-current active damping and
   back-calculation anti-windup against the vector that the modulator
-  applied. The positive-sequence references are made feasible before the PI:
-  where their steady-state voltage exceeds what the link can give, they are
-  cut radially to the nearest achievable current and bounded by the current
-  limit, and the cut is reported to the outer loop, the status and the
-  recorder. Integrators are preset while the gates are off, and a change of
-  the feedforward gain does not step the applied voltage.
+  applied. The positive-sequence references are made feasible before the PI,
+  between the apex and the sample: their steady-state voltage is formed on
+  the source voltage seen through a programmable grid impedance, and where
+  it exceeds what the link of the previous tick can give, they are cut
+  radially to the nearest achievable current and bounded by the current
+  limit. The cut is reported to the outer loop, the status and the
+  recorder, and its steady-state voltage is exported as the anchor of the
+  vector limit. Integrators are preset while the gates are off, and a
+  change of the feedforward gain does not step the applied voltage.
 - Outer loop every fourth tick: DC-link voltage PI, reactive current by
   set-point or voltage droop, a ride-through supervisor (NORMAL, SAG,
   RECOVERY, TRIP) with a reactive-current curve and a voltage-time envelope,
   negative-sequence injection, and a current limit on |I+| + |I-| with
   reactive priority and an import floor for the DC link. The DC-link
-  integrator and the recovery ramp hold in the direction of a cut.
+  integrator and the recovery ramp hold in the direction of a cut, and the
+  integrator is not clamped in the outer tick in which a reference steps
+  before the cut of imb_cc has seen it.
 - Modulation: inverse Park of both sequences, a vector limit against the
-  whole link that serves the negative sequence and the damping term first,
-  min-max zero sequence, neutral-point balancing and a zero-sequence clamp
+  whole link that serves the negative sequence and the damping term first
+  and moves the positive vector towards the anchor of imb_cc, min-max zero
+  sequence, neutral-point balancing and a zero-sequence clamp
   that keeps every phase inside its half-link.
 - Centre-aligned PWM at 8 kHz with double update, per-leg NPC sequencer,
   programmable dead time, minimum-pulse elimination, carrier sync, a final
   interlock and a reset that keeps the turn-off order.
-- Tick sequencer with a latency check on every tick (limit 480 clocks),
+- Tick sequencer with a latency check on every tick (limit register, reset
+  and maximum 480 clocks),
   overrun suppression and a watchdog.
-- APB4 register block with registered read data, double-buffered
+- APB4 register block with a registered read address and read data (one
+  wait state on a register read), double-buffered
   coefficient banks committed at an apex, sticky status with an interrupt
   enable per bit, and a fault recorder of 512 ticks of four selectable
   16-bit signals in the SRAM macro. The C header `sw/imb_regs.h` is
@@ -121,25 +129,27 @@ the same test figures.
 | --- | --- | --- | --- |
 | Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness, with random sags, infeasible references, `k_ff` commits, gate enables and every supervisor transition | 0 | 0 | `make test-ctrl_random` |
 | Mismatches against the integer model, 400-tick profile of the whole chip (1,453 ticks logged) | 0 | 0 | `make test-top_profile` |
-| Frame strobe to shadow load, every tick | at most 480 clocks | 411 clocks | `make test-ctrl_random`, `make test-top_profile` |
-| Current-step overshoot above the reference at SCR 6 with the design's own delay | at most 5 % of the step | -0.45 % (0.92 % above the final value) | `make test-top_overshoot` |
+| Frame strobe to shadow load, every tick | at most 456 clocks (480 less the 5 % margin of the specification) | 398 clocks | `make test-ctrl_random`, `make test-top_profile` |
+| Current-step overshoot above the reference at SCR 6 with the design's own delay | at most 5 % of the step | -0.25 % (1.07 % above the final value) | `make test-top_overshoot` |
 | Balanced-sag matrix (table below) | every case at SCR 6 or higher with 0.5 pu or more retained rides through | the four required cases ride through | `make test-top_sag` |
-| Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip or loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu in the sag, `\|I-\|` 0.039 and 0.061 pu at 40 ms, 0.016 and 0.032 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
-| The same sags with K_NEG 2.5 | no trip or loss of sync, peak phase current within 1.1 IMAX | both ride through: peak 1.02 and 0.93 pu in the sag, 0.60 pu after it | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
-| Voltage droop at SCR 6, source stepped from 1.0 to 1.05 pu and back | change of iq+ within 10 % of K_DROOP times the change of `\|V+\|` | 0.88 % off up, 0.38 % off down, no trip | `make test-top_droop` |
+| Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip or loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu in the sag, `\|I-\|` 0.034 and 0.055 pu at 40 ms, 0.014 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
+| The same sags with K_NEG 2.5 | no trip or loss of sync, peak phase current within 1.1 IMAX | both ride through: peak 1.02 and 0.93 pu in the sag, 0.86 and 0.61 pu after it | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
+| Voltage droop at SCR 6, source stepped from 1.0 to 1.05 pu and back | change of iq+ within 10 % of K_DROOP times the change of `\|V+\|` | 0.89 % off up, 0.38 % off down, no trip | `make test-top_droop` |
 | Gate enable on a live 1.0 pu grid | peak grid current at most 0.1 pu in 20 ms | 0.044 pu | `make test-top_start_live` |
-| Commit of `k_ff` 0.5 to 1.0 and back while exporting 1 pu | grid current within 0.05 pu of its reference | 0.016 pu before, 0.016 and 0.012 pu after the two commits | `make test-top_kff_commit` |
-| Night start on the bare capacitor, Q_REF -0.5 pu | link within 2 % of its reference from tick 990 | from tick 482, no trip | `make test-top_start_bare` |
-| Night run on the bare capacitor at full capacitive droop, 1 s | link within 5 % of its reference, no trip | within 3.76 %, no trip | `make test-top_cut_night` |
-| Start at zero reference on a link near the grid peak | peak grid current within the current of the rule plus 0.1 pu (0.198 pu) | 0.112 pu | `make test-top_cut_start` |
-| Unbalanced sag at the feasible limit on host references, then recovery | `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms after the sag, no trip | 0.012 and 0.009 pu, no trip | `make test-top_nseq_recover` |
-| Overmodulation on a sagging link, then recovery | limit clears within 990 ticks, grid current within 0.05 pu of the references 40 ticks later | clears in 217 ticks, 0.047 pu | `make test-top_overmod_sag` |
+| Commit of `k_ff` 0.5 to 1.0 and back while exporting 1 pu | grid current within 0.05 pu of its reference | 0.016 pu before, 0.015 and 0.012 pu after the two commits | `make test-top_kff_commit` |
+| Night start on the bare capacitor, Q_REF -0.5 pu | link within 2 % of its reference from tick 990 | from tick 937, no trip | `make test-top_start_bare` |
+| Night run on the bare capacitor at full capacitive droop, 1 s | link within 5 % of its reference, no trip | within 4.02 %, no trip | `make test-top_cut_night` |
+| Start at zero reference on a link near the grid peak | peak grid current within the current of the rule plus 0.1 pu (0.140 pu, the rule without a damping allowance) | 0.124 pu | `make test-top_cut_start` |
+| Unbalanced sag at the feasible limit on host references, then recovery | `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms after the sag, no trip | 0.022 and 0.012 pu, no trip | `make test-top_nseq_recover` |
+| Overmodulation on a sagging link, then recovery | cut and vector limit clear within 990 ticks, grid current within 0.05 pu of the references 40 ticks later | clear in 316 ticks, 0.017 pu | `make test-top_overmod_sag` |
 | Link after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | within 2 % of its reference from tick 990 | from tick 564 | `make test-top_outer_windup` |
-| Sag on the bare capacitor with recovery | no trip, link within 2 % from tick 990 | from tick 570, no trip | `make test-top_sag_bare` |
+| Sag on the bare capacitor with recovery | no trip, link within 2 % from tick 990 | from tick 554, no trip | `make test-top_sag_bare` |
 | Single-phase sag from 1 pu export at SCR 6 | no cut flag in the first 20 ms, peak grid current within 1.1 IMAX from two cycles after the onset | no cut flag, peak 1.056 pu | `make test-top_cut_sag1ph` |
 | Sag recovery with a 20 degree jump | no tick of the radial backstop | none in the sag or after the return | `make test-top_cut_jump20` |
-| Feasible-reference cases: hold, high grid, windup | bounds of doc/testbench.rst | fail (Known issues) | `make test-top_cut_hold`, `make test-top_cut_highgrid`, `make test-top_windup` |
-| Ride-through, limit and start cases on the floating-point model of the whole control law | every required case | 24 of 30 required cases (32 of 42 in all) | `make test-model_ride` |
+| Q_REF -1.0 pu on an overmodulated, sagging link, then Q_REF 0 with the PV source restored | link moves towards its reference | from 988.6 V to 1,125.6 V in 400 ticks (reference 1,126.8 V) | `make test-top_outer_overmod` |
+| Return from a single-phase sag to 0.2 pu at SCR 6 with a capacitive recovery reference | no tick in which the cut turns the reference absorbing | none in the 67 capacitive ticks | `make test-top_recover_1ph` |
+| Feasible-reference cases: holds with Z_g of the grid, at 0 and at twice the grid, a commit of Z_g alone, the high grid, windup, export in an unbalanced sag, restart near the PV open-circuit voltage | bounds of doc/testbench.rst | fail (Known issues) | `make test-top_cut_hold`, `make test-top_cut_highgrid`, `make test-top_cut_scr3_zg0`, `make test-top_cut_zg_commit`, `make test-top_cut_zg_twice`, `make test-top_windup`, `make test-top_export_unbal`, `make test-top_restart_voc` |
+| Ride-through, limit and start cases on the floating-point model of the whole control law | every required case | 26 of 36 required cases | `make test-model_ride` |
 | Source to every outer gate low, every fault source | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.4 % of lines (1,639 of 1,649) and 97.3 % of branches (928 of 954), without the reported cases of `make report` | `make coverage` |
 | Cover points of the test plan | every point hit or excluded with a reason | all 76 points hit | `make coverage` |
@@ -188,53 +198,63 @@ current is taken from 40 ms after the onset to the end of the sag and from
 
 Failing tests stay in the suite and are listed with their figures in
 `dv/known_issues.txt`, which `make test` reads. The release is not 1.0,
-because the items below are open.
+because the items below are open: feature tests of the feasible references
+fail, and three blocks have no layout of their final RTL.
 
-- In `top_cut_hold` the current drifts along the vector limit of imb_mod
-  after the link steps down, up to 0.78 pu from the rule current (bound
-  0.05). imb_mod keeps d up to v+d before q, and no limit tried on the
-  floating-point model passes. A search of the plant found no voltage
-  sequence that meets the bound from tick 10 (best 0.090 pu), so the bound
-  may ask for more than physics allows, which is not proved.
-- In `top_cut_highgrid` (grid at 1.1 pu) the export falls along the vector
-  limit, up to 1.04 pu from the rule current (bound 0.05), for the same
-  cause.
-- In `top_windup` the cut still acts after the link is raised, so the
-  current reaches at most 78 % of the feasible step in 120 ticks (bound:
-  within 20 % in 40 ticks), and after the zero reference it moves away to
-  -1.01 - 0.79j pu under the vector limit.
-- In `top_restart_voc` the link is still 5.1 % above its reference 406
-  ticks after the clear, against a bound of 296 ticks, six time constants
-  of the crossover of the reset DC-link gains.
+- The holds at the feasible limit fail. After the link steps down (or at a
+  grid of 1.1 pu) the flowing current needs more voltage than the new link
+  gives, and the limit towards the anchor of imb_cc leaves only the margin
+  between VLIM' and VLIM+ to steer the current back out, so it moves along
+  VLIM+ for hundreds of ticks. From hold tick 80 the current is up to
+  0.49 pu (`top_cut_hold`), 0.32 pu (`top_cut_highgrid`), 0.52 pu
+  (`top_cut_scr3_zg0`), 0.50 pu (`top_cut_zg_commit`) and 0.61 pu
+  (`top_cut_zg_twice`) from the current of the rule, against 0.05 pu
+  (0.1 pu at SCR 3). The floating-point model shows the same orbit. A
+  search of the plant (`python3 -m imb_model.reach`) keeps the current
+  within 0.014 pu of the rule from tick 80, so the misses are the law's.
+- In `top_windup` the current reaches at most 78 % of the feasible step
+  in the 120 ticks after the link is raised (bound: within 20 % after 40
+  ticks), because the cut flag stays set through the release, and after the
+  zero reference the current moves away to -1.01 - 0.79j pu under the
+  vector limit. The peak grid current stays within 1.1 IMAX from two cycles
+  after the zero reference (0.115 pu).
 - In `top_export_unbal` the 100 Hz part of the reference in use is
-  0.028 pu (bound 0.02) and the cut flag toggles at 100 Hz.
-- In `top_overmod_sag` the current is up to 0.27 pu from the references of
-  imb_outer after the return (bound 0.05), because the cut still moves the
-  reference in use there.
-- `model_ride` fails on six required cases of the floating-point model
-  (`cut_hold`, `cut_hold_top`, `cut_highgrid_top`, `cut_jump20`, `windup`,
-  `restart_voc`).
-- In `model_loop` the 0.2 pu step touches the vector limit in 2 ticks, so the
-  test no longer measures the linear loop.
-- The cut follows its target through a lag (`k_cut_lag`, doc/tuning.rst) that
-  the rule current of the tests does not have.
-- With X taken as `x_dec` against the filter voltage, the rule current of
-  the tests asks for more absorbing current than the plant needs (0.098 pu
-  at a start where it needs none), because only L1 lies between the
-  converter and that voltage.
+  0.028 pu (bound 0.02), 0.021 pu of it from the references of imb_outer,
+  whose DC-link loop passes the link ripple.
+- In `top_restart_voc` the link is 5.1 % above its reference 406 ticks
+  after the clear, against 296 ticks, six time constants of the crossover
+  of the reset DC-link gains (doc/testbench.rst). The restart draws no
+  inrush.
+- `model_ride` fails on 10 of 36 required cases of the floating-point model
+  (the holds above, `cut_start` at 0.147 against 0.140 pu, `cut_jump20`,
+  `windup`, `restart_voc`). In `model_loop` the 0.2 pu step touches the
+  vector limit in 2 ticks, so the test no longer measures the linear loop.
+- VLIM' deviates from the architecture in three places, each forced by a
+  case that would fail otherwise (doc/design_review.rst, rows 47, 49 and
+  53): the negative-sequence share is the filtered `|v-dq|` of imb_sync,
+  the damping share passes a one-gain low-pass, and the link hold is
+  banded.
+- `top_overmod_sag` now releases when both the cut and the vector limit
+  clear, as its floating-point case does, because with the limit towards
+  the anchor the vector limit clears while the cut still acts (row 56).
+- The anchor counts X_2 of `x_dec` against a filter voltage that already
+  lies beyond L2, so it sits j X_2 u above the steady converter voltage.
+  A corrected anchor did not help the holds on the floating-point model.
 - imb_cc has its own divide and square-root helper beside the idle one of
   imb_outer. One shared helper would save about 90 flops.
-- Mutants M47 and M48 are waived with their reasons. M34 and M44 are proved
-  from reset on a cut of their module only.
-- imb_regs is routed clean but misses setup at the slow corner by 14 ps on
-  the path from `i_paddr` to the read data. imb_cc and imb_outer have no
-  finished layout (doc/implementation.rst).
-- `make test` takes 14 minutes 49 seconds on 8 cores (aim 10).
+- Mutant M47 is waived with its reason. M34 and M44 are proved from reset
+  on a cut of their module only.
+- No layout of the final imb_cc, imb_mod and imb_outer (the imb_outer run
+  was still routing), and the final imb_regs, whose bank words changed
+  after its clean layout, has not been laid out again
+  (doc/implementation.rst).
+- `make test` takes more than 10 minutes on 8 cores (figure above).
 - Started from X, the inner gates become known 255 clocks after the reset
   ends, and imb_prot blocks the gates for 0.8 ms after a reset.
-- T_HALF must be at least 6R + 428 for every shadow load to come before the
+- T_HALF must be at least 6R + 415 for every shadow load to come before the
   next apex (doc/seq.rst). A change of `C_F` steps the damping term.
-- The cut works in a scratch format that saturates at 16 pu, which only
-  fully random frames reach. RTL and model agree in those ticks.
+- `|Z_f + Z_g|` must lie between 1/16 and 5.6 pu. Outside that range the
+  admittance of the cut saturates (doc/cc.rst), with RTL and model still
+  equal.
 - The interlock fault source cannot be reached from the pins and is covered
   by the unit and formal tests only.
