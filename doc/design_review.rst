@@ -546,8 +546,8 @@ row says so.
        A clamp one outer tick late in every tick passed this case but raised
        the tracking error of ``make test-top_overmod_sag`` to 0.115 pu, so it
        is not used.
-     - ``make test-top_outer_overmod`` (link 1,005.5 V to 1,142.5 V in 400
-       ticks), ``make test-top_overmod_sag`` (0.047 pu), ``make test-outer``
+     - ``make test-top_outer_overmod`` (link 988.6 V to 1,125.6 V in 400
+       ticks), ``make test-top_overmod_sag`` (0.017 pu), ``make test-outer``
        (``skip``)
    * - 45
      - Phase a sags while the stage exports 1 pu with ``K_NEG`` 0. The
@@ -599,7 +599,7 @@ row says so.
        0.08), and the link hold rising 2^-12 pu per tick, not the share,
        turned the capacitive reference in 113 ticks. The hold is banded
        (row 49), and no tick is turned.
-     - ``make test-top_recover_1ph``@@RECOVER@@, ``make test-model_ride``
+     - ``make test-top_recover_1ph``, ``make test-model_ride``
        (``cut_recover``, ``nseq_recover``)
    * - 48
      - Q_REF steps at outer tick 400. The clamp of the DC-link integrator in
@@ -629,7 +629,7 @@ row says so.
        ripple as a sawtooth with 2^-12 pu per tick (0.040 pu at 100 Hz in
        the reference on the floating-point model) and lets overmodulation
        on a sagging link clear too late with 2^-14.
-     - ``make test-top_export_unbal``@@UNBAL@@, ``make test-model_ride``
+     - ``make test-top_export_unbal``, which fails (known issue), ``make test-model_ride``
        (``cut_export_unbal``, ``overmod_sag``)
    * - 50
      - With the cut on the latency path, VLIM' of this frame, two root and
@@ -639,7 +639,7 @@ row says so.
      - The cut uses only quantities of the previous tick and the references,
        which are current from the apex, so it runs as a second engine table
        between the apex and the sample (161 steps, at least 208 clocks
-       available at OSR 32). The latency is @@LAT@@ clocks against the 456 of
+       available at OSR 32). The latency is 398 clocks against the 456 of
        the 5 % margin.
      - ``make test-ctrl_random``, ``make test-top_profile`` (latency of
        every tick)
@@ -652,7 +652,7 @@ row says so.
      - The admittance 1/(Z_f + Z_g) is formed by the divide helper of imb_cc
        in every tick from ``r_ss``, ``x_dec``, ``r_g`` and ``x_g``. The bank
        has no admittance word.
-     - ``make test-top_cut_zg_commit``@@COMMIT@@, ``make test-cc`` (first
+     - ``make test-top_cut_zg_commit``, which fails (known issue), ``make test-cc`` (first
        tick after a commit of Z_g alone), ``make test-ctrl_random`` (random
        commits of Z_g alone)
    * - 52
@@ -665,7 +665,7 @@ row says so.
        filter and the current loop inside the loop. Every gain from 2^-1 to
        2^-7 converges at SCR 3 with Z_g 0, and the reset 2^-6 still converges
        at SCR 2 (largest mode radius 0.9939 at SCR 3).
-     - ``make test-model_tuning``, ``make test-top_cut_scr3_zg0``@@SCR3@@,
+     - ``make test-model_tuning``, ``make test-top_cut_scr3_zg0``, which fails (known issue),
        ``make test-model_ride`` (``cut_hold_zg0_scr3``, which fails, known
        issue)
    * - 53
@@ -712,5 +712,5 @@ row says so.
      - medium
      - The release of the test needs the cut and the vector limit clear, as
        the floating-point case does. The bounds are unchanged.
-     - ``make test-top_overmod_sag``@@OVERMOD@@, ``make test-model_ride``
+     - ``make test-top_overmod_sag`` (0.017 pu), ``make test-model_ride``
        (``overmod_sag``)

@@ -1000,7 +1000,9 @@ assertion on the apex reports an outer tick that has not finished in time.
 The closed-loop behaviour of the DC-link loop and the balanced-sag matrix
 are measured by the top-level tests, not here. The skip of the clamp changes
 what these four of them see, and each also matches the integer model bit for
-bit on its tick log.
+bit on its tick log. The figures below come from one ``make test`` of the
+tree that also holds the limit towards the anchor and the cut between the
+apex and the sample.
 
 .. list-table:: Top-level tests of the DC-link clamp
    :header-rows: 1
@@ -1011,21 +1013,19 @@ bit on its tick log.
    * - ``make test-top_outer_overmod``
      - Link at least 10 V closer to its 1,126.8 V reference, or within 1 %,
        400 ticks after ``Q_REF`` returns to 0
-     - 1,005.5 V to 1,142.5 V
+     - 988.6 V to 1,125.6 V
    * - ``make test-top_overmod_sag``
-     - Limit clear within 990 ticks of the release, grid current within
-       0.05 pu of the references from 40 ticks later, link within 2 % at
-       the end
-     - Clear from tick 217, 0.0467 pu, 0.4 %
+     - Cut and vector limit clear within 990 ticks of the release, grid
+       current within 0.05 pu of the references from 40 ticks later, link
+       within 2 % at the end
+     - Clear from tick 316, 0.017 pu, 0.1 %
    * - ``make test-top_outer_windup``
      - Link within 2 % of its reference from tick 990 after ``IMAX`` returns
        to 1.0 pu
      - From tick 564
    * - ``make test-top_droop``
      - Change of iq+ within 10 % of ``K_DROOP`` times the change of ``|V+|``
-     - 0.88 % off up, 0.38 % off down, no SAG, no trip
-
-The other top-level tests were not run for this change.
+     - 0.89 % off up, 0.38 % off down, no SAG, no trip
 
 The model test (``make test-model_outer``) runs the integer model of the
 control tick for two runs of 2,400 ticks with a new outer bank, ``I_FLOOR``
