@@ -1653,7 +1653,7 @@ set in every tick and nothing tripped.
    * - ``top_cut_start``
      - pass
      - 30 s
-     - Rule current 0.040 pu, bound 0.140 pu. Peak grid current 0.127 pu.
+     - Rule current 0.040 pu, bound 0.140 pu. Peak grid current 0.124 pu.
        imb_cc cuts the zero reference to 0.26 pu of iq in the first tick
        after the enable.
    * - ``top_windup``
