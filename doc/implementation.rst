@@ -489,6 +489,18 @@ laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - +0.279 / +5.717
      - +0.595 / +0.102
      - 148 min on 2 cores
+   * - ``imb_outer``
+     - 9ed91f2
+     - ``make pnr PNR_UNITS=imb_outer``
+     - 24,717
+     - 280,895
+     - 845.6 x 845.6
+     - 44 %
+     - 0
+     - 0
+     - +0.498 / +6.153
+     - +0.570 / +0.115
+     - 89 min on 3 cores
    * - ``imb_regs``
      - 5ae51d4
      - ``make pnr PNR_UNITS=imb_regs``
@@ -512,6 +524,11 @@ overrides ``ROUTING_LAYER_ADJUSTMENT``, so the 0.30 of the engine units did
 not apply. With the script left out (``FASTROUTE_TCL`` empty, as for
 imb_rec) the detailed router went from 18,323 violations after its first
 pass to 0 after its sixth.
+
+The imb_outer row is of the final imb_outer. Since its commit only the
+CORDIC slots of imb_mod have moved in the package, which imb_outer reads in
+elaboration checks alone, so its synthesized logic is the same. Its two
+earlier runs, on earlier RTL, were stopped in the detailed router.
 
 The imb_mod row is of the unit before the limit towards the anchor, so it
 is not a layout of the final imb_mod (below). That run converged from
@@ -547,12 +564,10 @@ synthesized unit is the same.
 Units without a finished layout
 -------------------------------
 
-Three blocks of the final tree have no finished layout. The known issues of
+Two blocks of the final tree have no layout, and the layout of imb_regs is
+of its RTL before the last bank-word changes (above). The known issues of
 the README list them.
 
-- imb_outer. Its run on the final imb_outer (tree 9ed91f2) was still in the
-  detailed router when these figures were taken. The two runs before it, on
-  earlier RTL, were stopped in the detailed router.
 - imb_cc and imb_mod. Both were rewritten for the limit towards the anchor
   and the cut between the apex and the sample, and neither has been laid
   out since. The imb_mod row above is of tree 215ffe4, before the rewrite.

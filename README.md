@@ -157,7 +157,7 @@ the same test figures.
 | Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 55 rows, 41 killed, 7 proved equivalent (M01, M03, M29 and M42 by eqy, M34 and M44 from reset by SymbiYosys on a cut of their module, M55 by equal netlists), 2 waived with reasons (M47, M48) and 5 gone (M09, M16, M31, M53, M54) | `make mutants` |
 | Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run alone on this tree) | 0 ns or more | +1.132 ns (write control of the imb_outer engine to its register file), no path from an input to an output port | `make synth` |
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 127,364 cells, 1.991 mm2 with the recorder macro, exactly four multipliers, one in each engine | `make synth` |
-| Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_mod and imb_rec with the macro meet every target. imb_regs misses slow-corner setup by 14 ps, and imb_cc and imb_outer have no finished layout | `make pnr` |
+| Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro and the final imb_outer (setup +0.498 ns slow, hold +0.115 ns fast) meet every target. imb_regs meets every target with its registered read address (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank words changed since. imb_cc and imb_mod of this tree have no layout (the imb_mod layout is of the earlier unit) | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 14 minutes 49 seconds, missed. `.ci/run` 21 minutes 17 seconds | `.ci/run` |
 | `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 105.8 CPU-minutes (`make test` 85.8: 64.3 in 144 runs, 15.8 in builds, 5.6 in checks), so about 53 minutes on two cores of this machine and about 72 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
@@ -199,7 +199,7 @@ current is taken from 40 ms after the onset to the end of the sag and from
 Failing tests stay in the suite and are listed with their figures in
 `dv/known_issues.txt`, which `make test` reads. The release is not 1.0,
 because the items below are open: feature tests of the feasible references
-fail, and three blocks have no layout of their final RTL.
+fail, and imb_cc and imb_mod have no layout of their final RTL.
 
 - The holds at the feasible limit fail. After the link steps down (or at a
   grid of 1.1 pu) the flowing current needs more voltage than the new link
@@ -244,9 +244,8 @@ fail, and three blocks have no layout of their final RTL.
   imb_outer. One shared helper would save about 90 flops.
 - Mutant M47 is waived with its reason. M34 and M44 are proved from reset
   on a cut of their module only.
-- No layout of the final imb_cc, imb_mod and imb_outer (the imb_outer run
-  was still routing), and the final imb_regs, whose bank words changed
-  after its clean layout, has not been laid out again
+- No layout of the final imb_cc and imb_mod, and the final imb_regs, whose
+  bank words changed after its clean layout, has not been laid out again
   (doc/implementation.rst).
 - `make test` takes more than 10 minutes on 8 cores (figure above).
 - Started from X, the inner gates become known 255 clocks after the reset
