@@ -22,7 +22,7 @@ about five minutes. The table below comes from one run on the tree with
 the limit towards the anchor of imb_cc, the cut on the source voltage
 between the apex and the sample, the outer clamp skip and the registered
 read address of imb_regs. The worst path runs from the write-control
-pipeline of the imb_mod engine to its register file, with +1.170 ns of
+pipeline of the imb_mod engine to its register file, with +1.111 ns of
 slack, and no path runs from an input port to an output port. Exactly four
 32x18 multipliers are inferred, one in each engine.
 
@@ -51,20 +51,20 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 8,992
      - 137,469
    * - imb_eng in imb_mod
-     - 12,181
-     - 188,541
+     - 12,939
+     - 192,645
    * - imb_cordic
      - 7,200
      - 85,220
    * - imb_sync
-     - 3,031
-     - 41,941
+     - 3,025
+     - 41,784
    * - imb_cc
-     - 3,466
-     - 37,767
+     - 3,500
+     - 37,883
    * - imb_outer
-     - 5,544
-     - 72,827
+     - 5,547
+     - 72,720
    * - imb_mod
      - 4,363
      - 51,315
@@ -72,8 +72,8 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 1,122
      - 17,334
    * - imb_regs
-     - 27,418
-     - 421,310
+     - 27,296
+     - 420,715
    * - imb_rec without the macro
      - 2,034
      - 21,608
@@ -84,23 +84,25 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 251
      - 5,343
    * - Total
-     - 124,233
-     - 1,969,605
+     - 124,900
+     - 1,972,968
 
 Against the last table (tree with the measured negative-sequence current in
-the limit of imb_outer, same script) the chip shrank by about 21,500 um2
-(1.1 %). imb_mod lost 29,000 um2: its engine register file went from 36 to
-32 words (-17,300 um2) because the tail of the schedule reuses scratch
-registers, and its side logic lost the d priority, the grid-voltage floor
-and the import reserve (-12,700 um2), while its root helper now also
-divides for the segment towards the anchor. imb_cc grew by 4,600 um2 with
-the same 51 engine registers: 36 more multiply steps in the cut table that
-starts at the apex, a second table, and the divide of the admittance on the
-helper it already had. imb_outer grew by 2,500 um2 for the outer-tick
-count, the ``ref_tick`` of the current copy and the bank word ``REF_STEP``,
-and imb_regs by 1,100 um2 for the registered read address (12 flops) and
-the new bank word, less the reserve word of imb_mod. The chip total moves
-by a few hundred um2 between runs of the same units, because ABC maps the
+the limit of imb_outer, same script) the chip shrank by about 18,100 um2
+(0.9 %). imb_mod lost 25,900 um2: its engine register file went from 36 to
+32 words because the tail of the schedule reuses scratch registers, and its
+side logic lost the d priority, the grid-voltage floor and the import
+reserve (-12,700 um2), while its root helper now also divides for the
+segment towards the anchor. imb_cc grew by 4,700 um2 with the same 51
+engine registers: 36 more multiply steps in the cut table that starts at
+the apex, a second table, the divide of the admittance on the helper it
+already had, and two flops that start the cut only after a frame. imb_outer
+grew by 2,400 um2 for the outer-tick count, the ``ref_tick`` of the current
+copy and the bank word ``REF_STEP``, and imb_regs by 500 um2 for the
+registered read address (12 flops) and the new bank word, less the reserve
+word of imb_mod. The chip total moves by a few thousand um2 between runs of
+the same units (the imb_mod engine by 4,100 um2 between two runs with the
+same imb_mod), because ABC maps the
 whole chip at once. imb_regs is the largest unit because every
 coefficient bank is held as a pending and an active copy. The helper of
 imb_outer is idle while imb_cc uses its own, so one shared helper would

@@ -120,10 +120,9 @@ make lint elab test coverage formal mutants
 Each figure names the make target that measured it, and every target is
 the requirements' figure or a bound of the specification. Unless a row says
 otherwise, the figures come from one run of `.ci/run` on a clean clone of
-this tree with an empty `HOME` on an 8-core machine, beside four layouts,
-and the tests on the known-issues list ran in it. An earlier run of the
-same steps on the same tree, beside `make report` and `make synth`, gave
-the same test figures.
+this tree with an empty `HOME` on an 8-core machine, beside `make report`
+and `make synth`, and the tests on the known-issues list ran in it. Only
+documents (this README and pages of `doc/`) changed after that run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -151,15 +150,16 @@ the same test figures.
 | Feasible-reference cases: holds with Z_g of the grid, at 0 and at twice the grid, a commit of Z_g alone, the high grid, windup, export in an unbalanced sag, restart near the PV open-circuit voltage | bounds of doc/testbench.rst | fail (Known issues) | `make test-top_cut_hold`, `make test-top_cut_highgrid`, `make test-top_cut_scr3_zg0`, `make test-top_cut_zg_commit`, `make test-top_cut_zg_twice`, `make test-top_windup`, `make test-top_export_unbal`, `make test-top_restart_voc` |
 | Ride-through, limit and start cases on the floating-point model of the whole control law | every required case | 26 of 36 required cases | `make test-model_ride` |
 | Source to every outer gate low, every fault source | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
-| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.4 % of lines (1,639 of 1,649) and 97.3 % of branches (928 of 954), without the reported cases of `make report` | `make coverage` |
-| Cover points of the test plan | every point hit or excluded with a reason | all 76 points hit | `make coverage` |
+| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,730 of 1,742) and 97.1 % of branches (981 of 1,010), without the reported cases of `make report` | `make coverage` |
+| Cover points of the test plan | every point hit or excluded with a reason | all 82 points hit | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes about 2 CPU-seconds with a proved lemma on its tick age | `make formal` |
-| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 55 rows, 41 killed, 7 proved equivalent (M01, M03, M29 and M42 by eqy, M34 and M44 from reset by SymbiYosys on a cut of their module, M55 by equal netlists), 2 waived with reasons (M47, M48) and 5 gone (M09, M16, M31, M53, M54) | `make mutants` |
-| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run alone on this tree) | 0 ns or more | +1.132 ns (write control of the imb_outer engine to its register file), no path from an input to an output port | `make synth` |
-| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 127,364 cells, 1.991 mm2 with the recorder macro, exactly four multipliers, one in each engine | `make synth` |
+| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 61 rows, 43 killed, 6 proved equivalent (M01, M03, M29 by eqy, M34 and M44 from reset by SymbiYosys on a cut of their module, M55 by equal netlists), 1 waived with its reason (M47) and 11 gone (M09, M16, M31, M41, M42, M48, M53, M54, and M56 to M58, drawn on the changed lines, which do not build) | `make mutants` |
+| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on this tree beside `make report`) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
+| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 124,900 cells, 1.973 mm2 with the recorder macro, exactly four multipliers, one in each engine | `make synth` |
+| Synthesized netlist of this tree started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset; host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro and the final imb_outer (setup +0.498 ns slow, hold +0.115 ns fast) meet every target. imb_regs meets every target with its registered read address (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank words changed since. imb_cc and imb_mod of this tree have no layout (the imb_mod layout is of the earlier unit) | `make pnr` |
-| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 14 minutes 49 seconds, missed. `.ci/run` 21 minutes 17 seconds | `.ci/run` |
-| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 105.8 CPU-minutes (`make test` 85.8: 64.3 in 144 runs, 15.8 in builds, 5.6 in checks), so about 53 minutes on two cores of this machine and about 72 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
+| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 9 minutes 16 seconds, `.ci/run` 14 minutes 19 seconds, both beside `make report` and `make synth` | `.ci/run` |
+| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 79.5 CPU-minutes (`make test` 64.0: 48.5 in 150 runs, 10.7 in builds, 4.7 in checks), so about 40 minutes on two cores of this machine and about 54 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case.
 The four required cases run in CI (`make test-top_sag`), the five reported
@@ -169,18 +169,18 @@ deep sags.
 
 | SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| 3 | 0.8 pu | yes | 0.676 pu | 1,106 V | NORMAL, SAG, RECOVERY | `make report` |
-| 3 | 0.5 pu | yes | 1.011 pu | 1,037 V | NORMAL, SAG, RECOVERY | `make report` |
-| 3 | 0.2 pu | yes | 1.131 pu | 1,114 V | NORMAL, SAG, RECOVERY | `make report` |
+| 3 | 0.8 pu | yes | 0.675 pu | 1,106 V | NORMAL, SAG, RECOVERY | `make report` |
+| 3 | 0.5 pu | yes | 1.011 pu | 1,039 V | NORMAL, SAG, RECOVERY | `make report` |
+| 3 | 0.2 pu | yes | 1.134 pu | 1,114 V | NORMAL, SAG, RECOVERY | `make report` |
 | 6 | 0.8 pu | yes | 0.678 pu | 1,104 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 6 | 0.5 pu | yes | 1.051 pu | 970 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 6 | 0.2 pu | yes | 1.186 pu | 1,107 V | NORMAL, SAG, RECOVERY | `make report` |
+| 6 | 0.5 pu | yes | 1.051 pu | 971 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
+| 6 | 0.2 pu | yes | 1.186 pu | 1,105 V | NORMAL, SAG, RECOVERY | `make report` |
 | 12 | 0.8 pu | yes | 0.714 pu | 1,103 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 12 | 0.5 pu | yes | 1.056 pu | 1,009 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 12 | 0.2 pu | yes | 1.250 pu | 1,112 V | NORMAL, SAG, RECOVERY | `make report` |
+| 12 | 0.5 pu | yes | 1.056 pu | 1,043 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
+| 12 | 0.2 pu | yes | 1.250 pu | 1,113 V | NORMAL, SAG, RECOVERY | `make report` |
 
 The reported rows come from one plain run of `make report` on this tree
-(17.8 CPU-minutes), which printed no miss of the matrix.
+(11.7 CPU-minutes), which printed no miss of the matrix.
 
 Unbalanced sags with a phase jump at SCR 3, held 150 ms, reported and not
 required (`make test-top_jump_scr3`, part of `make report`). The peak grid
@@ -189,10 +189,10 @@ current is taken from 40 ms after the onset to the end of the sag and from
 
 | Sag | K_NEG | Rides through | Peak in the sag | Peak after the sag | `\|I-\|` at 40 and 100 ms |
 | --- | --- | --- | --- | --- | --- |
-| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 0 | yes | 0.811 pu | 0.597 pu | 0.031 and 0.014 pu |
-| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 2.5 | yes | 0.930 pu | 0.601 pu | not bounded |
-| Phase a 0.1 pu, 25 degrees | 0 | yes | 0.805 pu | 0.680 pu | 0.070 and 0.041 pu, above the 0.04 pu bound at 100 ms (reported miss) |
-| Phase a 0.1 pu, 25 degrees | 2.5 | yes | 0.975 pu | 0.689 pu | not bounded |
+| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 0 | yes | 0.813 pu | 0.625 pu | 0.032 and 0.015 pu |
+| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 2.5 | yes | 0.931 pu | 0.716 pu | not bounded |
+| Phase a 0.1 pu, 25 degrees | 0 | yes | 0.788 pu | 0.637 pu | 0.049 and 0.015 pu |
+| Phase a 0.1 pu, 25 degrees | 2.5 | yes | 0.973 pu | 0.768 pu | not bounded |
 
 ## Known issues
 
@@ -247,7 +247,6 @@ fail, and imb_cc and imb_mod have no layout of their final RTL.
 - No layout of the final imb_cc and imb_mod, and the final imb_regs, whose
   bank words changed after its clean layout, has not been laid out again
   (doc/implementation.rst).
-- `make test` takes more than 10 minutes on 8 cores (figure above).
 - Started from X, the inner gates become known 255 clocks after the reset
   ends, and imb_prot blocks the gates for 0.8 ms after a reset.
 - T_HALF must be at least 6R + 415 for every shadow load to come before the
