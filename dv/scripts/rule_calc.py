@@ -22,6 +22,10 @@ K_CUT_LAG = 0x0800 / 2 ** 17
 K_LIM = 0x1279A / 2 ** 17
 IMAX = 1.0
 
+# link halves in series (Top-level testbench, Plant)
+C_LINK = 10.0e-3 / 2.0
+S_BASE = 1.0e6
+
 # tick and fundamental (Interface, and the plant bases)
 TICK_S = 62.5e-6
 OMEGA = 2.0 * math.pi * 50.0
@@ -219,6 +223,36 @@ def physical_reach(case, start, target, tolerance, ticks=120):
     return None
 
 
+def export_in_sag(phase_a, power, damping):
+    """Export in a sag of phase a under the outer loop, Z_g 0: the link at
+    which the uncut export just fits, and the 100 Hz ripple of the link"""
+    positive, negative = (phase_a + 2.0) / 3.0, (1.0 - phase_a) / 3.0
+    case = Case("", 6.0, positive, 1042.0, power + 0j, 0.0, negative + damping)
+    current = power + 0j
+    for _ in range(200):
+        vc = abs(case.filter_voltage(case.to_source(current)))
+        # reactive curve of the reset words (Outer-loop registers)
+        current = complex(power / vc, -2.0 * max(0.0, 0.9 - vc))
+    v_star = abs(vc + complex(R_SS, X_DEC) * current)
+    link = (v_star + negative + damping + V_MARGIN) * V_BASE / K_LIM
+    print(f"  in the sag: V+ {positive:.4f}, V- {negative:.4f} pu at the source, |vc| {vc:.4f} pu, "
+          f"references {current.real:.4f} {current.imag:+.4f}j pu, |v*| {v_star:.4f} pu")
+    print(f"  the rule cuts that export below a link of {link:.1f} V (VLIM' less |v-dq| and the damping share)")
+
+    # ripple of the negative-sequence power on the whole link
+    ripple = negative * abs(current) * S_BASE / link / (4.0 * math.pi * 50.0 * C_LINK)
+    swing = 2.0 * K_LIM * ripple / V_BASE
+    print(f"  100 Hz ripple of the link {ripple:.1f} V ({100.0 * ripple / link:.2f} %), VLIM {swing:.4f} pu peak to "
+          f"peak against the band of the link hold of {2 ** -5:.4f} pu")
+
+    # The hold falls to each trough and climbs back to 2^-5 below the crest,
+    # so a ripple wider than that band reaches VLIM' and toggles the cut.
+    reach = max(0.0, swing - 2 ** -5)
+    print(f"  VLIM' swings by {reach:.4f} pu, so a cut in every tick needs references about "
+          f"{reach / abs(complex(R_SS, X_DEC)):.3f} pu beyond the export, where IMAX leaves "
+          f"{IMAX - abs(current):.3f} pu")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--damping", type=float, default=0.0,
@@ -245,10 +279,10 @@ def main():
     report(Case("release1 at 2 x 680 V", 6.0, 1.0, 1360.0, complex(0, -0.8), 0.0))
     report(Case("release2 at 2 x 540 V", 6.0, 1.0, 1080.0, 0j, 0.0))
 
-    # export before the sag of top_export_unbal
-    print("\ntop_export_unbal, balanced grid before the sag")
-    for link in (1042.0, 1080.0):
-        report(Case(f"export 0.8 pu on {link:.0f} V", 6.0, 1.0, link, 0.8 + 0j, 0.0))
+    # export of top_export_unbal before the sag
+    print("\ntop_export_unbal")
+    report(Case("export 0.8 pu on 1042 V before the sag", 6.0, 1.0, 1042.0, 0.8 + 0j, 0.0))
+    export_in_sag(0.5, 0.8, d)
 
     # the lag of the reference in use, the judged windows of the tests
     print(f"\nlag of the reference in use, k_cut_lag {K_CUT_LAG:g}, the current taken to follow it at once")
