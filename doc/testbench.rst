@@ -1257,12 +1257,15 @@ mean currents of ticks 80 to 89 and 190 to 199.
 You can check these expectations with ``python3 dv/scripts/rule_calc.py``,
 which works from the plant defaults and the reset words alone, without the
 models and without ``test.py``. It solves the fixed point of the rule and the
-plant of each hold by Newton's method and prints the converter voltage that
-the plant needs for that current, the current that the plant carries at the
-voltage of the rule, and how far the reference in use still is from the
-fixed point at hold tick 80 under the lag of ``k_cut_lag``. The damping share
-is 0 unless you give it with ``--damping``, and a share of 0.013 pu moves the
-fixed point by about 0.04 pu.
+plant of each hold and of the ``top_windup`` phases by Newton's method and
+prints the converter voltage that the plant needs for that current, the
+current that the plant carries at the voltage of the rule, and how far the
+reference in use still is from the fixed point at hold tick 80 under the lag
+of ``k_cut_lag``. For ``top_export_unbal`` it prints the link below which the
+rule cuts the export in the sag and the 100 Hz swing of VLIM that the
+negative-sequence power puts on the link. The damping share is 0 unless you
+give it with ``--damping``, and a share of 0.013 pu moves the fixed point by
+about 0.04 pu.
 
 Observation
 ~~~~~~~~~~~
