@@ -645,7 +645,8 @@ Tests
 -----
 
 Every top-level test builds the same file list and selects its case with
-``+case``. The runner starts every run from random register contents
+``+case``, except ``top_dual`` and ``top_regmap``, which have testbenches
+of their own. The runner starts every run from random register contents
 (``+verilator+rand+reset+2``). Tests that compare with the model have a
 ``test.py`` that passes every ``tick*.log`` of the build folder to the model's
 comparison (``imb_model.compare``), which fails on the first differing bit.
@@ -694,6 +695,34 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        APB traffic. Every tick after every reset is compared with the model.
        Two runs with different random initial states.
      - 1, 6
+   * - ``top_regmap``
+     - Builds its own testbench, imb_top with the APB host and the
+       modulators at zero input and no plant. After a reset of 400 clocks
+       it reads ``PWM_STAT0`` inside the internal reset and then all 1,024
+       word addresses. With the modulator clock stopped, so that no frame
+       or auto-offset run starts, every mapped word gets all ones, all
+       zeros, a walking one, a walking zero and all ones through each byte
+       strobe, each write with a read before and after it (the commit bit
+       of ``GLB_CTRL`` is left out). Every mapped word is read at its four
+       byte addresses, and every unmapped address is written twice and read
+       between two reads of the whole map. Every pending bank word then gets
+       its own value, a commit is requested just after a valley, a bank
+       write is tried while it is pending, and both copies are read after
+       the apex. ``test.py`` builds the expected map from the register
+       tables that the Interface page includes (address, access type,
+       reset value, fields, the width of each bank word from its format)
+       and fails on a table line that it cannot read. It checks every read
+       against the map, PSLVERR and read data 0 on every unmapped address,
+       no change of any word across the unmapped accesses, and the commit
+       in both copies at the apex T_HALF after the valley. It also compares
+       the reset words of Tuning, Reset values with the bank tables, and
+       ``sw/imb_regs.h`` with the same tables (bases, addresses, field
+       positions and widths, masks and reset values), naming the side that
+       looks wrong and, for a reset value or mask, what the chip shows. On
+       this tree the chip matches every table except the ``PWM_STAT0``
+       value between the release and the first apex, and the header
+       differs from the tables in 47 places.
+     - 15
    * - ``top_osr``
      - OSR 128 to 32, 256, 32 and 128 while running. In the four frames after
        each change the normalised Vp of the frame and ``|V+|`` of imb_sync stay
