@@ -50,5 +50,7 @@ apex.
        current half period in clocks, with the sync correction.
 
 The status reset values are those read during the internal reset once the
-inner gates are low. From the release to the first apex ``PWM_STAT0`` reads
-0x0004_0002.
+inner gates are low. From the release to the first apex the carrier counts
+up from 0, and the upper half of ``PWM_STAT0`` reads 0x000D (``RISING``,
+``GATES_OFF`` and ``TRIP`` set), because imb_prot holds its trip while it
+settles after a reset (Protection page).

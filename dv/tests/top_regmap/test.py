@@ -393,7 +393,8 @@ def build_map():
             words += page_words
             if page_words and page_words[0].name == "PWM_CFG0":
                 text = " ".join(lines)
-                match = re.search(r"From the release to the first apex ``PWM_STAT0`` reads (0x[0-9A-F_]+)", text)
+                match = re.search(r"From the release to the first apex the carrier counts\s+up from 0, and the upper "
+                                  r"half of ``PWM_STAT0`` reads (0x[0-9A-F_]+)", text)
                 if not match:
                     raise ParseError(f"{page}: no value of PWM_STAT0 between the release and the first apex")
                 extra["pwm_stat0_run"] = number(match.group(1), page)
@@ -482,8 +483,10 @@ def check_reset(records, words, extra, t_half, max_dead):
         expected = word.reset
         source = cite(word)
         if word.name == "PWM_STAT0" and tag == "reset":
-            expected = extra["pwm_stat0_run"]
-            source += ", value from the release to the first apex"
+            # compare the upper half only, because the carrier counts from the release
+            expected = extra["pwm_stat0_run"] << 16
+            data &= 0xFFFF_0000
+            source += ", upper half from the release to the first apex"
         if tag == "hold" and clock >= max_dead:
             raise ParseError(f"{word.name} was read {clock} clocks after the release, after the internal reset")
         if tag == "reset" and word.access in ("RO", "W1C") and not word.bank and clock >= t_half:
