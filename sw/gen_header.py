@@ -17,7 +17,7 @@ def emit(name, value, width=None):
     used.add(name)
     if isinstance(value, str):
         v = value
-    elif value > 0xFFFF or name.endswith(("_MASK", "_RESET", "_WMASK", "_VALUE", "_PULSE")) or re.search(r"_(BASE|OFS)$|^IMB_[A-Z_]*\d*$", name) and not name.endswith(("_WORDS", "_SHIFT", "_WIDTH", "_MAX")):
+    elif value > 0xFFFF or name.endswith(("_MASK", "_RESET", "_WMASK", "_VALUE", "_PULSE")) or re.search(r"_(BASE|OFS|ADDR)$|^IMB_[A-Z_]*\d*$", name) and not name.endswith(("_WORDS", "_SHIFT", "_WIDTH", "_MAX")):
         v = f"0x{value:08X}u" if value > 0xFFF or name.endswith(("_MASK", "_RESET", "_WMASK", "_VALUE", "_PULSE")) else f"0x{value:03X}u"
     else:
         v = f"{value}u"
@@ -84,6 +84,9 @@ for unit, title in [("SEQ", "sequencer"), ("SDM", "measurement"), ("PWM", "PWM a
     fields(f"{unit}_CFG")
     group(f"{title} status fields")
     fields(f"{unit}_STAT")
+    if unit == "REC":
+        group("REC_INDEX fields")
+        fields("REC_INDEX")
 for unit in ["SYNC", "CC", "MOD", "OUTER"]:
     group(f"{unit.lower()} coefficient bank")
     emit(f"IMB_{unit}_BANK_WORDS", exp[f"IMB_{unit}_BANK_WORDS"])

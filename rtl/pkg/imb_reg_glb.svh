@@ -48,7 +48,7 @@ typedef struct packed {
   logic clear_refused;
   logic fault;
   logic norm_err;
-  logic ofs_abort;
+  logic offset_abort;
   logic frame_drop;
   logic commit_applied;
   logic trip;

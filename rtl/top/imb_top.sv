@@ -374,7 +374,7 @@ module imb_top
     evt.sd_clk_missing = sdm_evt.clk_missing;
     evt.offset_done = sdm_evt.ofs_done;
     evt.frame_drop = sdm_evt.frame_drop;
-    evt.ofs_abort = sdm_evt.ofs_abort;
+    evt.offset_abort = sdm_evt.ofs_abort;
     evt.norm_err = sdm_evt.norm_err;
     evt.interlock = interlock && !interlock_r;
     evt.cmp_sat = cmp_sat && !cmp_sat_r;

@@ -121,24 +121,45 @@ def write_printer(path, structs, word_names):
         handle.write("\n".join(lines))
 
 
-def field_macros(expected, prefix, struct_fields, widths, total, first_addr, resets):
+def word_fields(field, width, position, wmasks):
+    """Split a packed field into the fields of the words it fills."""
+    parts = [(field, width, position)]
+    if width > 32:
+        if width % 32 or position % 32:
+            raise SystemExit(f"[reg_header] FAIL: {field} spans words but is not word aligned")
+        parts = [(f"{field}{k}", 32, position + 32 * k) for k in reversed(range(width // 32))]
+    if wmasks is None:
+        return parts
+
+    # A coefficient or count word declares 32 bits but stores only the low
+    # bits that its write mask names, and the header gives those.
+    narrowed = []
+    for name, bits, lsb in parts:
+        wmask = wmasks[lsb // 32]
+        if bits == 32 and lsb % 32 == 0 and wmask and wmask & (wmask + 1) == 0:
+            bits = wmask.bit_length()
+        narrowed.append((name, bits, lsb))
+    return narrowed
+
+
+def field_macros(expected, prefix, struct_fields, widths, total, first_addr, resets, wmasks=None):
+    flat = 0
+    for index, value in enumerate(resets or []):
+        flat |= value << (32 * index)
     position = total
     for field in struct_fields:
-        width = widths[field]
-        position -= width
+        position -= widths[field]
         if skip_field(field):
             continue
-        word, shift = divmod(position, 32)
-        name = f"{prefix}_{field.upper()}"
-        expected[f"{name}_ADDR"] = first_addr + 4 * word
-        expected[f"{name}_SHIFT"] = shift
-        expected[f"{name}_WIDTH"] = width
-        expected[f"{name}_MASK"] = (((1 << width) - 1) << shift) & 0xFFFFFFFF
-        if resets is not None and width <= 32:
-            flat = 0
-            for index, value in enumerate(resets):
-                flat |= value << (32 * index)
-            expected[f"{name}_RESET"] = (flat >> position) & ((1 << width) - 1)
+        for part, width, lsb in word_fields(field, widths[field], position, wmasks):
+            word, shift = divmod(lsb, 32)
+            name = f"{prefix}_{part.upper()}"
+            expected[f"{name}_ADDR"] = first_addr + 4 * word
+            expected[f"{name}_SHIFT"] = shift
+            expected[f"{name}_WIDTH"] = width
+            expected[f"{name}_MASK"] = (((1 << width) - 1) << shift) & 0xFFFFFFFF
+            if resets is not None:
+                expected[f"{name}_RESET"] = (flat >> lsb) & ((1 << width) - 1)
 
 
 def expected_macros(build):
@@ -149,6 +170,7 @@ def expected_macros(build):
         wanted += [f"{unit}_cfg_t", f"{unit}_stat_t"]
     for unit in BANK_UNITS:
         wanted.append(f"{unit}_coef_t")
+    wanted.append("rec_index_t")
     missing = [s for s in wanted if s not in structs]
     if missing:
         raise SystemExit(f"[reg_header] FAIL: structs not found in the include files: {missing}")
@@ -194,6 +216,8 @@ def expected_macros(build):
         expected[name] = const[name]
     for reg in REC_WORDS:
         expected[reg] = const["REC_BASE"] + 4 * const[f"{reg}_WORD"]
+    field_macros(expected, "REC_INDEX", structs["rec_index_t"], widths["rec_index_t"], totals["rec_index_t"],
+                 expected["REC_INDEX"], None)
 
     glb = const["GLB_BASE"]
     for reg in GLB_REGS:
@@ -225,7 +249,8 @@ def expected_macros(build):
         for w in range(stat_words):
             expected[f"{up}_STAT{w}"] = base + 4 * (cfg_words + w)
         field_macros(expected, f"{up}_CFG", structs[f"{unit}_cfg_t"], widths[f"{unit}_cfg_t"],
-                     totals[f"{unit}_cfg_t"], base, [words[w][0] for w in range(cfg_words)])
+                     totals[f"{unit}_cfg_t"], base, [words[w][0] for w in range(cfg_words)],
+                     [words[w][1] for w in range(cfg_words)])
         field_macros(expected, f"{up}_STAT", structs[f"{unit}_stat_t"], widths[f"{unit}_stat_t"],
                      totals[f"{unit}_stat_t"], base + 4 * cfg_words, None)
 
@@ -240,7 +265,8 @@ def expected_macros(build):
             expected[f"{up}_BANK{w}_RESET"] = words[w][0]
             expected[f"{up}_BANK{w}_WMASK"] = words[w][1]
         field_macros(expected, f"{up}_COEF", structs[f"{unit}_coef_t"], widths[f"{unit}_coef_t"],
-                     totals[f"{unit}_coef_t"], base, [words[w][0] for w in range(count)])
+                     totals[f"{unit}_coef_t"], base, [words[w][0] for w in range(count)],
+                     [words[w][1] for w in range(count)])
     for name in word_names:
         expected[name] = const[f"{name.split('_W_')[0]}_BANK_BASE"] + 4 * const[name]
 
