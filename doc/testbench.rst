@@ -719,9 +719,7 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        ``sw/imb_regs.h`` with the same tables (bases, addresses, field
        positions and widths, masks and reset values), naming the side that
        looks wrong and, for a reset value or mask, what the chip shows. On
-       this tree the chip matches every table except the ``PWM_STAT0``
-       value between the release and the first apex, and the header
-       differs from the tables in 47 places.
+       this tree the chip and the header match every table.
      - 15
    * - ``top_osr``
      - OSR 128 to 32, 256, 32 and 128 while running. In the four frames after
