@@ -248,6 +248,14 @@ enough for a transfer that waits through a 1,000-clock reset). Transfers are
 back to back, with no idle clock between them. The testbench also fails when
 ``o_pready`` is high while the synchronized reset is asserted.
 
+Between transfers the host normally keeps its request lines as they were.
+Set ``idle_mode`` to ``IDLE_RANDOM`` to drive random values on ``PADDR``,
+``PWRITE``, ``PWDATA``, ``PSTRB`` and ``PPROT`` from the clock after each
+transfer, or to ``IDLE_UNKNOWN`` to drive them unknown. In both modes a read
+also carries random ``PWDATA`` and ``PPROT``. Verilator has two states, so
+an unknown value reaches the chip as one fixed value that
+``--x-assign unique`` picks at start-up.
+
 Gate monitor
 ------------
 

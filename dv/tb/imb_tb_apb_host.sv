@@ -20,6 +20,14 @@ module imb_tb_apb_host #(
   int unsigned transfers = 0;
   bit verbose = 0;
 
+  // Between transfers the request lines keep their last values (IDLE_HOLD),
+  // take random values (IDLE_RANDOM) or are driven unknown (IDLE_UNKNOWN).
+  // Outside IDLE_HOLD a read also carries random PWDATA and PPROT.
+  localparam int IDLE_HOLD = 0;
+  localparam int IDLE_RANDOM = 1;
+  localparam int IDLE_UNKNOWN = 2;
+  int idle_mode = IDLE_HOLD;
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -55,9 +63,9 @@ module imb_tb_apb_host #(
     o_penable = 1'b0;
     o_pwrite = req_write;
     o_paddr = req_addr;
-    o_pwdata = req_write ? req_wdata : 32'h0;
+    o_pwdata = req_write ? req_wdata : (idle_mode == IDLE_HOLD ? 32'h0 : $urandom);
     o_pstrb = req_write ? req_strb : 4'h0;
-    o_pprot = 3'b000;
+    o_pprot = idle_mode == IDLE_HOLD ? 3'b000 : 3'($urandom);
     @(posedge i_clk);
     #1;
 
@@ -78,6 +86,19 @@ module imb_tb_apb_host #(
     // return to idle
     o_psel = 1'b0;
     o_penable = 1'b0;
+    if (idle_mode == IDLE_RANDOM) begin
+      o_pwrite = 1'($urandom);
+      o_paddr = 12'($urandom);
+      o_pwdata = $urandom;
+      o_pstrb = 4'($urandom);
+      o_pprot = 3'($urandom);
+    end else if (idle_mode == IDLE_UNKNOWN) begin
+      o_pwrite = 1'bx;
+      o_paddr = 'x;
+      o_pwdata = 'x;
+      o_pstrb = 'x;
+      o_pprot = 'x;
+    end
     transfers++;
     if (verbose)
       $display("  apb %s 0x%03x %08x%s", req_write ? "wr" : "rd", req_addr,
