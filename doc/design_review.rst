@@ -185,7 +185,8 @@ row says so.
        PSLVERR and change nothing. The pending bit is readable in
        ``GLB_COMMIT``.
      - ``make test-regs`` (``+case=commit``), ``make formal``
-       (``regs_commit``)
+       (``regs_commit``), ``make test-top_apb`` (at the pins, up to the apex
+       clock)
    * - 16
      - With Vp 1.05, Vn 0.95, a 1.0 pu vector and a neutral-point gain of 3.5,
        the zero sequence is clamped on every tick although the line voltages
@@ -215,7 +216,7 @@ row says so.
        registered in the setup clock and the read data selected from it in
        the first access clock, so a register read has one wait state.
      - ``make synth`` and ``make pnr`` (port-to-port timing), ``make
-       test-regs``
+       test-regs``, ``make test-top_apb`` (wait states at the pins)
    * - 19
      - Every engine holds a 64 x 32 flop register file. These are 6,144 of the
        chip's 10,741 flops, although the schedules use 36 to 48 registers.

@@ -25,6 +25,8 @@ Structure
        watchdog. File list ``imb_tb_top.f``.
    * - ``imb_tb_cases_prot.svh``
      - Protection, trip-bus and recorder cases, included in ``imb_tb_top``.
+   * - ``imb_tb_cases_apb.svh``
+     - APB port case and its pin monitor, included in ``imb_tb_top``.
    * - ``imb_tb_dual``
      - Two chips with their own models on one trip bus. File list
        ``imb_tb_dual.f``.
@@ -702,6 +704,31 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        APB traffic. Every tick after every reset is compared with the model.
        Two runs with different random initial states.
      - 1, 6
+   * - ``top_apb``
+     - The APB port at the pins, with the gates off. A monitor judges every
+       clock against the APB timing of doc/interface.rst: the wait clocks of
+       every kind of transfer, ``o_pready`` low in every clock of the
+       synchronized reset (the pin two clocks late), ``o_prdata`` 0 outside
+       the access phase, in the access clocks of a write, in the wait clock
+       of a register read and with an error, and ``o_pslverr`` only in
+       access clocks and for unmapped addresses. Apexes are taken from
+       ``o_sync`` and the reset T_HALF. The case runs back-to-back traffic
+       (a read right after a write of the same address, reads of different
+       addresses in a row, random transfers with byte strobes and unaligned
+       addresses), 24 unmapped addresses with a read-back of the registers
+       that they would alias, writes to read-only registers and bits,
+       recorder data reads in the clocks around a record write on a new and
+       on a wrapped ring, writes to all four pending banks while a commit is
+       pending up to its apex clock, and reads of ``PENDING``, the active
+       copy and ``REC_STATUS.NEXT`` in and after the apex clock. Resets of
+       1 to 44 clocks fall on the setup clock, the wait clock or other
+       access clocks, or end just before or in the setup clock, of a
+       register read and write, an unmapped read and write, a pending-bank
+       write and the recorder data reads. A write or ``REC_DATA_HI`` read
+       that completes after the reset is expected to take effect. The
+       traffic runs with each of the three idle modes of the host. Two runs
+       with different random initial states, 2.75 M clocks each.
+     - 15, 18
    * - ``top_osr``
      - OSR 128 to 32, 256, 32 and 128 while running. In the four frames after
        each change the normalised Vp of the frame and ``|V+|`` of imb_sync stay
@@ -2046,6 +2073,9 @@ and the tick logs. Plusargs of ``imb_tb_top``:
        0.8,0.5,0.2 and 110)
    * - ``+case=NAME`` of the protection cases
      - prot_sources, prot_commit, prot_loop or rec
+   * - ``+case=apb``, ``+apb_trace``
+     - the APB port case, and with ``+apb_trace`` one line per transfer with
+       its setup clock, wait clocks and the resets and record writes it met
    * - ``+trip_loop``
      - ``o_trip`` drives ``i_trip_n`` together with the ``trip_n`` variable
        of the case
