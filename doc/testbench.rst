@@ -711,8 +711,10 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        synchronized reset (the pin two clocks late), ``o_prdata`` 0 outside
        the access phase, in the access clocks of a write, in the wait clock
        of a register read and with an error, and ``o_pslverr`` only in
-       access clocks and for unmapped addresses. Apexes are taken from
-       ``o_sync`` and the reset T_HALF. The case runs back-to-back traffic
+       access clocks and for unmapped addresses. The response ports must
+       not move inside a clock when the request lines change 1 ns after
+       the edge. Apexes are taken from ``o_sync`` and the reset T_HALF. The
+       case runs back-to-back traffic
        (a read right after a write of the same address, reads of different
        addresses in a row, random transfers with byte strobes and unaligned
        addresses), 24 unmapped addresses with a read-back of the registers
@@ -724,10 +726,12 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        1 to 44 clocks fall on the setup clock, the wait clock or other
        access clocks, or end just before or in the setup clock, of a
        register read and write, an unmapped read and write, a pending-bank
-       write and the recorder data reads. A write or ``REC_DATA_HI`` read
+       write and the recorder data reads, one of them a read that met a
+       record write on the wrapped ring. A write or ``REC_DATA_HI`` read
        that completes after the reset is expected to take effect. The
        traffic runs with each of the three idle modes of the host. Two runs
-       with different random initial states, 2.75 M clocks each.
+       with different random initial states, 2.76 M clocks and about 7.5
+       CPU-seconds each (``make test-top_apb``).
      - 15, 18
    * - ``top_osr``
      - OSR 128 to 32, 256, 32 and 128 while running. In the four frames after

@@ -138,6 +138,31 @@
     apb_out_clock = cycle;
   end
 
+  // The response ports come from flops, so they must not move inside a clock
+  // when the request lines change 1 ns after the edge.
+  logic apb_early_ready;
+  logic [31:0] apb_early_rdata;
+  logic apb_early_err;
+  bit apb_early_taken = 0;
+
+  always @(posedge clk) begin
+    if (apb_watch) begin
+      #0.5;
+      apb_early_ready = pready;
+      apb_early_rdata = prdata;
+      apb_early_err = pslverr;
+      apb_early_taken = 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (apb_early_taken &&
+        (pready !== apb_early_ready || prdata !== apb_early_rdata || pslverr !== apb_early_err))
+      apb_error($sformatf("response changed inside clock %0d (PREADY %b to %b, PRDATA %08x to %08x, PSLVERR %b to %b)",
+                          cycle, apb_early_ready, pready, apb_early_rdata, prdata, apb_early_err, pslverr));
+    apb_early_taken = 0;
+  end
+
   always @(posedge clk) begin
     bit in_reset;
     in_reset = !apb_pin_history[1];
@@ -703,18 +728,40 @@
       apb_expect_waits(1, label);
       if (!apb_last.record_setup) apb_error({label, ": setup clock not seen as a record write"});
     end
-    apb_record_stop();
     pin_read_value(A_REC_STATUS, status, "status");
     last = int'(status[12:4]);
     if (last != (next[3] + 1) % 512)
-      apb_error($sformatf("wrapped ring: NEXT %0d after the stop, expected %0d", last, (next[3] + 1) % 512));
+      apb_error($sformatf("wrapped ring: NEXT %0d, expected %0d", last, (next[3] + 1) % 512));
 
-    // read back each position with the ring at rest
+    // A reset in the wait clock of a data read that met a record write
+    // leaves the read to position 0.
+    label = "wrapped ring, LO read in the write clock with the reset in its wait clock";
+    pin_write(A_REC_INDEX, 32'd5, label);
+    apex = apb_next_apex(40);
+    fork
+      apb_reset_window(apex + 1, apex + 2);
+      begin
+        apb_at(apex);
+        apb_xfer(0, A_REC_DATA_LO, 32'h0, 0, 32'h0, label, 4'h0, 0);
+      end
+    join
+    if (!apb_last.record_setup || !apb_last.access_reset)
+      apb_error({label, ": the read missed the record write or the reset"});
+    apb_track_reset();
+    old_record = apb_last.rdata;
+    pin_read_value(A_REC_STATUS, status, label);
+    if (status != 32'h0) apb_error($sformatf("%s: REC_STATUS %08x after the reset", label, status));
+    pin_read_value(A_REC_DATA_LO, new_record, label);
+    if (old_record !== new_record)
+      apb_error($sformatf("%s: %08x, expected %08x from position 0", label, old_record, new_record));
+    apb_wait_valley();
+
+    // After the reset B is 0, so an index is a ring position.
     foreach (index[j]) begin
       label = $sformatf("wrapped ring, %s read of index %0d in the write clock", high[j] ? "HI" : "LO", index[j]);
-      pin_write(A_REC_INDEX, 32'((next[j] + 1 + index[j] - last + 1024) % 512), label);
+      pin_write(A_REC_INDEX, 32'((next[j] + 1 + index[j]) % 512), label);
       pin_read_value(high[j] ? A_REC_DATA_HI : A_REC_DATA_LO, new_record, label);
-      pin_write(A_REC_INDEX, 32'((next[j] + index[j] - last + 1024) % 512), label);
+      pin_write(A_REC_INDEX, 32'((next[j] + index[j]) % 512), label);
       pin_read_value(high[j] ? A_REC_DATA_HI : A_REC_DATA_LO, old_record, label);
       if (new_record == old_record)
         apb_error($sformatf("%s: positions %0d and %0d hold the same record, so B cannot be told", label,
@@ -723,7 +770,6 @@
         apb_error($sformatf("%s: %08x, expected %08x from position %0d after the write (%08x before it)", label,
                             got[j], new_record, (next[j] + 1 + index[j]) % 512, old_record));
     end
-    pin_value[A_REC_SELECT] = REC_SELECT_LIVE;
     pin_write(A_REC_INDEX, 32'h0, "index");
     $display("  %0d errors so far", apb_errors);
   endtask
