@@ -25,6 +25,8 @@ Structure
        watchdog. File list ``imb_tb_top.f``.
    * - ``imb_tb_cases_prot.svh``
      - Protection, trip-bus and recorder cases, included in ``imb_tb_top``.
+   * - ``imb_tb_cases_apb.svh``
+     - APB port case and its pin monitor, included in ``imb_tb_top``.
    * - ``imb_tb_dual``
      - Two chips with their own models on one trip bus. File list
        ``imb_tb_dual.f``.
@@ -247,6 +249,14 @@ when ``o_pready`` has not come after ``TIMEOUT`` clocks (4,000 in the top,
 enough for a transfer that waits through a 1,000-clock reset). Transfers are
 back to back, with no idle clock between them. The testbench also fails when
 ``o_pready`` is high while the synchronized reset is asserted.
+
+Between transfers the host normally keeps its request lines as they were.
+Set ``idle_mode`` to ``IDLE_RANDOM`` to drive random values on ``PADDR``,
+``PWRITE``, ``PWDATA``, ``PSTRB`` and ``PPROT`` from the clock after each
+transfer, or to ``IDLE_UNKNOWN`` to drive them unknown. In both modes a read
+also carries random ``PWDATA`` and ``PPROT``. Verilator has two states, so
+an unknown value reaches the chip as one fixed value that
+``--x-assign unique`` picks at start-up.
 
 Gate monitor
 ------------
@@ -695,6 +705,35 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        APB traffic. Every tick after every reset is compared with the model.
        Two runs with different random initial states.
      - 1, 6
+   * - ``top_apb``
+     - The APB port at the pins, with the gates off. A monitor judges every
+       clock against the APB timing of doc/interface.rst: the wait clocks of
+       every kind of transfer, ``o_pready`` low in every clock of the
+       synchronized reset (the pin two clocks late), ``o_prdata`` 0 outside
+       the access phase, in the access clocks of a write, in the wait clock
+       of a register read and with an error, and ``o_pslverr`` only in
+       access clocks and for unmapped addresses. The response ports must
+       not move inside a clock when the request lines change 1 ns after
+       the edge. Apexes are taken from ``o_sync`` and the reset T_HALF. The
+       case runs back-to-back traffic
+       (a read right after a write of the same address, reads of different
+       addresses in a row, random transfers with byte strobes and unaligned
+       addresses), 24 unmapped addresses with a read-back of the registers
+       that they would alias, writes to read-only registers and bits,
+       recorder data reads in the clocks around a record write on a new and
+       on a wrapped ring, writes to all four pending banks while a commit is
+       pending up to its apex clock, and reads of ``PENDING``, the active
+       copy and ``REC_STATUS.NEXT`` in and after the apex clock. Resets of
+       1 to 44 clocks fall on the setup clock, the wait clock or other
+       access clocks, or end just before or in the setup clock, of a
+       register read and write, an unmapped read and write, a pending-bank
+       write and the recorder data reads, one of them a read that met a
+       record write on the wrapped ring. A write or ``REC_DATA_HI`` read
+       that completes after the reset is expected to take effect. The
+       traffic runs with each of the three idle modes of the host. Two runs
+       with different random initial states, 2.76 M clocks and about 7.5
+       CPU-seconds each (``make test-top_apb``).
+     - 15, 18
    * - ``top_regmap``
      - Builds its own testbench, imb_top with the APB host and the
        modulators at zero input and no plant. After a reset of 400 clocks
@@ -2078,6 +2117,9 @@ and the tick logs. Plusargs of ``imb_tb_top``:
        0.8,0.5,0.2 and 110)
    * - ``+case=NAME`` of the protection cases
      - prot_sources, prot_commit, prot_loop or rec
+   * - ``+case=apb``, ``+apb_trace``
+     - the APB port case, and with ``+apb_trace`` one line per transfer with
+       its setup clock, wait clocks and the resets and record writes it met
    * - ``+trip_loop``
      - ``o_trip`` drives ``i_trip_n`` together with the ``trip_n`` variable
        of the case
