@@ -1272,16 +1272,68 @@ the loop through the grid and L2 has a gain of about 2.7, so that case has a
 tolerance of 0.1 pu.
 
 A hold is judged from hold tick 80, counted from 0 at the link step. The
-plant itself cannot follow the rule at once: a search over the converter
-voltage of every tick within VLIM, with full knowledge of the plant
-(``python3 -m imb_model.reach`` in ``dv/model``, on the rule of the filter
-voltage), comes within 0.090 pu of the rule at best at hold tick 10 and
-within 0.05 pu only from tick 38, in both holds. The lag of the reference in
-use, which the rule above leaves out, adds to that. The bound of 0.05 pu
-from tick 10 that ``top_cut_hold`` had before was therefore beyond the
-plant, and tick 40 of ``top_cut_highgrid`` left a margin of two ticks. Both
-holds are now 200 ticks long, and their drift is the distance between the
-mean currents of ticks 80 to 89 and 190 to 199.
+plant itself cannot follow the rule at once. ``python3 -m imb_model.reach``,
+run from ``dv/model``, searches the converter voltage of every tick within
+VLIM of its link, with full knowledge of the plant, from the state that the
+floating-point model of the law reaches before the step under the stimulus of
+the test. Each tick is judged as the testbench judges it, by the mean of
+eight samples of the grid current in the frame of the filter voltage,
+against the fixed point of the rule and the plant that
+``dv/scripts/rule_calc.py`` solves for the Z_g of the case. The damping share
+is 0 unless you give it with ``--damping``. The distance counts from hold
+tick 80 unless you give another tick with ``--first``, and ``--earliest``
+also bisects for the first hold tick from which every tick can be kept
+within the bound. The search is local, so a tick that it cannot reach is not
+proved out of reach.
+
+.. list-table:: Reach of the plant in the holds (``python3 -m imb_model.reach --earliest top_cut_hold top_cut_highgrid top_cut_zg_twice top_cut_scr3_zg0``, and ``--first 10`` for the tick-10 column)
+   :header-rows: 1
+   :widths: 22 10 22 14 14 18
+
+   * - Test
+     - Bound (pu)
+     - Fixed point of the rule (pu)
+     - Largest distance from tick 80 (pu)
+     - Largest distance from tick 10 (pu)
+     - First hold tick within the bound
+   * - ``top_cut_hold``
+     - 0.05
+     - 0.7545 - 0.2286j
+     - 0.000
+     - 0.070
+     - 11
+   * - ``top_cut_highgrid``
+     - 0.05
+     - 0.9827 + 0.0862j
+     - 0.000
+     - 0.000
+     - 0
+   * - ``top_cut_zg_twice``
+     - 0.05
+     - 0.7517 - 0.2287j
+     - 0.000
+     - 0.068
+     - 11
+   * - ``top_cut_scr3_zg0``
+     - 0.1
+     - 0.7578 - 0.1826j
+     - 0.000
+     - 0.211
+     - 14
+
+At the damping share of 0.013 pu that ``top_cut_hold`` measured on the
+design with Z_g (``--damping 0.013``), the fixed point moves to 0.7480 - 0.1913j pu
+and the plant can be within 0.05 pu of it from hold tick 12. These ticks lie
+after the 6.4 ticks that ``rule_calc.py`` gives as its time-optimal bound,
+because that bound takes the whole inductance as one and leaves the
+capacitor out. In ``top_cut_highgrid`` the search already moves the current
+during the link ramp, before the rule cuts, so its tick 0 needs a controller
+that knows the ramp in advance. Every hold is within the reach of the plant
+from tick 80 with a wide margin, and the bound of 0.05 pu from tick 10 that
+``top_cut_hold`` had before was beyond it. The lag of the reference in use,
+which the rule above leaves out, comes on top of the plant. Both holds are
+200 ticks long, and their drift is the distance between the mean currents of
+ticks 80 to 89 and 190 to 199.
 
 You can check these expectations with ``python3 dv/scripts/rule_calc.py``,
 which works from the plant defaults and the reset words alone, without the

@@ -501,16 +501,16 @@ tick against the rule applied to the filter voltage, the grid current and
 the link of that tick, in the frame of the filter voltage. The hold lasts
 200 ticks and is judged from tick 80, within 0.05 pu of the rule, with the
 means of ticks 80 to 89 and 190 to 199 within 0.02 pu of each other. The
-earlier bound, within 0.05 pu from tick 10, was beyond the plant. With the
-rule of that time ``python3 -m imb_model.reach``, run from ``dv/model``,
-searched the converter voltage of every tick within VLIM of its link, with
-full knowledge of the plant, and found nothing closer than 0.090 pu at tick
-10. It came within 0.05 pu from tick 38. The search is local, so that
-figure is not a proof. ``reach`` now runs the rule of `Feasible references`_
-with Z_g at 0 and judges from tick 80. It finds converter voltages that keep
-the current within 0.014 pu of the rule from tick 80 in the hold and within
-0.001 pu at the high grid (about 5 s), so the bound of tick 80 is within the
-reach of the plant and the misses below are those of the law.
+earlier bound, within 0.05 pu from tick 10, was beyond the plant.
+``python3 -m imb_model.reach --earliest``, run from ``dv/model``, searches the
+converter voltage of every tick within VLIM of its link, with full knowledge
+of the plant, against the fixed point of the rule with the Z_g of each test.
+It keeps the current within 0.05 pu of the rule from hold tick 11 in the hold
+(0.070 pu at best from tick 10) and from hold tick 0 at the high grid, where
+it already moves the current during the ramp. Both come to the rule itself
+by tick 80, in a few seconds of search. The search is local, so these
+figures are not a proof, but the bound of tick 80 is within the reach of the
+plant and the misses below are those of the law.
 
 The limit towards the anchor removes the second equilibrium of the d
 priority (q cut to zero while d stays at VLIM+), and the current no longer

@@ -10,9 +10,10 @@ import ride_check  # noqa: E402
 HOLD_TICKS = 200
 SCALE = 1.0
 
-# The plant cannot come within 0.05 pu of the rule before hold tick 38
-# (python3 -m imb_model.reach, 0.090 pu at best at tick 10), so the hold is
-# judged from tick 80 with the drift taken between ticks 80-89 and 190-199.
+# The plant can be within 0.05 pu of the rule only from hold tick 11
+# (python3 -m imb_model.reach --earliest, 0.070 pu at best from tick 10), and
+# the lag of the reference in use comes on top, so the hold is judged from
+# tick 80 with the drift taken between ticks 80-89 and 190-199.
 FIRST = 80
 LATE = 190
 TOLERANCE = 0.05
