@@ -761,8 +761,8 @@ def cut_hold_top(bank):
 
     The hold is judged from tick 80 of 200. The earlier bound, within
     0.05 pu from tick 10, is beyond the plant: the search of ``reach`` finds
-    no converter voltage within VLIM that comes closer than 0.090 pu at
-    tick 10, and 0.05 pu is first reached at tick 38.
+    no converter voltage within VLIM that comes closer than 0.070 pu from
+    tick 10, and 0.05 pu is first held from tick 11.
     """
     result = Result(f"id 0.8 and iq -0.5 pu held after the link steps from {STEP_HOLD_FROM:g} V "
                     f"to {STEP_HOLD_TO:g} V, Z_g of the grid")
