@@ -19,9 +19,9 @@ towards the anchor of imb_cc, the rule on the source voltage through a
 programmable grid impedance, the outer clamp against an uncut reference),
 and rows 54 to 56 from running that change on the top-level testbench.
 Each row gives the failing case, its severity, the fix and the test or run
-that covers it. The fixes are part of the specification. A covering test
-that fails is on the known-issues list (``dv/known_issues.txt``), and its
-row says so.
+that checks it. The fixes are part of the specification. A test of the last
+column that fails is on the known-issues list (``dv/known_issues.txt``), and
+its row says so.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ row says so.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - 1
      - A leg in P with a dead time of 200 sees a three-clock reset. S1 clears,
        the dead-time counter stops, and S2 falls 40 ns after S1 or is driven
@@ -335,7 +335,8 @@ row says so.
      - A q request that draws active power into the link keeps up to the
        ``RESERVE`` word of the modulator bank, and d is cut instead.
      - ``make test-mod`` (reserve cases), ``make test-top_start_bare``,
-       ``make test-top_sag_bare``, ``make test-model_ride`` (night start)
+       ``make test-top_sag_bare``, and ``make test-model_ride`` (night
+       start), which fails on cases of other rows (known issue)
    * - 28
      - Unbalanced sag, phase a at 0.3 pu, VLIM 1.10 pu, 1.0 pu capacitive. In
        the positive frame v- turns 2.25 degrees a tick, the total d reaches
@@ -392,7 +393,8 @@ row says so.
        is left: ``floor = min(max(d, 0), max(v+d, 0), sqrt(VLIM+^2 -
        q_keep^2))``, ``q' = sign(q) min(|q|, sqrt(VLIM+^2 - floor^2))``,
        ``d' = clamp(d, sqrt(VLIM+^2 - q'^2))``.
-     - ``make test-mod``, ``make test-model_ride``, ``make test-top_sag``
+     - ``make test-mod``, ``make test-top_sag``, and ``make
+       test-model_ride``, which fails on cases of other rows (known issue)
    * - 33
      - The damping term ``k_d`` (ig - ic) carries the capacitor current at the
        fundamental, 0.1 pu at ``k_d`` 2.0, which the preset does not contain
@@ -401,7 +403,8 @@ row says so.
      - The damping term adds ``j omega C_F (v+ab - v-ab)`` before ``k_d``, so
        only the resonance remains. ``C_F`` is a word of the imb_cc bank, and
        imb_sync exports its sequences in alpha-beta.
-     - ``make test-cc`` (``damping`` case), ``make test-model_ride``
+     - ``make test-cc`` (``damping`` case) and ``make test-model_ride``, which
+       fails on cases of other rows (known issue)
    * - 34
      - In a positive-sequence transient the DDSRF cross terms swing the
        proportional part of v- by up to 0.4 pu, and the share of row 28 takes
@@ -410,8 +413,8 @@ row says so.
      - The negative-sequence share is the magnitude of v- without its
        proportional term (``vbase_nd``, ``vbase_nq`` exported by imb_cc). The
        radial backstop still bounds the total.
-     - ``make test-cc`` (``bases`` case), ``make test-mod``, ``make
-       test-model_ride``
+     - ``make test-cc`` (``bases`` case), ``make test-mod``, and ``make
+       test-model_ride``, which fails on cases of other rows (known issue)
    * - 35
      - The testbench plant tied the star point of the filter capacitors, the
        leg neutral and the grid neutral together in its equations, although
@@ -437,9 +440,9 @@ row says so.
        ``iq- = -K_NEG vn_d``. The stage absorbs negative-sequence reactive
        power, which lowers ``|V-|``, and carries no active power in that
        sequence. ``|I-|`` and the limit are unchanged.
-     - ``make test-outer``, ``make test-model_ride``, ``make
-       test-top_jump_a1_kneg``, ``make test-top_jump_a3b7_kneg``, ``make
-       test-top_nseq_limit``
+     - ``make test-outer``, ``make test-top_jump_a1_kneg``, ``make
+       test-top_jump_a3b7_kneg``, ``make test-top_nseq_limit``, and ``make
+       test-model_ride``, which fails on cases of other rows (known issue)
    * - 37
      - Phase a sags while the stage exports 1 pu. The proportional path
        supplies V- within a few ticks, so a limit taken from the applied
@@ -455,8 +458,9 @@ row says so.
        imb_mod does the rest. imb_outer takes the active remainder from its
        new reactive reference plus the cut, so the references of a sag onset
        stay within IMAX and set no cut (row 43).
-     - ``make test-top_cut_sag1ph`` (with row 45), ``make test-model_ride``
-       (``cut_sag1ph``), ``make test-cc`` (``+case=cut``)
+     - ``make test-top_cut_sag1ph`` (with row 45), ``make test-cc``
+       (``+case=cut``), and ``make test-model_ride`` (``cut_sag1ph``), which
+       fails on cases of other rows (known issue)
    * - 38
      - At night on the bare capacitor the droop asks for more than IMAX of
        capacitive current. imb_outer gives all of IMAX to iq, the active
@@ -468,9 +472,9 @@ row says so.
        loop, the active remainder is taken from the delivered reactive
        current, and the DC-link integrator and the recovery ramp hold in the
        direction of a cut.
-     - ``make test-top_cut_night``, ``make test-model_ride`` (``cut_night``,
-       ``cut_night_floor``), ``make test-outer`` (``+case=cut``,
-       ``+case=floor``)
+     - ``make test-top_cut_night``, ``make test-outer`` (``+case=cut``,
+       ``+case=floor``), and ``make test-model_ride`` (``cut_night``,
+       ``cut_night_floor``), which fails on cases of other rows (known issue)
    * - 39
      - The grid is at 1.1 pu and VLIM' at 1.07 pu while the stage exports
        1 pu. A cut that keeps iq and gives id the rest throws away two thirds
@@ -479,8 +483,9 @@ row says so.
      - medium
      - The cut scales v* radially onto VLIM', which gives the achievable
        current nearest to the reference.
-     - ``make test-top_cut_highgrid``, which fails (known issue), ``make
-       test-model_ride`` (``cut_highgrid``)
+     - ``make test-top_cut_highgrid``, which fails (known issue), and ``make
+       test-model_ride`` (``cut_highgrid``), which fails on cases of other rows
+       (known issue)
    * - 40
      - A night start at zero reference with VLIM near the grid voltage turns
        a margin of 0.05 pu into 0.33 pu of absorbing current at gate enable,
@@ -488,7 +493,9 @@ row says so.
      - medium
      - The margin is stated as the current it costs, ``v_margin / x_dec``,
        and kept near 0.1 pu. The expected current of the test includes it.
-     - ``make test-top_cut_start``, ``make test-model_ride`` (``cut_start``)
+     - ``make test-top_cut_start`` and ``make test-model_ride``
+       (``cut_start``), which fails at 0.147 pu against 0.140 pu (known
+       issue)
    * - 41
      - The grid returns with a 20 degree jump, and v+q is 0.34 pu before the
        PLL catches up. A cut that keeps the sign of id and ignores v+q finds
@@ -499,9 +506,12 @@ row says so.
        v+dq of the DSOGI rises too slowly for the cut to act in more than a
        tick. With row 45 the top-level case has no tick of the radial
        backstop. The model case, which returns with the jump from a sag
-       without one, still has 15 such ticks right after the return, where the
+       without one, still has 20 such ticks right after the return, where the
        positive vector is at its share and the proportional part of the
-       negative sequence goes over (known issue).
+       negative sequence goes over (known issue). The top-level test reports
+       the ticks with the cut flag after the return and does not require
+       them, because in this plant v+q after the jump stays too small for
+       the cut to act.
      - ``make test-top_cut_jump20``, and ``make test-model_ride``
        (``cut_jump20``), which fails (known issue)
    * - 42
@@ -529,7 +539,8 @@ row says so.
      - low
      - The delivered reactive current is the new iq+ plus the cut of the
        tick.
-     - ``make test-model_ride`` (``cut_sag1ph``)
+     - ``make test-model_ride`` (``cut_sag1ph``), which fails on cases of other
+       rows (known issue)
    * - 44
      - Q_REF steps to -1.0 pu on a sagging link. In the first outer tick
        imb_cc has not yet cut the new reference, so the active remainder is
@@ -564,7 +575,8 @@ row says so.
        model the measured value there lets the link of the night run at the
        import floor (``cut_night_floor``) rise from 1,294 to 1,554 V.
      - ``make test-top_cut_sag1ph``, ``make test-top_cut_jump20``, ``make
-       test-outer``, ``make test-model_ride`` (``cut_sag1ph``)
+       test-outer``, and ``make test-model_ride`` (``cut_sag1ph``), which fails
+       on cases of other rows (known issue)
    * - 46
      - The link steps from 2 x 650 V to 2 x 540 V while the stage exports,
        or the grid sits at 1.1 pu, so v+d lies above VLIM+ although the cut
@@ -584,8 +596,8 @@ row says so.
        carries the import of the DC-link loop. The shadow load moves from
        F+411 to F+398.
      - ``make test-mod`` (segment, scaled-anchor and edge vectors), ``make
-       test-ctrl_random`` (latency 398 clocks), ``make test-top_cut_hold``,
-       ``make test-top_cut_highgrid``
+       test-ctrl_random`` (latency 398 clocks), and ``make test-top_cut_hold``
+       and ``make test-top_cut_highgrid``, which fail (known issue)
    * - 47
      - Phase a sags to 0.2 pu at SCR 6 and clears. A negative-sequence share
        held with a slow fall keeps VLIM' at 0.85 pu, below the 1.0 pu source,
@@ -600,8 +612,9 @@ row says so.
        0.08), and the link hold rising 2^-12 pu per tick, not the share,
        turned the capacitive reference in 113 ticks. The hold is banded
        (row 49), and no tick is turned.
-     - ``make test-top_recover_1ph``, ``make test-model_ride``
-       (``cut_recover``, ``nseq_recover``)
+     - ``make test-top_recover_1ph`` and ``make test-model_ride``
+       (``cut_recover``, ``nseq_recover``), which fails on cases of other rows
+       (known issue)
    * - 48
      - Q_REF steps at outer tick 400. The clamp of the DC-link integrator in
        that outer tick uses the cut of the references of tick 396, and a
@@ -630,8 +643,9 @@ row says so.
        ripple as a sawtooth with 2^-12 pu per tick (0.040 pu at 100 Hz in
        the reference on the floating-point model) and lets overmodulation
        on a sagging link clear too late with 2^-14.
-     - ``make test-top_export_unbal``, which fails (known issue), ``make test-model_ride``
-       (``cut_export_unbal``, ``overmod_sag``)
+     - ``make test-top_export_unbal``, which fails (known issue), and ``make
+       test-model_ride`` (``cut_export_unbal``, ``overmod_sag``), which fails
+       on cases of other rows (known issue)
    * - 50
      - With the cut on the latency path, VLIM' of this frame, two root and
        divide pairs in series and the anchor segment of imb_mod take the
@@ -682,7 +696,9 @@ row says so.
        0.14 pu of current in every cut and fails the hold on the
        floating-point model.
      - ``make test-top_cut_sag1ph``, ``make test-top_cut_start``, ``make
-       test-top_restart_voc``, ``make test-model_ride``
+       test-top_restart_voc``, which fails on its settling bound (known
+       issue), and ``make test-model_ride``, whose ``cut_start`` and
+       ``restart_voc`` cases fail (known issue)
    * - 54
      - At a gate enable with zero references on a link near the grid peak,
        the filter of ``|v-dq|`` still holds 0.022 pu left from the PLL lock
@@ -713,5 +729,5 @@ row says so.
      - medium
      - The release of the test needs the cut and the vector limit clear, as
        the floating-point case does. The bounds are unchanged.
-     - ``make test-top_overmod_sag`` (0.017 pu), ``make test-model_ride``
-       (``overmod_sag``)
+     - ``make test-top_overmod_sag`` (0.017 pu) and ``make test-model_ride``
+       (``overmod_sag``), which fails on cases of other rows (known issue)
