@@ -402,8 +402,10 @@ The RTL carries concurrent assertions, checked in every simulation:
 * ``o_to_apex`` = 1 is always followed by an apex.
 
 Under ``FORMAL`` the same properties are written as one-expression
-assertions. The files in formal/pwm run SymbiYosys with the abc pdr engine,
-which gives unbounded proofs. The file paths in them are
+assertions. pwm_lock, pwm_mod and pwm_top run SymbiYosys with the abc pdr
+engine, which gives unbounded proofs. pwm_reset is built with
+``FORMAL_RESET_RUN`` in place of ``FORMAL`` and proves by k-induction with
+smtbmc and yices at depth 4. The file paths in them are
 relative to a folder two levels below the repository root, so run them from
 build/pwm_formal with a work folder there, for example
 ``sby -f -d top ../../formal/pwm/pwm_top.sby``. Each proof takes a few
@@ -430,6 +432,9 @@ seconds.
      - Trip bound: the outer gates are low and no gate rises two clocks after
        ``i_trip``, starting from a reset clock. The two properties above are
        proven again in place.
+   * - pwm_reset.sby
+     - imb_pwm_lock
+     - From any state, every gate is low after 256 consecutive reset clocks.
 
 Verification
 ------------
