@@ -83,8 +83,9 @@ included (``make test-ctrl_random``), against the limit of 480. imb_mod sets
 it, and the other units finish inside it. imb_cc ends at F+180 and exports
 the positive voltage reference at its step 170 (valid from F+174), which
 imb_mod reads first at its step 215, and imb_mod reads the anchor of imb_cc
-in clocks F+166 and F+167. The cut of the positive references runs from F beside imb_sync,
-so it does not move the shadow load.
+in clocks F+166 and F+167. The cut of the positive references runs between
+the apex and F (Current control, Timing), so it does not move the shadow
+load.
 
 CORDIC
 ------

@@ -2,8 +2,9 @@ Implementation
 ==============
 
 The chip is laid out with the OpenROAD flow scripts on IHP SG13G2 at the one
-80 MHz clock. At about 127,000 cells it is past the 40,000 cells up to which
-the specification lays a design out whole, so it is cut into eleven blocks.
+80 MHz clock. At 124,900 cells (``make synth``, table below) it is past the
+40,000 cells up to which the specification lays a design out whole, so it is
+cut into eleven blocks.
 Each block is laid out alone from the same configuration
 (``syn/orfs/config.mk``) and the same timing constraints
 (``syn/orfs/unit.sdc``). A block is signed off when every net is

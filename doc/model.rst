@@ -445,12 +445,12 @@ figure that the requirement bounds.
    * - ``model_loop``
      - Fails (known issue). The step reaches the vector limit in 2 ticks,
        because the limit takes the damping bound from VLIM first, so the
-       linear loop is not measured: -1.07 % overshoot of the grid current,
-       and the decoupled id+ of imb_cc peaks at 8.61 % above the reference.
+       linear loop is not measured: -1.10 % overshoot of the grid current,
+       and the decoupled id+ of imb_cc peaks at 8.81 % above the reference.
        The limit towards the anchor changes where the vector goes once the
        limit acts, not whether it acts, so it does not change this result
    * - ``model_ride``
-     - Fails, 22 of 36 required cases pass (doc/tuning.rst, Results)
+     - Fails (known issue), 26 of 36 required cases pass (Tuning, Results)
    * - ``model_outer``
      - Pass over 600 outer ticks: id+ squared within 2.5e-5, iq+ within
        1.5e-5, id- and iq- within 4.6e-6, peak current at most 8.6e-6 pu

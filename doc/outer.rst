@@ -536,7 +536,7 @@ the peak phase current of that sag falls from 1.096 to 1.038 pu
 (instantaneous 1.130 to 1.052 pu). The balanced sags to 0.5 and 0.2 pu at
 SCR 6 and 12 lose 0.002 to 0.023 pu of peak phase current, and their lowest
 link rises by 29 to 70 V. The sag recovery with a 20 degree jump has the
-radial backstop in 15 ticks and still fails. At the top level the peak phase
+radial backstop in 20 ticks and still fails. At the top level the peak phase
 current of the single-phase sag is 1.056 pu, bound 1.1 pu
 (``make test-top_cut_sag1ph``). The sag recovery with a 20 degree jump has
 no tick of the radial backstop after the return (``make test-top_cut_jump20``).
