@@ -830,8 +830,11 @@ Negative-sequence performance
 The following bounds are the targets for the reset bank at SCR 6 and the
 figures that the top-level tests check. They come from a per-unit
 calculation of the loop (L filter and Thevenin grid, one tick of delay,
-ideal synchronisation) with a margin of two on the calculated value, and
-the top-level tests have not confirmed them yet.
+ideal synchronisation) with a margin of two on the calculated value.
+``make test-top_nseq_step``, ``make test-top_nseq_zero``, ``make
+test-top_nseq_recover`` and the phase-jump tests with ``K_NEG`` 0 (``make
+test-top_jump_a3b7_k0``, ``make test-top_jump_a1_k0``) check them at the top
+level.
 
 .. list-table::
    :header-rows: 1
@@ -1360,11 +1363,8 @@ reaches 15 pu, ticks whose impedance lies outside the legal range of 1/16
 to 5.6 pu and ticks whose lag residual lies within 1e-3 pu of its
 threshold, and they count the voltage
 cut, the current bound alone and ``cut_ilim`` on host and outer references.
-On the three runs all 4,500 ticks match the integer model and the worst
-sample-to-shadow latency is 398 clocks. The largest difference of the cut
-from the law is 7.4e-4 pu over 4,069 compared ticks, with 428 ticks left
-out, and the voltage cut, the current bound alone and ``cut_ilim`` are
-reached in 2,697, 98 and 984 ticks.
+Their results are given in Top-level testbench (Control datapath harness,
+Results).
 
 The whole-chip profile (``make test-top_profile``), in which F follows the
 apex by 6 R + 16 clocks of the modulator, passes with a largest latency of
