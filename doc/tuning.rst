@@ -2,8 +2,10 @@ Tuning
 ======
 
 The reset values of the imb_cc, imb_sync, imb_outer and imb_mod banks are
-checked on a floating-point model of the whole control law at tick rate
-(``dv/model/imb_model/ride.py``), closed around the plant of the testbench.
+tried on a floating-point model of the whole control law at tick rate
+(``dv/model/imb_model/ride.py``), closed around the plant of the testbench,
+where 26 of the 36 required cases pass (``make test-model_ride``,
+`Results`_).
 The model runs every case that the ride-through, limit and start-up
 requirements name, and ``make test-model_ride`` runs them with the reset
 values that it reads from the register package (``rtl/pkg/imb_reg_*.svh``).
@@ -412,7 +414,9 @@ the case of ``top_nseq_recover`` trips on current saturation and the case
 of ``top_overmod_sag`` tracks within 0.071 pu (bound 0.05), as at the top
 level.
 
-The failures of the top-level tests compare with the model as follows.
+Earlier designs failed the top-level tests below. Of them only
+``top_windup`` is still on the known-issues list. The model showed the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -452,7 +456,7 @@ The failures of the top-level tests compare with the model as follows.
        moves from 1,192 V to 1,182 V in 1,100 ticks. The PV source changes
        by 12 A/V there, and the integrator alone has to move the export by
        0.25 pu. With the new values the link is within 2 % after 563 ticks
-       in the model and after 570 ticks in ``make test-top_outer_windup``,
+       in the model and from tick 564 in ``make test-top_outer_windup``,
        which now passes.
    * - The plain d priority
      - A step of the active-current reference puts ``kp ed`` into d. Once d
@@ -630,12 +634,12 @@ the crossover solves
 The former 0.30 and 1.76e-3 give 97 rad/s and 988 ticks, the bound of 990.
 The reset 1.0 and 0.020 give 324 rad/s, so the bound is
 ``6 / w_c / 62.5 us = 296`` ticks. ``restart_voc`` computes it from the
-reset words (``link_settle_bound``). With the law that is built the damping
-share of the LC ring left by the trip (0.5 to 0.8 pu in the first ticks
-after the clear) enters VLIM' at once, the cut drives the reference to
-absorbing current, and the peak grid current reaches 1.07 pu against a
-largest reference of 0.32 pu. The link is within 2 % only at the end of the
-1,100 ticks.
+reset words (``link_settle_bound``). With the filtered damping share the
+restart draws no inrush (peak grid current 0.296 pu against a largest
+reference of 0.307 pu in ``make test-top_restart_voc``), but the link is
+still 5.1 % above its reference 406 ticks after the clear, against the bound
+of 296 ticks. On the model the link is within 2 % only from tick 1,098
+(``restart_voc`` in ``make test-model_ride``).
 
 ``top_start_bare`` asks for an operating point at the edge of the linear
 range. At the link reference VLIM is 1.155 pu, while Q_REF -0.5 pu at SCR 6
@@ -653,7 +657,8 @@ swing (1,067 V to 1,211 V in the last 200 ticks of the window). A larger
 breaks the overmodulation case and is not used. The feasible references remove the swing
 on the model. The cut lowers the capacitive reference to what the link can
 carry, the DC-link integrator holds against the cut, and the link is
-within 2 % of its reference from tick 462.
+within 2 % of its reference from tick 856 (``night_start`` in ``make
+test-model_ride``).
 
 Search
 ------
@@ -893,9 +898,9 @@ Results
 
 Measured by ``make test-model_ride`` with the reset values above, the law
 of `Control law`_, the feasible references of `Feasible references`_ and the
-negative-sequence reference of `K_NEG and the DC link`_. The words that the
-register package does not hold yet (``r_g``, ``x_g`` and ``k_damp_lpf``)
-take the values of `Reset values`_. Peak is the
+negative-sequence reference of `K_NEG and the DC link`_. The test reads
+the whole reset bank, the feasible-reference words included, from the
+register package. Peak is the
 largest ``|I+| + |I-|`` over two grid cycles from two cycles after the
 onset. A case at SCR 3 and a balanced case at 0.2 pu are reported and not
 required. The expected current of an infeasible reference is the current
@@ -919,35 +924,38 @@ of the rule, worked out from the plant's values with a tolerance of
      - peak 0.96 to 1.03 pu, link up to 1,533 V
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.83 pu, ``|I-|`` 0.031 pu at 40 ms, 0.013 pu at 100 ms
+     - peak 0.83 pu, ``|I-|`` 0.035 pu at 40 ms, 0.014 pu at 100 ms
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 0
      - pass
      - peak 0.81 pu, ``|I-|`` 0.054 pu at 40 ms, 0.015 pu at 100 ms
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 1.03 pu, link 1,005 to 1,199 V
+     - peak 1.03 pu, link 992 to 1,199 V
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 2.5
      - pass
      - peak 1.03 pu, link 1,100 to 1,205 V
    * - Unbalanced sags at SCR 3, K_NEG 0
      - pass (reported)
      - peak 0.80 and 0.78 pu, ``|I-|`` at most 0.051 pu at 40 ms
-   * - Unbalanced sags at SCR 3, K_NEG 2.5
+   * - a 0.3, b 0.7 pu, 30 degrees, SCR 3, K_NEG 2.5
+     - pass (reported)
+     - peak 0.99 pu, link 964 to 1,194 V
+   * - a 0.1 pu, 25 degrees, SCR 3, K_NEG 2.5
      - miss (reported)
      - no trip, peak 0.99 pu, but the supervisor is not back in NORMAL at
        the end of the run
    * - Export of 1 pu held 100 ticks after the link falls from 2 x 540 V to
        2 x 500 V (``cut_hold``)
      - pass
-     - rule current 0.998 + j0.012 pu, worst miss from tick 10 is 0.012 pu,
-       the last 50 ticks within 0.0034 pu of each other, no limit
+     - rule current 0.998 + j0.012 pu, worst miss from tick 10 is 0.011 pu,
+       the last 50 ticks within 0.0022 pu of each other, no limit
    * - Phase a to 0.1 pu from 1 pu export, SCR 6 (``cut_sag1ph``)
      - pass
      - first cut at tick 2,428, after the return (bound: none in the first
        20 ms), peak 1.038 pu, no backstop
    * - Night run at full capacitive droop, 1 s (``cut_night``)
      - pass
-     - droop asks for 0.96 pu, 0.44 pu delivered, link 1,113 to 1,178 V
+     - droop asks for 0.96 pu, 0.44 pu delivered, link 1,120 to 1,178 V
        (bound 1,071 to 1,183 V)
    * - The same on a 1,400 V link (``cut_night_floor``)
      - pass
@@ -969,8 +977,8 @@ of the rule, worked out from the plant's values with a tolerance of
        to 0.3 pu for 150 ms (``nseq_recover``, as ``top_nseq_recover``)
      - pass
      - rule current -0.024 - j0.251 pu, within 0.022 pu of it before the sag
-       and 0.019 pu at the end, ``|I-|`` 0.043 and 0.013 pu at 40 and 100 ms
-       after the sag, vector limit in 581 ticks after the return
+       and 0.019 pu at the end, ``|I-|`` 0.040 and 0.014 pu at 40 and 100 ms
+       after the sag, vector limit in 552 ticks after the return
    * - VDC_REF to 1.7 pu and back with the PV removed and a 10 ohm load
        (``overmod_sag``, as ``top_overmod_sag``)
      - pass
@@ -986,8 +994,8 @@ of the rule, worked out from the plant's values with a tolerance of
    * - Grid at 1.1 pu, link ramped to VLIM 1.10 pu, Z_g of the grid
        (``cut_highgrid_top``)
      - fail
-     - 0.444 pu from the rule from tick 80, export within 0.094 pu of it,
-       means 0.278 pu apart, vector limit in every tick, no trip
+     - 0.434 pu from the rule from tick 80, export within 0.082 pu of it,
+       means 0.248 pu apart, vector limit in every tick, no trip
    * - The hold of ``cut_hold_top`` with Z_g 0 at SCR 3, run for four grid
        cycles (two to the start of the peak meter and two of the meter)
        (``cut_hold_zg0_scr3``)
@@ -1014,7 +1022,7 @@ of the rule, worked out from the plant's values with a tolerance of
        0.5 pu for 150 ms, PV link of 1,000 V open-circuit voltage, measured
        over the last four grid cycles of the sag (``cut_export_unbal``)
      - pass
-     - cut in every tick, 100 Hz part of the reference in use 0.012 pu in q
+     - cut in every tick, 100 Hz part of the reference in use 0.011 pu in q
        and 0.002 pu in d (bound 0.02), link ripple 11.4 V at 100 Hz
    * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
      - pass
@@ -1052,7 +1060,7 @@ of the rule, worked out from the plant's values with a tolerance of
      - iq 0.079 and -0.063 pu, within 0.2 % of the droop
    * - Overmodulation, VDC_REF lowered to 1.7 pu with a 10 ohm load
      - pass
-     - cut or limit in 1,559 ticks, vector limit in 55, peak 0.24 pu, tracking
+     - cut or limit in 1,559 ticks, vector limit in 54, peak 0.24 pu, tracking
        within 0.029 pu after the cut
 
 Ten required cases fail, so the test is on the known-issues list. Every
@@ -1121,4 +1129,5 @@ point of connection) with the reset values of imb_cc. It gives an overshoot
 of 2.9 % at SCR 6, and the resonant poles stay within a radius of 0.86 from
 SCR 2 to a stiff grid. ``make test-model_loop`` closes the same plant around
 the bit-exact model of imb_sync, imb_cc and imb_mod with its own copy of the
-banks and measures 3.72 %.
+banks. It fails (known issue), because the 0.2 pu step reaches the vector
+limit in 2 ticks, so it does not measure the linear loop.
