@@ -617,7 +617,10 @@ against their real-number equations. Every condition and every supervisor
 transition is reached, and the seven ``c_ctrl_`` cover points count in
 every run. The cut stays within 0.21 of its bound over 3,956 compared
 ticks. 541 ticks are left out, with a vector beyond 15 pu, a Z outside its
-legal range or a lag residual at its threshold.
+legal range or a lag residual at its threshold. The voltage cut, the current
+bound alone and ``cut_ilim`` are reached in 2,658, 8 and 740 ticks. A plain
+``make test-ctrl_random`` of this tree gives the same ticks, latency and cut
+figures.
 
 .. list-table:: Supervisor transitions over the three runs
    :header-rows: 1
@@ -1479,8 +1482,8 @@ Tests
        catch a late trip, as in ``top_start_live``.
    * - ``top_cut_jump20``
      - Outer loop at SCR 6, PV source of 500 A. Balanced sag to 0.5 pu with
-       a 20 degree jump for 110 ms. At the return the source turns back, so
-       v+q jumps by about 0.34 pu before the PLL follows.
+       a 20 degree jump for 110 ms. At the return the source turns back by
+       20 degrees, so v+q steps until the PLL follows.
      - No tick of the radial backstop in the sag nor from the return to the
        end. The ticks with the cut flag in the 100 ms after the return, and
        the last of them, are reported. SAG entered, NORMAL at the end, no
@@ -1590,7 +1593,7 @@ imb_outer and the reset values of doc/ (``r_ss`` 0.005 pu, ``g_ss`` 0.2549,
 0.04 pu), again one plain run each. Every run reached its end, every tick
 log matched the integer model, and ``cut_valid`` was set in every tick.
 
-.. list-table:: Results on the design with the cut
+.. list-table:: Results on the first design with the cut
    :header-rows: 1
    :widths: 18 10 12 60
 
@@ -1628,6 +1631,17 @@ log matched the integer model, and ``cut_valid`` was set in every tick.
        ticks (bound 40). The second hold is at the limit in 98 of 100
        ticks, and after the zero reference id drifts to -1.21 pu with the
        limit applied at the end.
+
+On this tree ``make test-top_cut_sag1ph``, ``make test-top_cut_night`` and
+``make test-top_cut_jump20`` pass. In the single-phase sag no tick has the
+cut flag in the first 20 ms, and the peak grid current is 1.056 pu in the
+sag and 0.939 pu after it. The radial backstop acts in one tick, which the
+test reports and does not require. The night run keeps the link within
+4.02 % of its reference with the cut in all 16,000 ticks and no tick at the
+vector limit. The sag recovery with the 20 degree jump has no tick of the
+radial backstop in the sag or after the return, and no cut flag after the
+return. Every tick log matched the integer model, with a worst latency of
+398 clocks.
 
 The holds with the grid impedance were run with ``make test-top_cut_hold``,
 ``make test-top_cut_highgrid``, ``make test-top_cut_scr3_zg0``, ``make
@@ -1737,13 +1751,12 @@ set in every tick and nothing tripped.
        after the enable.
    * - ``top_windup``
      - fail
-     - 28 s
-     - Run once, on the tree before the last change of imb_cc (the filter
-       of ``|v-dq|`` loaded after a tick with the gates off). Both holds
-       beyond the link by the rule in every tick. The first
-       release never comes within 20 % of its step in 120 ticks (78 % of
-       the step at best), and after the second the current ends at
-       -1.03 - 0.80j pu with the limit applied.
+     - 32 s
+     - Run again on this tree with ``make test-top_windup``. Both holds
+       beyond the link by the rule in every tick. The first release comes
+       to at most 78 % of its step in 120 ticks and never within 20 % of
+       it, and after the zero reference the current ends at -1.01 - 0.79j pu
+       with the limit applied.
 
 Sag return and unbalanced export
 --------------------------------
@@ -2079,8 +2092,10 @@ after it (3 plus the dead time of 160).
        read on an apex.
 
 The interlock source cannot be reached from the pins, because the sequencer
-of imb_pwm never asks for a forbidden state. It is covered by the unit
-tests of imb_pwm and imb_prot. The supervisor source is tripped by
+of imb_pwm never asks for a forbidden state. ``make test-pwm``
+(``+case=fault``) drives forbidden requests into the gate stage and checks
+the interlock error, and ``make test-prot`` (``+case=sources``) latches that
+error as a fault and checks the trip. The supervisor source is tripped by
 ``top_sup_trip``.
 
 Running
@@ -2273,8 +2288,9 @@ those processes. The testbench keeps it small:
 Nothing of the chip or the plant is left out. The runs keep ``--x-initial
 unique``, ``+verilator+rand+reset+2`` and every assertion.
 
-The figures below were measured on this tree with the simulator of
-``make test-top_dclink`` (or ``make COV=1 test-top_dclink``). The 30-tick run
+The figures below were measured on an earlier tree with the simulator of
+``make test-top_dclink`` (or ``make COV=1 test-top_dclink``) and have not
+been measured again. The 30-tick run
 (``+ticks=30``, 240,000 clocks) was counted under callgrind, because the CPU
 time of one run on the shared machine varies by up to 40 % with the load. The
 300-tick run (1.57 M clocks) was timed with both builds at the same time.
@@ -2316,8 +2332,7 @@ after, ``top_dclink`` took 4.7 and 4.2 s (least of four runs of the two
 simulators side by side), and the least of two runs was 24.2 and 22.3 s for
 ``top_profile`` and 64.9 and 63.7 s for run 1 of ``top_sag``. Their tick
 logs and ``sag.txt`` are byte-identical, and the run logs differ only in
-the source line of the final ``$finish``. The table above was not measured
-again.
+the source line of the final ``$finish``.
 
 Build rules
 ~~~~~~~~~~~
