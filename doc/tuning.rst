@@ -519,8 +519,8 @@ plant and the misses below are those of the law.
 The limit towards the anchor removes the second equilibrium of the d
 priority (q cut to zero while d stays at VLIM+), and the current no longer
 drifts away for good. It still misses both cases, by 0.334 pu in the hold and
-0.444 pu at the high grid (0.148 pu with the damping share taken into VLIM'
-at once). In the hold the flowing current of 0.8 - j0.5 pu
+0.434 pu at the high grid in ``make test-model_ride`` (0.148 pu with the
+damping share taken into VLIM' at once, on an earlier tree). In the hold the flowing current of 0.8 - j0.5 pu
 needs 1.16 pu of converter voltage, and VLIM falls to 1.107 pu in one tick,
 so the current must leave its point at once, whatever the control does.
 The reference in use reaches the rule after about 100 ticks. The current
@@ -530,6 +530,18 @@ it orbits along VLIM+ and settles on the rule only after about 350 ticks.
 A larger ``v_margin``, a faster lag, a larger ``k_track`` or ``k_ff`` 1.0
 were tried on the model and none came within 0.26 pu in the hold. The same
 mechanism sets the figures of the Z_g cases in `Results`_.
+
+A later search on a scratch copy of the model tried a steering radius of
+0.02 to 0.2 pu inside VLIM+ for the anchor, a faster lag while the cut
+grows, anchors damped by the current error, and other tracking and PI
+gains. None passed any of the six holds without failing a case that passes
+now. With the voltage limit removed altogether, the hold still misses by
+0.075 pu (drift 0.110 pu), the high grid fails its drift bound (0.033 pu) and
+the hold at SCR 3 with Z_g = 0 misses by 0.636 pu. The inputs of the cut
+share the cause with the limit: in the hold ``|v+|`` of the DSOGI runs up to
+0.06 pu above the filter voltage for about 100 ticks, the PLL frame swings
+by up to 12 degrees, and the filtered damping share keeps VLIM' 0.02 to
+0.04 pu below the value that the rule of the test assumes.
 
 The anchor ``v_s + Z u`` lies j X_2 u above the steady-state converter
 voltage of the reference, because v+dq is the capacitor voltage and ``x_dec``
