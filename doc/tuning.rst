@@ -13,7 +13,7 @@ references of `Feasible references`_, which the design builds: the vector
 limit of imb_mod moves a positive request towards the anchor of imb_cc, and
 the cut of imb_cc works on the source voltage seen through a programmable
 grid impedance. VLIM' of the cut is built from a link hold and two filtered
-shares. With that law 26 of the 36 required cases pass in the model
+shares. With that law 26 of the 37 required cases pass in the model
 (`Results`_).
 
 Reset values
@@ -1016,6 +1016,14 @@ of the rule, worked out from the plant's values with a tolerance of
      - pass
      - cut in every tick, 100 Hz part of the reference in use 0.012 pu in q
        and 0.002 pu in d (bound 0.02), link ripple 11.4 V at 100 Hz
+   * - Export of 0.8 pu under the DC-link loop through a sag of phase a to
+       0.5 pu for 150 ms, link reference lowered to 1.85 pu, measured over
+       ten periods of 100 Hz from 40 ms as in ``top_export_unbal``
+       (``export_unbal_outer``)
+     - fail
+     - 100 Hz part of the reference in use 0.029 pu (bound 0.02), 0.024 pu
+       in the references of imb_outer, cut in 67 % of the ticks (bound
+       90 %), link 1,067 V with a 100 Hz ripple of 4.2 %
    * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
      - pass
      - link 1,186 V at the release, within 2 % after 563 ticks (bound 990)
@@ -1055,7 +1063,7 @@ of the rule, worked out from the plant's values with a tolerance of
      - cut or limit in 1,559 ticks, vector limit in 55, peak 0.24 pu, tracking
        within 0.029 pu after the cut
 
-Ten required cases fail, so the test is on the known-issues list. Every
+Eleven required cases fail, so the test is on the known-issues list. Every
 case that passed with the d priority and the static damping allowance of
 the earlier law still passes, and ``cut_hold`` and ``nseq_recover`` pass in
 addition. The table below gives the part of each change in the verdicts,
@@ -1106,6 +1114,15 @@ The remaining misses have these causes.
 * ``cut_jump20``: the negative-sequence and damping shares of the jump exceed
   VLIM, and v+q of the jump stays inside VLIM', so there is no cut.
 * ``restart_voc`` settles with the DC-link loop, the same with every law.
+* ``export_unbal_outer``: the DC-link integrator takes every step that the
+  cut leaves it, so the reference of imb_outer settles at the edge of the
+  cut, where the current limit (``IMAX`` less the measured ``|I-|`` of
+  about 0.04 pu) lies only about 0.01 pu above the current that the export
+  needs. VLIM' still moves with the 100 Hz ripple of the link inside its
+  band (about 0.03 pu), so the cut flag toggles at 100 Hz, and the cut
+  carries most of the 100 Hz part of the reference in use. On host
+  references above the current of the cut (``cut_export_unbal``) the cut
+  acts in every tick.
 
 The test takes about 15 s on two cores.
 

@@ -60,6 +60,14 @@ EXPORT_PU = 0.8
 EXPORT_VOC = 1000.0
 RIPPLE_PU = 0.02
 
+# export of the top-level test under the DC-link loop
+EXPORT_VDC_REF = 1.85
+EXPORT_PV_VOC = 1200.0
+EXPORT_PV_VK = 20.0
+EXPORT_PERIODS = 10
+EXPORT_REF_STEPS = 20
+EXPORT_WAIT_TICKS = 1200
+
 @dataclass
 class Result:
     name: str
@@ -936,6 +944,64 @@ def cut_export_unbalanced(bank):
     return result
 
 
+def vector_100hz(d_values, q_values):
+    """Largest length over one period of the 100 Hz part of a (d, q) tick series of whole
+    periods, as top_export_unbal measures it."""
+    turns = np.exp(-2j * math.pi * 100.0 * TS * np.arange(len(d_values)))
+    xd = 2.0 * np.mean(np.asarray(d_values) * turns)
+    xq = 2.0 * np.mean(np.asarray(q_values) * turns)
+    a = xd.real**2 + xq.real**2
+    b = xd.imag**2 + xq.imag**2
+    c = -(xd.real * xd.imag + xq.real * xq.imag)
+    return math.sqrt((a + b) / 2.0 + math.sqrt(((a - b) / 2.0) ** 2 + c * c))
+
+
+def export_unbalanced_outer(bank):
+    """Export of 0.8 pu under the DC-link loop through a sag of phase a to 0.5 pu, on a link
+    reference lowered to 1.85 pu with the PV source sized for the export there, as
+    top_export_unbal runs it."""
+    result = Result("export of 0.8 pu in an unbalanced sag under the DC-link loop")
+    stage = bring_up(bank, Grid(scr=6.0, pv_isc=PV_ISC, pv_voc=EXPORT_PV_VOC, pv_vk=EXPORT_PV_VK))
+
+    # raise the PV source and lower VDC_REF in steps of 10 ticks
+    v_ref = EXPORT_VDC_REF * V_BASE
+    stage.plant.grid.pv_isc = EXPORT_PU * S_BASE / v_ref / (
+        1.0 - math.exp((v_ref - EXPORT_PV_VOC) / EXPORT_PV_VK))
+    for step in range(1, EXPORT_REF_STEPS + 1):
+        reference = 2.0 - (2.0 - EXPORT_VDC_REF) * step / EXPORT_REF_STEPS
+        stage.commit(outer_bank=with_outer(stage.bank, vdc_ref=reference).outer_bank)
+        stage.run(10)
+
+    # wait for the link within 1 % of its reference
+    for ticks in range(0, EXPORT_WAIT_TICKS + 1, 20):
+        if abs(stage.plant.vdc - v_ref) < 0.01 * v_ref and ticks >= 40:
+            break
+        stage.run(20)
+    stage.run(40)
+    export = np.mean([r["i_pll"].real * abs(r["vp"]) for r in stage.rows[-CYCLE:]])
+
+    # measure ten periods of 100 Hz from two cycles after the onset
+    stage.plant.set_source((0.5, 1.0, 1.0))
+    start = len(stage.rows) + round(EDGE_S / TS)
+    stage.run(round(RECOVER_SAG_S / TS))
+    rows = stage.rows[start:start + EXPORT_PERIODS * CYCLE // 2]
+    used = [r["cut"].reference for r in rows]
+    refs = [r["ref"] for r in rows]
+    vdc = np.array([r["vdc"] for r in rows])
+    times = [r["t"] for r in rows]
+    result.figures.update(
+        export_before=export, use_100hz=vector_100hz([u.real for u in used], [u.imag for u in used]),
+        ref_100hz=vector_100hz([u.real for u in refs], [u.imag for u in refs]),
+        cut_share=sum(r["cut"].active for r in rows) / len(rows), link_mean=vdc.mean(),
+        link_ripple=ripple(vdc, times) / vdc.mean(), mean_reference=np.mean(used),
+        fault=fault(stage) or "-")
+    result.check("100 Hz part of the reference in use at most 0.02 pu",
+                 result.figures["use_100hz"] <= RIPPLE_PU)
+    result.check("cut in 90 % of the measured ticks", result.figures["cut_share"] >= 0.9)
+    result.check("no trip or loss of sync", not fault(stage))
+    return result
+
+
 def cut_start(bank):
     """Gate enable at zero reference on a link at the grid's line-to-line peak."""
     result = Result("start at zero reference on a link near the grid peak")
@@ -1082,7 +1148,8 @@ def all_cases():
               ("cut_hold_zg0_scr12", lambda b: cut_hold_unset(b, 12.0)),
               ("cut_zg_commit", lambda b: cut_zg_commit(b, 1.0)),
               ("cut_zg_double", lambda b: cut_zg_commit(b, 2.0)),
-              ("cut_recover", cut_recover), ("cut_export_unbal", cut_export_unbalanced)]
+              ("cut_recover", cut_recover), ("cut_export_unbal", cut_export_unbalanced),
+              ("export_unbal_outer", export_unbalanced_outer)]
     cases += [("outer_windup", outer_windup), ("bare_capacitor", bare_capacitor_sag),
               ("windup", windup), ("gate_enable", gate_enable), ("night_start", night_start),
               ("restart_voc", restart_voc), ("kff_commit", kff_commit),
