@@ -3,7 +3,8 @@ Outer loop and ride-through supervisor
 
 imb_outer sets the four current references of imb_cc once every fourth
 control tick. A PI controller on the DC-link voltage Vp + Vn gives the active
-reference id+. The reactive reference iq+ comes from a set-point or a voltage
+reference id+, with an eighth of its integral gain during a sag and its
+recovery. The reactive reference iq+ comes from a set-point or a voltage
 droop in normal operation, and from a piecewise-linear curve of ``|V+|`` during
 a grid sag, when the negative-sequence current is ``K_NEG`` times ``|V-|``
 and reactive to V-.
@@ -315,8 +316,9 @@ Engine inputs
      - ``q15(r12)``
    * - ``B_EXT``
      - 5
-     - ``KI_TS_DC`` (bits 17:0 of bank word 2), or 0 while the integrator
-       step is held
+     - ``KI_TS_DC`` (bits 17:0 of bank word 2), shifted right by
+       ``OUTER_KI_RIDE_SHIFT`` (3, arithmetic) while condition 3 is set, or 0
+       while the integrator step is held
    * - limit pair 1
      -
      - (0, 0x7FFF_FFFF), which only clamps from below
@@ -406,9 +408,11 @@ following, in this order.
    the ``IMAX`` left in r9, all 0 after reset.
 #. DC-link PI: while condition 0 is low the integrator is set to 0.
    Otherwise ``x = clamp(x + g e, id_max)``, or ``x = x + g e`` in a tick
-   whose clamp is skipped, where g is ``KI_TS_DC``, or 0 when ``cut_d_act``
-   is set and the step ``KI_TS_DC e`` has the opposite sign of ``cut_d``.
-   The output is ``id+ = clamp(KP_DC e + x, id_max)`` in every tick.
+   whose clamp is skipped, where g is ``KI_TS_DC`` in NORMAL and
+   ``KI_TS_DC / 8`` in SAG and RECOVERY (the word shifted right by 3, so
+   rounded down), or 0 when ``cut_d_act`` is set and the step ``KI_TS_DC e``
+   has the opposite sign of ``cut_d``. The output is
+   ``id+ = clamp(KP_DC e + x, id_max)`` in every tick.
 
 The integrator never stays outside the available current for more than one
 outer tick, so it cannot wind up at the limit. When the limit releases, the
@@ -855,23 +859,54 @@ reference of 2.0 pu (1,127 V), one pu of id+ at vd = 1 pu discharges the link
 at ``1 MW / (5 mF x 1,127 V x 563.4 V) = 315`` pu per second. The plant from
 id+ to Vp + Vn is therefore -315 / s.
 
-``KP_DC`` = 1.0 puts the crossover at about 315 rad/s (50 Hz).
-``KI_TS_DC`` = 0.020 per outer tick is 80 / s, which places the PI zero at a
-quarter of the crossover and costs 14 degrees. The delay from the sampled
-link to the applied current is about 0.7 ms (one tick to the apex, half an
-outer tick of hold and the current loop), 13 degrees at the crossover, so
-the phase margin is about 63 degrees. At 0.5 pu grid voltage the plant gain
-and the crossover halve. Near its open-circuit voltage the PV source of the
-testbench changes its current by about 12 A per volt, 25 times the
-proportional gain seen from the link, so there the link error moves mainly
-with the integrator. The gains were chosen on the loop model
-(doc/tuning.rst), and they replace 0.30 and 1.76e-3, which held the link too
-loosely near the open-circuit voltage.
+``KP_DC`` = 1.3 and ``KI_TS_DC`` = 0.120 per outer tick (480 / s) put the
+crossover on the bare capacitor at 507 rad/s (81 Hz). The PI zero lies at
+369 rad/s and costs 36 degrees there. The delay from the sampled link to the
+applied current is about 0.7 ms (one tick to the apex, half an outer tick of
+hold and the current loop), 20 degrees at the crossover, so the phase margin
+is about 34 degrees. In a sag to 0.5 pu the plant gain halves and the
+integral gain is an eighth (below), so the crossover falls to about
+210 rad/s with a phase margin of about 69 degrees.
 
-The settling bound of the top-level tests (within 2 % of the reference from
-990 ticks after a release, doc/testbench.rst) was set as six time constants
-of the former 97 rad/s crossover. It is kept as the bound of those tests and
-has not been derived again for these gains.
+Near its open-circuit voltage the PV source of the testbench changes its
+current by about 12 A per volt. Over the 5 mF link that is a pole at about
+2,400 rad/s, far above the crossover, and the proportional path keeps only
+``315 KP_DC / 2,400`` of its gain, so the link moves with the integrator.
+After a trip the integrator restarts from zero and must ramp up to the whole
+PV export (0.55 pu in ``top_restart_voc``) before the link comes down to its
+reference. The integral gain is therefore set by the restart, which must
+bring the link within 2 % of its reference within six time constants of the
+crossover (189 ticks for these gains). A faster crossover shortens that
+bound as well, so raising both gains together does not help. The search on
+the model of the whole law (Tuning, DC-link gains) gives ``KI_TS_DC``
+0.120, the smallest integral gain of the search with which the restart meets
+its bound, and ``KP_DC`` 1.3, with which every required case that passed
+with the former gains still passes. Note that the word range of
+``KI_TS_DC`` ends at 0.125, so the reset value leaves little room above it. These gains replace
+1.0 and 0.020, with which the restart settled only at tick 1,098 of the
+model, and 0.30 and 1.76e-3 before them.
+
+In SAG and RECOVERY the integral gain is an eighth of ``KI_TS_DC`` (0.015
+per outer tick with the reset value). A sag and its return move the link by
+hundreds of volts within a few milliseconds, because the grid voltage steps
+against the converter voltage, and the full gain winds the integrator up on
+that error. The export that follows then drains the link. With the full gain
+in every state the return of the balanced 0.5 pu sag on the bare capacitor
+took the link of ``make test-top_sag_bare`` from 1,353 V down to 845.5 V, and
+the DC undervoltage of 1.5 pu tripped the stage 15 ms after the return. On
+the model of the whole law the same sag fell to 619 V, and the unbalanced
+sag to 0.3, 0.7 and 1.0 pu at SCR 3 with ``K_NEG`` 2.5, a reported case,
+no longer returned to NORMAL. With an eighth of the gain the bare-capacitor
+sag stays above 1,014 V and is within 2 % from tick 458, and both reported
+unbalanced sags at SCR 3 with ``K_NEG`` 2.5 return to NORMAL. The restart,
+the night start and the release of ``IMAX`` run in NORMAL and keep the full
+gain. A shift by 2 (a quarter) keeps the bare-capacitor sag above 965 V but
+loses both reported cases again.
+
+The settling bound of the other top-level tests (within 2 % of the reference
+from 990 ticks after a release, Top-level testbench) was set as six time
+constants of the 97 rad/s crossover of the gains before 1.0 and 0.020. It is
+kept as the bound of those tests and has not been derived again.
 
 Defaults that matter after reset:
 
@@ -884,7 +919,7 @@ Defaults that matter after reset:
 * ``IMAX`` is 1.0 pu and ``K_NEG`` is 0, which gives balanced currents.
 * ``REF_STEP`` is 0.0625 pu. In the droop case of the floating-point model
   (``K_DROOP`` 2.0, grid steps to 1.05 and 0.95 pu at SCR 6) iq+ changes by
-  at most 0.0076 pu between outer ticks and the clamp is never skipped
+  at most 0.0079 pu between outer ticks and the clamp is never skipped
   after the first outer tick (``make test-model_outer``). With a larger
   ``K_DROOP`` or a grid that moves faster, check that the droop stays below
   ``REF_STEP``, or the clamp is skipped in every outer tick and the
@@ -1000,9 +1035,9 @@ assertion on the apex reports an outer tick that has not finished in time.
 The closed-loop behaviour of the DC-link loop and the balanced-sag matrix
 are measured by the top-level tests, not here. The skip of the clamp changes
 what these four of them see, and each also matches the integer model bit for
-bit on its tick log. The figures below come from one ``make test`` of the
-tree that also holds the limit towards the anchor and the cut between the
-apex and the sample.
+bit on its tick log. The figures below come from one run of each target
+with the reset DC-link gains of `Tuning`_ (1.3 and 0.120, an eighth of the
+integral gain in SAG and RECOVERY).
 
 .. list-table:: Top-level tests of the DC-link clamp
    :header-rows: 1
@@ -1013,19 +1048,19 @@ apex and the sample.
    * - ``make test-top_outer_overmod``
      - Link at least 10 V closer to its 1,126.8 V reference, or within 1 %,
        400 ticks after ``Q_REF`` returns to 0
-     - 988.6 V to 1,125.6 V
+     - 994.2 V to 1,125.9 V
    * - ``make test-top_overmod_sag``
      - Cut and vector limit clear within 990 ticks of the release, grid
        current within 0.05 pu of the references from 40 ticks later, link
        within 2 % at the end
-     - Clear from tick 316, 0.017 pu, 0.1 %
+     - Clear from tick 272, 0.031 pu, 0.1 %
    * - ``make test-top_outer_windup``
      - Link within 2 % of its reference from tick 990 after ``IMAX`` returns
        to 1.0 pu
-     - From tick 564
+     - From tick 98
    * - ``make test-top_droop``
      - Change of iq+ within 10 % of ``K_DROOP`` times the change of ``|V+|``
-     - 0.89 % off up, 0.38 % off down, no SAG, no trip
+     - 1.17 % off up, 0.41 % off down, no SAG, no trip
 
 The model test (``make test-model_outer``) runs the integer model of the
 control tick for two runs of 2,400 ticks with a new outer bank, ``I_FLOOR``

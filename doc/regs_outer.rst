@@ -82,8 +82,8 @@ ramp weights to Q2.16.
 Word  Name            Format  Reset        Description
 ====  ==============  ======  ===========  ==================================================
 0     ``VDC_REF``     Q12.20  0x0020_0000  DC-link voltage reference Vp + Vn (2.0 pu)
-1     ``KP_DC``       Q3.14   0x0000_4000  DC-link proportional gain, pu current per pu (1.0)
-2     ``KI_TS_DC``    Q0.20   0x0000_51EC  DC-link integral gain times 250 us (0.020)
+1     ``KP_DC``       Q3.14   0x0000_5333  DC-link proportional gain, pu current per pu (1.3)
+2     ``KI_TS_DC``    Q0.20   0x0001_EB85  DC-link integral gain times 250 us (0.120)
 3     ``Q_REF``       Q12.20  0x0000_0000  Normal reactive current reference with DROOP clear
 4     ``K_DROOP``     Q3.14   0x0000_8000  Droop gain, pu current per pu voltage (2.0)
 5     ``V_REF``       Q12.20  0x0010_0000  Voltage reference of the droop (1.0 pu)
@@ -118,7 +118,7 @@ differs from its value in the last outer tick by more than ``REF_STEP``, the
 clamp waits one outer tick for the cut that imb_cc makes of the new
 references. The reset value of 0.0625 pu is eight times the largest change
 of iq+ between outer ticks that the droop makes in the droop case of the
-floating-point model (0.0076 pu, ``make test-model_outer``), so the droop
+floating-point model (0.0079 pu, ``make test-model_outer``), so the droop
 never skips the clamp, and a set-point step, a sag entry or a commit of
 ``IMAX`` does. 0 skips the clamp after any change, and 0x7FFF_FFFF never
 skips it. A negative value skips it in every outer tick, which leaves the

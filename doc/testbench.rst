@@ -1018,10 +1018,10 @@ that page and ``KI_DC = KI_TS_DC / 250 us``, and the crossover w_c is where
 The former ``KP_DC`` of 0.30 and ``KI_TS_DC`` of 1.76e-3 (7.04 per second)
 give 97.2 rad/s and 988 ticks, and the 990 ticks were taken from the
 rounded 97 rad/s of the outer page. The reset words of
-the register package, ``KP_DC`` 0x4000 (1.0) and ``KI_TS_DC`` 0x51EC (0.020,
-80.0 per second), give w_c = 324.4 rad/s and a bound of 296 ticks. The
-testbench computes the bound from the package words and the plant and stops
-with an error when it differs from 296, so a change of the reset gains
+the register package, ``KP_DC`` 0x5333 (1.3) and ``KI_TS_DC`` 0x1EB85
+(0.120, 480.0 per second), give w_c = 506.8 rad/s and a bound of 189 ticks.
+The testbench computes the bound from the package words and the plant and
+stops with an error when it differs from 189, so a change of the reset gains
 needs the bound derived again here.
 
 .. list-table::
@@ -1047,13 +1047,13 @@ needs the bound derived again here.
      - Peak grid current at most 0.1 pu above the largest reference of
        imb_outer (``|I+|``) in the 20 ms after the clear, because the DC
        loop asks for ``KP_DC`` times the link error from the first tick.
-       Link within 2 % of its reference from 296 ticks after the clear on
+       Link within 2 % of its reference from 189 ticks after the clear on
        (six time constants of the crossover of the reset gains, above).
        No trip.
      - 20 ms off (the idle link reaches 1 % of the open-circuit voltage in
-       under 10 ms). 406 ticks after the clear (the bound of 296 ticks and
-       110 ticks to show the link stays), which also covers the 320 ticks
-       of the inrush window.
+       under 10 ms). 320 ticks after the clear, the longer of the inrush
+       window and the bound of 189 ticks with 110 ticks to show the link
+       stays.
    * - ``top_start_bare``
      - No PV source, link at the rectified line peak (976 V), ``Q_REF`` of
        -0.5 pu (capacitive) committed before the gates start.
@@ -1807,6 +1807,36 @@ tick log matched the integer model.
        in the cut and 0.021 pu in the references of imb_outer. Cut flag in
        706 of 1,600 ticks (bound 90 %). Link at 1,080 V with a 100 Hz
        ripple of 3.9 %, export 0.79 pu before and in the sag. No trip.
+
+``top_export_unbal`` was run once more with the DC-link gains of the outer
+page (``KP_DC`` 1.3 and ``KI_TS_DC`` 0.120, an eighth of it in SAG and
+RECOVERY) on the same control units, with ``make test-top_export_unbal``.
+The run reached its end and its tick log matched the integer model.
+
+.. list-table:: Results with the DC-link gains of the outer page
+   :header-rows: 1
+   :widths: 18 10 12 60
+
+   * - Test
+     - Result
+     - CPU time
+     - Figures
+   * - ``top_export_unbal``
+     - fail
+     - 53 s
+     - 100 Hz part of the reference in use 0.023 pu (bound 0.02), 0.022 pu
+       in the cut and 0.018 pu in the references of imb_outer. Cut flag in
+       579 of 1,600 ticks (bound 90 %). Link at 1,089 V with a 100 Hz
+       ripple of 3.7 %, export 0.80 pu before and 0.78 pu in the sag. No
+       trip.
+
+The reference of imb_outer settles at the edge of the cut, because its
+integrator takes every step that the cut leaves it, and there the current
+limit (``IMAX`` less the measured ``|I-|``) lies only about 0.01 pu above the
+current of the export. VLIM' of imb_cc still moves with the link ripple
+inside its band, so the cut flag toggles at 100 Hz and the cut carries most
+of the 100 Hz part. The floating-point model of the case
+(``export_unbal_outer`` of ``make test-model_ride``) shows the same.
 
 Protection and trip bus
 -----------------------

@@ -13,7 +13,7 @@ references of `Feasible references`_, which the design builds: the vector
 limit of imb_mod moves a positive request towards the anchor of imb_cc, and
 the cut of imb_cc works on the source voltage seen through a programmable
 grid impedance. VLIM' of the cut is built from a link hold and two filtered
-shares. With that law 26 of the 37 required cases pass in the model
+shares. With that law 27 of the 37 required cases pass in the model
 (`Results`_).
 
 Reset values
@@ -52,13 +52,13 @@ their values, because no faster integrator keeps the step overshoot within
      - 0x008F6
      - imb_cc, Q3.14 (unchanged)
    * - ``KP_DC``
-     - 1.0 pu current per pu (1.57 A/V on the DC side)
-     - 0x04000
-     - imb_outer, Q3.14 (was 0.30)
+     - 1.3 pu current per pu (2.04 A/V on the DC side)
+     - 0x05333
+     - imb_outer, Q3.14 (was 1.0, and 0.30 before)
    * - ``KI_TS_DC``
-     - 0.020 per outer tick
-     - 0x051EC
-     - imb_outer, Q0.20 (was 1.76e-3)
+     - 0.120 per outer tick
+     - 0x1EB85
+     - imb_outer, Q0.20 (was 0.020, and 1.76e-3 before)
 
 ``kp_n``, ``ki_ts_n``, ``k_track``, the DDSRF filter words, ``int_max``,
 ``out_max`` and the PLL gains of imb_sync (15 Hz, critically damped) keep
@@ -451,9 +451,10 @@ The failures of the top-level tests compare with the model as follows.
      - Reproduced. With ``KP_DC`` 0.30 and ``KI_TS_DC`` 1.76e-3 the link
        moves from 1,192 V to 1,182 V in 1,100 ticks. The PV source changes
        by 12 A/V there, and the integrator alone has to move the export by
-       0.25 pu. With the new values the link is within 2 % after 563 ticks
+       0.25 pu. With 1.0 and 0.020 the link was within 2 % after 563 ticks
        in the model and after 570 ticks in ``make test-top_outer_windup``,
-       which now passes.
+       which then passed. With the reset values it is within 2 % after 97
+       ticks in the model and after 98 ticks at the top level.
    * - The plain d priority
      - A step of the active-current reference puts ``kp ed`` into d. Once d
        reaches VLIM+, the d priority cuts q to nearly zero, id cannot follow,
@@ -581,7 +582,7 @@ loop model repeats each of them with the sequence and the bounds of its test
 (``night_start``, ``restart_voc`` and ``kff_commit_step`` in ``make
 test-model_ride``). The commit test passes in its corrected form, the night
 start passes on the model with the feasible references, and the restart
-still fails.
+passes with the DC-link gains of `Reset values`_.
 
 ``top_kff_commit`` measured a settling transient, not the commit, in its
 first form. That test stepped the active-current reference from 0 to 1 pu
@@ -611,12 +612,17 @@ peak over the 20 ms window is 0.39 pu, and with the restart 0.37 pu, so the
 preset start damps the ring and adds no inrush. The grid current then
 follows the DC-link loop, which must export the 0.55 pu that brings the
 link from the open-circuit voltage to its reference. The integrator of
-imb_outer starts from zero after the trip, and the current reaches 0.30 pu
-at the end of the window (model 0.31 pu), which is the figure of the test.
-The same integrator ramp sets the settling of the link (tick 1,080 with the
-earlier law, model 1,096), because near the open-circuit voltage only the
-integrator moves the link. A faster DC-link integrator settles sooner but
-draws more current in the first 20 ms.
+imb_outer starts from zero after the trip, and near the open-circuit voltage
+only the integrator moves the link, so its ramp sets the settling. With the
+former reset gains (1.0 and 0.020) the current reached only 0.30 pu at the
+end of the 20 ms window, and the link came within 2 % at tick 1,080 (model
+1,098). The reset gains of `Reset values`_ were chosen for this case
+(`DC-link gains`_). With them the current reaches the export inside the
+window, 0.026 pu above the largest reference of the model (0.59 against
+0.56 pu), and the link is within 2 % from tick 185 of the model. In
+``make test-top_restart_voc`` the link is at 1,261 V at the clear, the peak
+grid current stays 0.007 pu below the largest reference, and the link is
+within 2 % from tick 143.
 
 The settling bound of the restart is six time constants of the DC-link
 crossover, as for the former bound of 990 ticks (Outer loop and
@@ -627,15 +633,10 @@ the crossover solves
 
 ``w_c^2 = G^2 (KP_DC^2 + (KI / w_c)^2)``.
 
-The former 0.30 and 1.76e-3 give 97 rad/s and 988 ticks, the bound of 990.
-The reset 1.0 and 0.020 give 324 rad/s, so the bound is
-``6 / w_c / 62.5 us = 296`` ticks. ``restart_voc`` computes it from the
-reset words (``link_settle_bound``). With the law that is built the damping
-share of the LC ring left by the trip (0.5 to 0.8 pu in the first ticks
-after the clear) enters VLIM' at once, the cut drives the reference to
-absorbing current, and the peak grid current reaches 1.07 pu against a
-largest reference of 0.32 pu. The link is within 2 % only at the end of the
-1,100 ticks.
+The gains 0.30 and 1.76e-3 give 97 rad/s and 988 ticks, the bound of 990,
+and 1.0 and 0.020 gave 324 rad/s and 296 ticks. The reset 1.3 and 0.120
+give 507 rad/s, so the bound is ``6 / w_c / 62.5 us = 189`` ticks.
+``restart_voc`` computes it from the reset words (``link_settle_bound``).
 
 ``top_start_bare`` asks for an operating point at the edge of the linear
 range. At the link reference VLIM is 1.155 pu, while Q_REF -0.5 pu at SCR 6
@@ -752,6 +753,115 @@ bound of 990. These figures were taken before the night start got the
 settling bound of its top-level test. Of the pairs of the table only
 ``KP_DC`` 0.30 with ``KI_TS_DC`` 0.00176 meets that bound (within 2 % from
 tick 801), and it misses the IMAX release.
+
+The search of `DC-link gains`_ below, which adds the restart, replaces this
+one.
+
+DC-link gains
+~~~~~~~~~~~~~
+
+The restart at the PV open-circuit voltage (`Start, restart and commit
+cases`_) sets the DC-link gains, because only the integrator moves the link
+there and the bound of the case follows the crossover of the gains. The
+search runs every case of ``make test-model_ride`` over ``KP_DC`` and
+``KI_TS_DC`` with the other reset values and with an eighth of the integral
+gain in SAG and RECOVERY (Outer loop and ride-through supervisor, Tuning)::
+
+   python3 -m imb_model.tuning --link
+
+Ten required cases fail with every pair of the table (``cut_start``,
+``cut_jump20``, ``cut_hold_top``, ``cut_highgrid_top``, the two holds with
+Z_g 0, the two Z_g commits, ``export_unbal_outer`` and ``windup``), and the
+last column gives the others. No pair misses a reported case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``KP_DC``
+     - ``KI_TS_DC``
+     - Restart, within 2 % from tick (bound)
+     - Bare-capacitor sag, within 2 % from tick (peak)
+     - Night start, within 2 % from tick
+     - Required cases passed of 37
+     - Other failing cases
+   * - 1.0
+     - 0.020
+     - 1,098 (296)
+     - 876 (1,357 V)
+     - 856
+     - 26
+     - ``restart_voc``
+   * - 1.0
+     - 0.100
+     - 239 (223)
+     - 456 (1,359 V)
+     - 1,070
+     - 25
+     - ``night_start``, ``restart_voc``
+   * - 1.0
+     - 0.120
+     - 187 (210)
+     - 526 (1,360 V)
+     - 1,046
+     - 26
+     - ``night_start``
+   * - 1.2
+     - 0.120
+     - 186 (196)
+     - 471 (1,367 V)
+     - 893
+     - 27
+     - none
+   * - 1.3
+     - 0.100
+     - 239 (198)
+     - 227 (1,368 V)
+     - 456
+     - 26
+     - ``restart_voc``
+   * - 1.3
+     - 0.120
+     - 185 (189)
+     - 458 (1,370 V)
+     - 516
+     - 27
+     - none
+   * - 1.4
+     - 0.120
+     - 184 (182)
+     - 444 (1,371 V)
+     - 685
+     - 26
+     - ``restart_voc``
+   * - 1.5
+     - 0.120
+     - 183 (175)
+     - 209 (1,373 V)
+     - 871
+     - 26
+     - ``restart_voc``
+   * - 2.0
+     - 0.120
+     - 178 (143)
+     - 200 (1,377 V)
+     - 1,027
+     - 25
+     - ``night_start``, ``restart_voc``
+
+The restart runs in NORMAL, so its figures do not depend on the gain in
+SAG. With ``KI_TS_DC`` 0.110 it settles from tick 215 or 216 with every
+``KP_DC`` from 1.1 to 1.4, which misses the bound of each (186 to 209
+ticks). With 0.120, ``KP_DC`` 1.2 and 1.3 pass every case that any pair
+passes, and 1.3 is kept because the night start settles from tick 516
+instead of 893 (bound 990). 1.0 misses the bound of the night start, and 1.4
+and above the bound of the restart. The word range of ``KI_TS_DC`` ends at
+0.125.
+
+The same search with the full integral gain in every state loses more. With
+1.3 and 0.120 the bare-capacitor sag then falls to 619 V and the unbalanced
+sag to 0.3, 0.7 and 1.0 pu at SCR 3 with ``K_NEG`` 2.5, a reported case,
+stays out of NORMAL, and ``KP_DC`` 1.2 and below miss the tracking bound of
+``overmod_sag`` (0.053 pu at 1.2, bound 0.05).
 
 The tracking gain is scanned with::
 
@@ -913,29 +1023,28 @@ of the rule, worked out from the plant's values with a tolerance of
      - overshoot 4.3 %, 90 % after 25 ticks, no limit
    * - Balanced sags 0.8 and 0.5 pu at SCR 3, 6, 12
      - pass
-     - peak 0.67 to 1.05 pu, lowest link 1,027 V
+     - peak 0.67 to 1.04 pu, lowest link 1,051 V
    * - Balanced sags 0.2 pu at SCR 3, 6, 12
      - pass (reported)
-     - peak 0.96 to 1.03 pu, link up to 1,533 V
+     - peak 0.96 to 1.03 pu, link up to 1,550 V
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.83 pu, ``|I-|`` 0.031 pu at 40 ms, 0.013 pu at 100 ms
+     - peak 0.84 pu, ``|I-|`` 0.038 pu at 40 ms, 0.016 pu at 100 ms
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 0
      - pass
-     - peak 0.81 pu, ``|I-|`` 0.054 pu at 40 ms, 0.015 pu at 100 ms
+     - peak 0.82 pu, ``|I-|`` 0.056 pu at 40 ms, 0.013 pu at 100 ms
    * - a 0.3, b 0.7 pu, 30 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 1.03 pu, link 1,005 to 1,199 V
+     - peak 1.03 pu, link 1,054 to 1,199 V
    * - a 0.1 pu, 25 degrees, SCR 6, K_NEG 2.5
      - pass
-     - peak 1.03 pu, link 1,100 to 1,205 V
+     - peak 1.02 pu, link 1,106 to 1,219 V
    * - Unbalanced sags at SCR 3, K_NEG 0
      - pass (reported)
-     - peak 0.80 and 0.78 pu, ``|I-|`` at most 0.051 pu at 40 ms
+     - peak 0.81 and 0.78 pu, ``|I-|`` at most 0.045 pu at 40 ms
    * - Unbalanced sags at SCR 3, K_NEG 2.5
-     - miss (reported)
-     - no trip, peak 0.99 pu, but the supervisor is not back in NORMAL at
-       the end of the run
+     - pass (reported)
+     - peak 0.98 pu, link 1,015 to 1,201 V
    * - Export of 1 pu held 100 ticks after the link falls from 2 x 540 V to
        2 x 500 V (``cut_hold``)
      - pass
@@ -947,11 +1056,11 @@ of the rule, worked out from the plant's values with a tolerance of
        20 ms), peak 1.038 pu, no backstop
    * - Night run at full capacitive droop, 1 s (``cut_night``)
      - pass
-     - droop asks for 0.96 pu, 0.44 pu delivered, link 1,113 to 1,178 V
+     - droop asks for 0.96 pu, 0.44 pu delivered, link 1,118 to 1,175 V
        (bound 1,071 to 1,183 V)
    * - The same on a 1,400 V link (``cut_night_floor``)
      - pass
-     - link 1,355 to 1,467 V (bound 1,330 to 1,470 V), no cut
+     - link 1,365 to 1,455 V (bound 1,330 to 1,470 V), no cut
    * - Grid at 1.1 pu, 1 pu export, link lowered into the cut
        (``cut_highgrid``)
      - pass
@@ -974,9 +1083,9 @@ of the rule, worked out from the plant's values with a tolerance of
    * - VDC_REF to 1.7 pu and back with the PV removed and a 10 ohm load
        (``overmod_sag``, as ``top_overmod_sag``)
      - pass
-     - link down to 783 V, cut and limit clear 196 ticks after the release
-       (bound 990), tracking within 0.042 pu from 40 ticks later, link
-       1,122 V at the end
+     - link down to 733 V, cut and limit clear 301 ticks after the release
+       (bound 990), tracking within 0.034 pu from 40 ticks later, link
+       1,123 V at the end
    * - id 0.8 and iq -0.5 pu held 200 ticks after the link steps from
        2 x 650 V to 2 x 540 V, Z_g of the grid (``cut_hold_top``)
      - fail
@@ -1021,15 +1130,15 @@ of the rule, worked out from the plant's values with a tolerance of
        ten periods of 100 Hz from 40 ms as in ``top_export_unbal``
        (``export_unbal_outer``)
      - fail
-     - 100 Hz part of the reference in use 0.029 pu (bound 0.02), 0.024 pu
-       in the references of imb_outer, cut in 67 % of the ticks (bound
-       90 %), link 1,067 V with a 100 Hz ripple of 4.2 %
+     - 100 Hz part of the reference in use 0.027 pu (bound 0.02), 0.024 pu
+       in the references of imb_outer, cut in 47 % of the ticks (bound
+       90 %), link 1,076 V with a 100 Hz ripple of 4.0 %
    * - IMAX 0.3 to 1.0 pu near the PV open-circuit voltage
      - pass
-     - link 1,186 V at the release, within 2 % after 563 ticks (bound 990)
+     - link 1,186 V at the release, within 2 % after 97 ticks (bound 990)
    * - 0.5 pu sag on the bare capacitor
      - pass
-     - link 991 to 1,362 V, within 2 % after 530 ticks
+     - link 1,014 to 1,370 V, within 2 % after 458 ticks
    * - Vector limit and recovery (``windup``)
      - fail
      - rule current -0.017 - j0.270 pu on 2 x 540 V. First hold: cut in every
@@ -1042,12 +1151,12 @@ of the rule, worked out from the plant's values with a tolerance of
      - peak grid current 0.051 pu in 20 ms
    * - Night start, bare capacitor, Q_REF -0.5 pu
      - pass
-     - within 2 % from tick 856 (bound 990), link up to 1,270 V
+     - within 2 % from tick 516 (bound 990), link up to 1,337 V
    * - Restart with the link at the PV open-circuit voltage
-     - fail
-     - peak grid current 0.083 pu above the largest reference in 20 ms
-       (bound 0.1 pu), but the link is within 2 % only at tick 1,098 (bound
-       296, `Start, restart and commit cases`_)
+     - pass
+     - peak grid current 0.026 pu above the largest reference in 20 ms
+       (bound 0.1 pu), link within 2 % from tick 185 (bound 189,
+       `Start, restart and commit cases`_)
    * - ``k_ff`` 0.5 to 1.0 and back at 1 pu export
      - pass
      - worst current error 0.005 pu
@@ -1060,13 +1169,14 @@ of the rule, worked out from the plant's values with a tolerance of
      - iq 0.079 and -0.063 pu, within 0.2 % of the droop
    * - Overmodulation, VDC_REF lowered to 1.7 pu with a 10 ohm load
      - pass
-     - cut or limit in 1,559 ticks, vector limit in 55, peak 0.24 pu, tracking
-       within 0.029 pu after the cut
+     - cut or limit in 1,585 ticks, vector limit in none, peak 0.24 pu,
+       tracking within 0.041 pu after the cut
 
-Eleven required cases fail, so the test is on the known-issues list. Every
+Ten required cases fail, so the test is on the known-issues list. Every
 case that passed with the d priority and the static damping allowance of
-the earlier law still passes, and ``cut_hold`` and ``nseq_recover`` pass in
-addition. The table below gives the part of each change in the verdicts,
+the earlier law still passes, and ``cut_hold``, ``nseq_recover`` and, with
+the DC-link gains of `Reset values`_ (`DC-link gains`_), ``restart_voc``
+pass in addition. The table below gives the part of each change in the verdicts,
 measured by adding it alone to the earlier law and by removing it alone
 from the law with the damping share taken at once, the unfiltered negative
 share of imb_mod and a link hold rising 2^-12 pu per tick.
@@ -1113,7 +1223,6 @@ The remaining misses have these causes.
   the windup release 119 ticks to come within 20 % of its step (bound 40).
 * ``cut_jump20``: the negative-sequence and damping shares of the jump exceed
   VLIM, and v+q of the jump stays inside VLIM', so there is no cut.
-* ``restart_voc`` settles with the DC-link loop, the same with every law.
 * ``export_unbal_outer``: the DC-link integrator takes every step that the
   cut leaves it, so the reference of imb_outer settles at the edge of the
   cut, where the current limit (``IMAX`` less the measured ``|I-|`` of

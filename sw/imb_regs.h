@@ -1324,10 +1324,10 @@
 #define IMB_OUTER_BANK0_RESET                    0x00200000u
 #define IMB_OUTER_BANK0_WMASK                    0xFFFFFFFFu
 #define IMB_OUTER_BANK1                          0x604u
-#define IMB_OUTER_BANK1_RESET                    0x00004000u
+#define IMB_OUTER_BANK1_RESET                    0x00005333u
 #define IMB_OUTER_BANK1_WMASK                    0x0003FFFFu
 #define IMB_OUTER_BANK2                          0x608u
-#define IMB_OUTER_BANK2_RESET                    0x000051ECu
+#define IMB_OUTER_BANK2_RESET                    0x0001EB85u
 #define IMB_OUTER_BANK2_WMASK                    0x0003FFFFu
 #define IMB_OUTER_BANK3                          0x60Cu
 #define IMB_OUTER_BANK3_RESET                    0x00000000u
@@ -1423,12 +1423,12 @@
 #define IMB_OUTER_COEF_KI_TS_DC_SHIFT            0u
 #define IMB_OUTER_COEF_KI_TS_DC_WIDTH            32u
 #define IMB_OUTER_COEF_KI_TS_DC_MASK             0xFFFFFFFFu
-#define IMB_OUTER_COEF_KI_TS_DC_RESET            0x000051ECu
+#define IMB_OUTER_COEF_KI_TS_DC_RESET            0x0001EB85u
 #define IMB_OUTER_COEF_KP_DC_ADDR                0x604u
 #define IMB_OUTER_COEF_KP_DC_SHIFT               0u
 #define IMB_OUTER_COEF_KP_DC_WIDTH               32u
 #define IMB_OUTER_COEF_KP_DC_MASK                0xFFFFFFFFu
-#define IMB_OUTER_COEF_KP_DC_RESET               0x00004000u
+#define IMB_OUTER_COEF_KP_DC_RESET               0x00005333u
 #define IMB_OUTER_COEF_VDC_REF_ADDR              0x600u
 #define IMB_OUTER_COEF_VDC_REF_SHIFT             0u
 #define IMB_OUTER_COEF_VDC_REF_WIDTH             32u

@@ -212,6 +212,16 @@
     end
   endtask
 
+  // Saturate the raised integral gain of a bring-up at the largest positive
+  // word, because 16 times the reset KI_TS_DC no longer fits its 18 bits.
+  localparam logic [31:0] KI_TS_DC_MAX = 32'h0001_FFFF;
+
+  function automatic logic [31:0] raised_ki_ts_dc();
+    logic [31:0] word;
+    word = 16 * OUTER_BANK_RESET[OUTER_K_KI_TS_DC];
+    return word > KI_TS_DC_MAX ? KI_TS_DC_MAX : word;
+  endfunction
+
   // Bring the stage up under the outer loop on a PV-fed link that starts at
   // the open-circuit voltage with the gates off.
   task automatic do_bring_up_outer();
@@ -223,11 +233,10 @@
     u_plant.vn = u_plant.pv_voc / 2.0;
     bring_up(1);
 
-    // Raise the DC-link gains while the current integrators settle. With
-    // the reset gains the link needs about half a second to come down from
-    // the open-circuit voltage of the PV source to its reference.
+    // Raise the DC-link gains while the current integrators settle, so that
+    // the link comes down from the open-circuit voltage sooner.
     bus_write(outer_bank_addr(OUTER_K_KP_DC), 2 * OUTER_BANK_RESET[OUTER_K_KP_DC]);
-    bus_write(outer_bank_addr(OUTER_K_KI_TS_DC), 16 * OUTER_BANK_RESET[OUTER_K_KI_TS_DC]);
+    bus_write(outer_bank_addr(OUTER_K_KI_TS_DC), raised_ki_ts_dc());
     settle_integrators();
     wait_link_settled(1200);
     bus_write(outer_bank_addr(OUTER_K_KP_DC), OUTER_BANK_RESET[OUTER_K_KP_DC]);

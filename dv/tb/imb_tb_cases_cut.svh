@@ -337,7 +337,7 @@
     $display("PV source raised to %0.0f A", CUT_SAG1_ISC);
     u_plant.pv_isc = CUT_SAG1_ISC;
     bus_write(outer_bank_addr(OUTER_K_KP_DC), 2 * OUTER_BANK_RESET[OUTER_K_KP_DC]);
-    bus_write(outer_bank_addr(OUTER_K_KI_TS_DC), 16 * OUTER_BANK_RESET[OUTER_K_KI_TS_DC]);
+    bus_write(outer_bank_addr(OUTER_K_KI_TS_DC), raised_ki_ts_dc());
     bus_commit();
     wait_frames(200);
     wait_link_settled(1200);

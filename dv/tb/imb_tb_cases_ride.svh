@@ -180,7 +180,7 @@
   // from the reset words of the package. The documented figure is kept
   // beside it, so that a change of the reset gains fails here until the
   // bound is derived again.
-  localparam int RESTART_SETTLE_DOC = 296;
+  localparam int RESTART_SETTLE_DOC = 189;
   localparam real RESTART_TIME_CONSTANTS = 6.0;
   localparam int RESTART_STAY_TICKS = 110;
 

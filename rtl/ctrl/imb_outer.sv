@@ -272,6 +272,19 @@ module imb_outer
     int_hold = i_cc_exp.cut_d_act && (i_cc_exp.cut_d[Q_W-1] == step_up);
   end
 
+  // Lower the integral gain in SAG and RECOVERY
+  // A sag and its return move the link by hundreds of volts, and the full
+  // gain, which the restart near the PV open-circuit voltage needs, winds the
+  // integrator up on that error until the link falls to an undervoltage trip.
+  coef_t ki_step;
+
+  always_comb begin
+    ki_step = ki;
+    if (state == SUP_SAG || state == SUP_RECOVERY) begin
+      ki_step = ki >>> OUTER_KI_RIDE_SHIFT;
+    end
+  end
+
   // Assemble the engine inputs
   // The current copy still holds the iq+ of the last outer tick, because
   // the apex that replaces it comes after this tick.
@@ -295,7 +308,7 @@ module imb_outer
     b_ext[OUTER_B_K_NEG_ABS] = k_neg_abs;
     b_ext[OUTER_B_D_MINUS]   = minus_b;
     b_ext[OUTER_B_D_PLUS]    = plus_b;
-    b_ext[OUTER_B_KI]        = int_hold ? '0 : ki;
+    b_ext[OUTER_B_KI]        = int_hold ? '0 : ki_step;
   end
 
   // Skip the integrator clamp after a step of iq+, |I-| or IMAX

@@ -81,8 +81,8 @@ localparam logic [OUTER_BANK_WORDS-1:0][31:0] OUTER_BANK_RESET = {
   32'h0010_0000,
   32'h0000_8000,
   32'd0,
-  32'h0000_51EC,
-  32'h0000_4000,
+  32'h0001_EB85,
+  32'h0000_5333,
   32'h0020_0000
 };
 localparam logic [OUTER_BANK_WORDS-1:0][31:0] OUTER_BANK_WMASK = {

@@ -52,6 +52,9 @@ localparam int unsigned OUTER_B_D_PLUS = 4;
 localparam int unsigned OUTER_B_KI = 5;
 localparam int unsigned OUTER_N_B_EXT = 6;
 
+// Right shift of KI_TS_DC in SAG and RECOVERY
+localparam int unsigned OUTER_KI_RIDE_SHIFT = 3;
+
 // Bank words
 localparam int unsigned OUTER_K_VDC_REF = 0;
 localparam int unsigned OUTER_K_KP_DC = 1;

@@ -908,6 +908,7 @@ class OuterUnit(Unit):
     NEXT_REFS = (3, 4, 5, 6)
     OUTER_PHASE = 1
     KI_WORD = 2
+    KI_RIDE_SHIFT = pkg.schedule_constant("OUTER_KI_RIDE_SHIFT")
     IMAX_WORD = 6
     K_NEG_WORD = 15
     REF_STEP_WORD = 17
@@ -1015,13 +1016,16 @@ class OuterUnit(Unit):
         return (cut_d, cut_q, *flags)
 
     def ki_b(self):
-        """B_EXT 5: KI_TS_DC, or 0 for a step in the direction in which imb_cc cut id+."""
+        """B_EXT 5: KI_TS_DC, shifted right in SAG and RECOVERY, or 0 for a step in the
+        direction in which imb_cc cut id+."""
         gain = to_signed(self.coef(self.KI_WORD), 18)
         cut_d, _, cut_d_act = self.cut()[:3]
         step_up = (self.regs[self.LINK_ERROR] < 0) == (gain < 0)
         hold = bool(cut_d_act) and ((cut_d < 0) == step_up)
         self.reads["int_hold"] = int(hold)
         self.reads["cut_d"] = cut_d
+        if self.state in (SUP_SAG, SUP_RECOVERY):
+            gain >>= self.KI_RIDE_SHIFT
         return 0 if hold else gain
 
     def b_ext(self, index, number):

@@ -2,6 +2,8 @@
 import math
 from dataclasses import dataclass, field
 
+from .pkg import schedule_constant
+
 Q_ONE = float(1 << 20)
 COEF_ONE = float(1 << 14)
 KI_ONE = float(1 << 20)
@@ -9,6 +11,7 @@ COUNT_MAX = 0xFFFF
 NORMAL, SAG, RECOVERY, TRIP = range(4)
 REF_STEP_WORD = 17
 REF_STEP_RESET = 0x0001_0000
+KI_RIDE_SHIFT = schedule_constant("OUTER_KI_RIDE_SHIFT")
 
 
 def q_value(word):
@@ -175,8 +178,12 @@ class OuterFloat:
         s.last_refs = refs
 
         # DC-link PI held at zero while stopped or in TRIP, and against a cut
+        # The integral gain is divided by eight in SAG and RECOVERY, where the sag and its
+        # return move the link by hundreds of volts that the full gain would wind up on.
         if inputs.run and s.state != TRIP:
             step = coef_value(bank[2], KI_ONE) * error
+            if s.state in (SAG, RECOVERY):
+                step /= 1 << KI_RIDE_SHIFT
             if step * inputs.cut_d < 0.0:
                 step = 0.0
             s.integrator += step

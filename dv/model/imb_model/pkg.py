@@ -53,13 +53,26 @@ def _localparams(text):
     return values
 
 
-def register_counts(path=SCHED_PKG):
-    """Register file size of every engine unit, from the *_N_REGS localparams."""
+def _schedule_values(path=SCHED_PKG):
+    """Integer localparams of the schedule package and its includes."""
     folder = Path(path).parent
     text = Path(path).read_text()
     for include in re.findall(r'`include\s+"([^"]+)"', text):
         text += "\n" + (folder / include).read_text()
-    values = _localparams(text)
+    return _localparams(text)
+
+
+def schedule_constant(name, path=SCHED_PKG):
+    """One integer localparam of the schedule package."""
+    values = _schedule_values(path)
+    if name not in values:
+        raise PackageError(f"{name} not found")
+    return values[name]
+
+
+def register_counts(path=SCHED_PKG):
+    """Register file size of every engine unit, from the *_N_REGS localparams."""
+    values = _schedule_values(path)
     counts = {}
     for unit in ("sync", "cc", "mod", "outer"):
         name = f"{unit.upper()}_N_REGS"

@@ -129,6 +129,36 @@ def ride_search(jobs=2):
                   f"{sum(r.passed for r in results)} of 3 pass", flush=True)
 
 
+LINK_PAIRS = ((1.0, 0.02), (1.0, 0.1), (1.0, 0.12), (1.2, 0.12), (1.3, 0.1), (1.3, 0.12),
+              (1.4, 0.12), (1.5, 0.12), (2.0, 0.12))
+
+
+def _ride_pv_link(pair):
+    bank = ride_cases.with_outer(reset_bank(), kp_dc=pair[0], ki_ts_dc=pair[1])
+    return pair, [(name, case(bank)) for name, case in ride_cases.all_cases()]
+
+
+def link_search(jobs=2):
+    """Every case of the whole law over KP_DC and KI_TS_DC, the restart on the PV curve first."""
+    print("DC link: restart at the PV open-circuit voltage, bare-capacitor sag, night start, "
+          "and every other case")
+    with ProcessPoolExecutor(jobs) as pool:
+        for (kp_dc, ki_ts_dc), results in pool.map(_ride_pv_link, LINK_PAIRS):
+            figures = dict(results)
+            restart = figures["restart_voc"].figures
+            bare = figures["bare_capacitor"].figures
+            required = [name for name, result in results if result.required]
+            failed = [name for name in required if not figures[name].passed]
+            missed = [name for name, result in results if not result.required and not result.passed]
+            print(f"  KP_DC {kp_dc:.2f} KI_TS_DC {ki_ts_dc:.4f}: restart within 2 % from tick "
+                  f"{restart['settle_ticks']} (bound {restart['settle_bound']}), bare capacitor "
+                  f"from {bare['settle_ticks']} (peak {bare['v_max']:.0f} V), night start from "
+                  f"{figures['night_start'].figures['settle_ticks']}, "
+                  f"{len(required) - len(failed)} of {len(required)} required pass, failing "
+                  f"{', '.join(failed) or 'none'}, reported misses {', '.join(missed) or 'none'}",
+                  flush=True)
+
+
 def _ride_track(k_track):
     bank = replace(reset_bank(), k_track=k_track)
     return k_track, [case(bank) for case in (ride_cases.night_start, ride_cases.kff_commit_step,
@@ -257,6 +287,8 @@ def main(argv=None):
     parser.add_argument("--search", action="store_true", help="run the grid search first")
     parser.add_argument("--ride", action="store_true",
                         help="run the search on the model of the whole control law")
+    parser.add_argument("--link", action="store_true",
+                        help="run every case over the DC-link gains")
     parser.add_argument("--track", action="store_true",
                         help="run the start, commit and overmodulation cases over k_track")
     parser.add_argument("--cut", action="store_true",
@@ -268,6 +300,9 @@ def main(argv=None):
 
     if args.ride:
         ride_search(min(args.jobs, 2))
+        return 0
+    if args.link:
+        link_search(min(args.jobs, 2))
         return 0
     if args.track:
         track_search(min(args.jobs, 2))

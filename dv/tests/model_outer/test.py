@@ -17,8 +17,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 from imb_model.ctrl import CtrlModel, TickInputs  # noqa: E402
-from imb_model.outer import (COUNT_MAX, KI_ONE, NORMAL, RECOVERY, SAG, TRIP,  # noqa: E402
-                              OuterFloat, OuterInputs, coef_value, q_value)
+from imb_model.outer import (COUNT_MAX, KI_ONE, KI_RIDE_SHIFT, NORMAL, RECOVERY,  # noqa: E402
+                              SAG, TRIP, OuterFloat, OuterInputs, coef_value, q_value)
 from imb_model.tables import TableError  # noqa: E402
 from imb_model.ticklog import Tick  # noqa: E402
 
@@ -207,8 +207,10 @@ class LawFloat(OuterFloat):
         if skip is None:
             skip = margin > 0.0
 
-        # DC-link PI, its step held against a cut of id+
+        # DC-link PI, an eighth of its step in SAG and RECOVERY, held against a cut of id+
         step = coef_value(bank[2], KI_ONE) * error
+        if s.state in (SAG, RECOVERY):
+            step /= 1 << KI_RIDE_SHIFT
         if inputs.run and s.state != TRIP:
             if not (d_act and step * cut_d < 0):
                 s.integrator += step

@@ -309,8 +309,9 @@ module tb_outer;
     m_last[1] = m_imag;
     m_last[2] = to_real(coef.imax);
 
-    // DC-link PI, its step held against a cut of id+
+    // DC-link PI, its step held against a cut of id+ and an eighth in a sag
     step = coef_value(coef.ki_ts_dc, 20) * e;
+    if (m_state == SUP_SAG || m_state == SUP_RECOVERY) step = step / 8.0;
     m_hold_int = cut_d_act && step * cut_d < 0.0;
     if (run_tick && m_state != SUP_TRIP) begin
       m_x = m_x + (m_hold_int ? 0.0 : step);
@@ -1191,9 +1192,11 @@ module tb_outer;
     coef.imax = q_word(1.0);
     vp = 1.25;
     vn = 1.25;
-    outer_ticks(8);
+    outer_ticks(12);
 
     // |I-| step in a sag, the measured |I-| left at zero
+    // The integrator reaches the limit in NORMAL above, because it takes an
+    // eighth of the gain in SAG.
     cfg.ramp = 16'd2;
     coef.i_floor = '0;
     coef.k_neg = coef_word(2.0, 14);
@@ -1290,8 +1293,10 @@ module tb_outer;
     expect_refs("floor 0", -1.0, 0.0);
 
     // A floor above the remainder scales the reactive part down
+    // The deep sag gives the integrator an eighth of the gain, so it needs
+    // about 35 outer ticks to the new limit.
     coef.i_floor = q_word(0.5);
-    outer_ticks(10);
+    outer_ticks(40);
     expect_refs("floor 0.5", -0.5, $sqrt(0.75));
 
     // Delivered reactive current beyond the room leaves the floor
@@ -1307,7 +1312,7 @@ module tb_outer;
     outer_ticks(3);
     expect_refs("negative floor", -1.0, 0.0);
     coef.i_floor = q_word(1.5);
-    outer_ticks(12);
+    outer_ticks(60);
     expect_refs("floor above IMAX", 0.0, 1.0);
 
     // Floor with the negative sequence scaled in

@@ -31,6 +31,8 @@ K_STEPS = range(221, 225)
 R_LINK_ERR, R_FLOOR, R_SUM, R_ROOM, R_D_MINUS, R_D_PLUS, R_RADICAND = 0, 8, 9, 10, 11, 12, 13
 R_RAMP_DIR = 9
 K_KI, K_IMAX, K_NEG, K_REF_STEP = 2, 6, 15, 17
+# KI_TS_DC is shifted right by this in SAG and RECOVERY
+KI_RIDE_SHIFT = 3
 # engine flags of the three step tests, any of which opens the integrator pair
 STEP_FLAGS = (3, 4, 5)
 # exports logged per tick: six engine inputs, cut_d, cut_q, the cut flags and the filtered i-dq
@@ -311,10 +313,13 @@ class TickEnv:
         return self.ki()
 
     def ki(self):
-        """Integral gain, zero for a step in the direction of a cut of id+."""
+        """Integral gain, shifted right in SAG and RECOVERY, zero for a step in the direction
+        of a cut of id+."""
         gain = signed(self.bank[K_KI], COEF_W)
         step_up = (signed(self.eng.regs[R_LINK_ERR], Q_W) < 0) == (gain < 0)
         hold = bool(self.cut_flags & CUT_D_ACT) and ((self.cut_d < 0) == step_up)
+        if self.sup.state in (SAG, RECOVERY):
+            gain >>= KI_RIDE_SHIFT
         return 0 if hold else gain
 
     def shift_ext(self, number):
