@@ -18,6 +18,8 @@ Rows 46 to 53 come from the review of the voltage-limit change (the limit
 towards the anchor of imb_cc, the rule on the source voltage through a
 programmable grid impedance, the outer clamp against an uncut reference),
 and rows 54 to 56 from running that change on the top-level testbench.
+Row 57 comes from the restart near the PV open-circuit voltage, which
+failed its settling bound with the reset DC-link gains.
 Each row gives the failing case, its severity, the fix and the test or run
 that checks it. The fixes are part of the specification. A test of the last
 column that fails is on the known-issues list (``dv/known_issues.txt``), and
@@ -696,9 +698,8 @@ its row says so.
        0.14 pu of current in every cut and fails the hold on the
        floating-point model.
      - ``make test-top_cut_sag1ph``, ``make test-top_cut_start``, ``make
-       test-top_restart_voc``, which fails on its settling bound (known
-       issue), and ``make test-model_ride``, whose ``cut_start`` and
-       ``restart_voc`` cases fail (known issue)
+       test-top_restart_voc``, and ``make test-model_ride``, whose
+       ``cut_start`` case fails (known issue)
    * - 54
      - At a gate enable with zero references on a link near the grid peak,
        the filter of ``|v-dq|`` still holds 0.022 pu left from the PLL lock
@@ -731,3 +732,19 @@ its row says so.
        the floating-point case does. The bounds are unchanged.
      - ``make test-top_overmod_sag`` (0.017 pu) and ``make test-model_ride``
        (``overmod_sag``), which fails on cases of other rows (known issue)
+   * - 57
+     - A restart after a host trip near the PV open-circuit voltage must
+       settle within six time constants of the crossover of the reset
+       DC-link gains. With ``KP_DC`` 1.0 and ``KI_TS_DC`` 0.020 the link is
+       still 5.1 % above its reference 406 ticks after the clear, against
+       296 ticks. Gains raised to 1.3 and 0.120 settle it, but on the bare
+       capacitor the integrator then winds up on the link spike at the end
+       of a sag, and the link falls to 845.5 V and trips on DC undervoltage.
+     - high
+     - Reset gains 1.3 and 0.120 (bound 189 ticks), and in SAG and RECOVERY
+       the integral gain is ``KI_TS_DC`` shifted right by three. This
+       deviates from the architecture, which gives the DC-link PI one gain
+       set in every state.
+     - ``make test-top_restart_voc`` (within 2 % from tick 143),
+       ``make test-top_sag_bare`` (lowest link 902 V), ``make test-outer``
+       and ``make test-model_outer``
