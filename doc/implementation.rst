@@ -2,7 +2,7 @@ Implementation
 ==============
 
 The chip is laid out with the OpenROAD flow scripts on IHP SG13G2 at the one
-80 MHz clock. At 124,900 cells (``make synth``, table below) it is past the
+80 MHz clock. At 124,958 cells (``make synth``, table below) it is past the
 40,000 cells up to which the specification lays a design out whole, so it is
 cut into eleven blocks.
 Each block is laid out alone from the same configuration
@@ -21,8 +21,9 @@ it to the SG13G2 cells, times it at the slow corner (1.08 V, 125 C) at
 multipliers that synthesis inferred. It needs ``$PDK_ROOT`` and takes
 about five minutes. The table below comes from one run on the tree with
 the limit towards the anchor of imb_cc, the cut on the source voltage
-between the apex and the sample, the outer clamp skip and the registered
-read address of imb_regs. The worst path runs from the write-control
+between the apex and the sample, the outer clamp skip, the registered
+read address of imb_regs and the DC-link gains that depend on the
+supervisor state. The worst path runs from the write-control
 pipeline of the imb_mod engine to its register file, with +1.111 ns of
 slack, and no path runs from an input port to an output port. Exactly four
 32x18 multipliers are inferred, one in each engine.
@@ -64,8 +65,8 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 3,500
      - 37,883
    * - imb_outer
-     - 5,547
-     - 72,720
+     - 5,535
+     - 72,554
    * - imb_mod
      - 4,363
      - 51,315
@@ -73,8 +74,8 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 1,122
      - 17,334
    * - imb_regs
-     - 27,296
-     - 420,715
+     - 27,366
+     - 421,029
    * - imb_rec without the macro
      - 2,034
      - 21,608
@@ -85,11 +86,17 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 251
      - 5,343
    * - Total
-     - 124,900
-     - 1,972,968
+     - 124,958
+     - 1,973,116
 
-Against the last table (tree with the measured negative-sequence current in
-the limit of imb_outer, same script) the chip shrank by about 18,100 um2
+Against the table before it, only imb_outer and imb_regs changed. imb_outer
+gained the select of the shifted integral gain in SAG and RECOVERY and came
+out 166 um2 smaller, within the spread of ABC described below, and imb_regs
+grew by 314 um2 for the new reset values of ``KP_DC`` and ``KI_TS_DC``.
+Every other unit gave the same cells and area.
+
+Against the table before that (tree with the measured negative-sequence
+current in the limit of imb_outer, same script) the chip shrank by about 18,100 um2
 (0.9 %). imb_mod lost 25,900 um2: its engine register file went from 36 to
 32 words because the tail of the schedule reuses scratch registers, and its
 side logic lost the d priority, the grid-voltage floor and the import
@@ -108,6 +115,67 @@ whole chip at once. imb_regs is the largest unit because every
 coefficient bank is held as a pending and an active copy. The helper of
 imb_outer is idle while imb_cc uses its own, so one shared helper would
 save about 90 flops and a 34-bit subtractor.
+
+Flops that could go
+~~~~~~~~~~~~~~~~~~~
+
+The chip holds 13,958 flops. Each unit was synthesized alone with a generic
+``synth -flatten`` and its flops grouped by register, and each candidate
+below was checked against the rule that makes it safe. That rule was added
+as a simulation-only assertion on a copy of the tree and held in
+``ctrl_random``, ``top_profile``, ``top_osr``, ``top_watchdog``,
+``top_commit_trip``, the second run of ``top_sag``, ``top_overmod_sag`` and
+the unit tests of imb_sdm, imb_pwm, imb_seq, imb_sync, imb_mod and
+imb_cordic. None of them has been removed, because every unit that holds
+one has a layout, and together they come to about 571 flops (4.1 %).
+
+.. list-table:: Flops that could go
+   :header-rows: 1
+
+   * - Unit
+     - Register
+     - Flops
+     - Why it can go
+   * - imb_sdm
+     - ``frame_raw_r`` of the channels other than the converter currents,
+       and ``frame_norm_r``
+     - 257
+     - The decimator keeps its sums until the first capture of the next
+       window, at least 40 clocks after the strobe, and the last reader of
+       these words is done by F + 22. The 40-clock rule then also carries
+       the calibration.
+   * - imb_cc and imb_outer
+     - one divide and square-root helper for both
+     - 96
+     - imb_cc uses its helper only in the cut before F, and imb_outer only
+       from F + 177 to F + 305.
+   * - imb_mod
+     - next copies of the applied-limit differences and flags
+     - 66
+     - The engine is idle from F + 404 to the next F, so at F its
+       registers equal the next copies.
+   * - imb_seq
+     - ``shadow_r``
+     - 51
+     - No step writes the compare registers of imb_mod between the request
+       and the load clock.
+   * - imb_sync
+     - ``omega_nxt_r``
+     - 27
+     - It is an exact copy of an engine register.
+   * - imb_sync, imb_mod, imb_cordic
+     - one shared tick clock counter
+     - 18
+     - The three counters have the same reset, start and saturation.
+   * - imb_pwm, imb_sync, imb_sdm
+     - narrower fields (``want_r``, ``rest_r``, the vectoring angle and
+       magnitudes, five decimator counters), ``to_apex_r``, and the
+       ``t_half_r`` copy of imb_mod
+     - 56
+     - Their bounds follow from the 15-bit T_HALF, R of at most 256 and the
+       20-bit CORDIC angle. ``to_apex_r`` would cost a subtractor, and the
+       ``t_half_r`` copy differs in an overrun tick in which the host
+       changes T_HALF.
 
 Running a layout
 ----------------
