@@ -27,6 +27,9 @@ Structure
      - Protection, trip-bus and recorder cases, included in ``imb_tb_top``.
    * - ``imb_tb_cases_apb.svh``
      - APB port case and its pin monitor, included in ``imb_tb_top``.
+   * - ``imb_tb_cases_meas.svh``
+     - Calibration, PLL clamp, window-comparator and supervisor-trigger
+       cases with their checkers, included in ``imb_tb_top``.
    * - ``imb_tb_dual``
      - Two chips with their own models on one trip bus. File list
        ``imb_tb_dual.f``.
@@ -933,9 +936,161 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        part of the reference in use stays within 0.02 pu (`Sag return and
        unbalanced export`_). Compared with the model.
      - 32
+   * - ``top_meas`` (``meas_calib``)
+     - Host references at 0.4 and -0.2 pu on a stiff link. Offsets and
+       non-unity gains are written to the voltage words of the sync bank
+       and the current words of the cc bank and committed, and the OSR then
+       steps to 200, 32, 256 and back to 128. In every tick the testbench
+       calibrates the raw words of channels 0 to 8 as the schedules of
+       doc/sync.rst and doc/cc.rst define it (normalise at the frame shift,
+       subtract the offset in the same accumulation, multiply by the Q3.14
+       gain at shift 14, each product rounded half up and saturated), with
+       the active bank of the frame. The raw words are those that the
+       reference sinc3 matched in the same frame. Every bit must equal the
+       normalised, offset and calibrated registers of imb_sync at its done,
+       the normalised registers of imb_cc at its done, the calibrated
+       currents of imb_cc in clock F+60 (after step 33, before the registers
+       are used again), and the observation words of codes 0 to 8
+       (``u_ctrl.o_obs``, calibrated channels by doc/regs_rec.rst) at the
+       apex that ends the tick. Compared with the model.
+     -
+   * - ``top_meas`` (``meas_pll_follow``)
+     - PLL lock at 50 Hz with 0.3 pu of d current, then the grid source
+       steps to 53.5 Hz, inside the clamp of 45 to 55 Hz. From 2,000 ticks
+       after the step (the settling time of doc/sync.rst, Default tuning)
+       the mean of omega over two grid cycles must be within 1e-4 pu of the
+       grid, with no clamp, no loss of sync and ``LOCKED`` set in those
+       cycles. The step response is printed beside that of the real-number
+       chain below, and may touch the clamp. Compared with the model.
+     -
+   * - ``top_meas`` (``meas_pll_clamp``)
+     - As above, then the grid steps to 57.5 Hz with ``los_ticks`` at
+       4,000. In every clamped tick omega must equal ``freq_hi`` and the
+       integrator r35 must not change. After 1,000 clamped ticks the grid
+       returns to 50 Hz with the stage running. doc/sync.rst gives no figure
+       for the overshoot after a clamp, so two real-number copies of its
+       signal chain (DSOGI, sequence separation, Park, PI with clamp and
+       prediction) run beside the chip from its registers before the step,
+       fed with the source voltage of the plant at every apex. One holds its
+       integrator while clamped and one keeps integrating. The overshoot of
+       omega below 1.0 pu in the 1,600 ticks after the return must not
+       exceed the mean of the two, and the stage must be locked and running
+       at the end. Then the grid steps to 42.5 Hz with the reset
+       ``los_ticks`` (1,600): omega at ``freq_lo``, integrator held, and
+       ``loss_of_sync`` must rise in the tick in which the count of bad
+       ticks of doc/sync.rst (Flags), kept by the testbench from r31, r32,
+       the clamp flag and the bank, reaches ``los_ticks``. The stage must
+       trip with ``FIRST_FAULT`` 12 (``FLT_LOS``) and ``GLB_STATUS`` bit 9,
+       the outer gates low within 16 clocks of the flag and every gate
+       within 16 clocks plus the dead time. A return after a trip is not
+       judged, because the lightly damped filter of the plant rings with
+       every gate off and the measured voltage then swings by up to 0.3 pu.
+       Compared with the model.
+     -
+   * - ``top_meas`` (``meas_oc``, two runs)
+     - Stiff link at 0.3 pu of d current, or at the zero reference of the
+       bring-up with ``+oc_zero_ref``. Window of 0.5 of full scale
+       (2,048 filter units) and ``HYST`` of 0.25. Channel 3 is driven to
+       0.70 of full scale through the modulator offset, the trip is measured
+       as in the protection cases (source 1 clock after the capture on
+       channels 3 to 6, 2 on 7 and 8, outer gates within 16 clocks), then the
+       input goes to 0.45 and 0.36, inside the band, where ``PROT_CMP`` must
+       hold the bit and a clear must be refused, and to 0.15, where the bit
+       must clear and the clear must be accepted. The same on channel 7 at
+       -0.70, -0.45, -0.36 and -0.15. With ``OC_BLANK`` at 1,023 clocks,
+       four pulses of 0.75 for 240 clocks start 40 clocks after an edge of
+       phase a on channel 3; each must give a filter value beyond the window
+       inside the blanking time and must not latch anything. With
+       ``OC_BLANK`` 0 the same pulse must trip. Throughout, a model of the
+       window rule follows every value of ``u_prot.u_sinc2`` with hysteresis
+       and the blanking of doc/prot.rst, and the over-current bit of
+       ``PROT_ACTIVE`` must agree with it four clocks after each value. A
+       value within two clocks of either end of a blanking time takes the
+       chip's state. Compared with the model.
+     -
+   * - ``top_meas`` (``meas_rec_sup``)
+     - Outer-loop bring-up at SCR 6. The recorder is armed with
+       ``TRIG_SUPERVISOR`` alone, ``PRE`` 200 and the slots ``|V+|``,
+       omega, Iq+ and the state word, 600 ticks before a balanced sag to
+       0.5 pu for 110 ms (the sag of the balanced-sag matrix). The trigger
+       record must be the first apex at or after the first clock in which
+       ``OUTER_STATE`` leaves NORMAL, ``REC_STATUS`` must show TRIGGERED
+       with ``TRIG_INDEX`` 200 and then DONE once the other 311 records are
+       written, with ``REC_TRIGGER`` and ``REC_DONE`` set. The ring is read
+       through ``REC_INDEX`` and both data words and compared with the
+       observation words of every apex, as in ``top_rec``, and written to
+       ``rec.txt``. ``test.py`` compares the ``|V+|`` and omega slots of
+       every record with bits 27:12 of r32 and r34 of imb_sync in the tick
+       log and the state with its ``E`` record, requires NORMAL in every
+       record before the trigger record and another state in it. The sag is
+       then followed to NORMAL as in the matrix, with no trip and no loss of
+       sync. Compared with the model.
+     -
    * - ``tb_selftest``
      - The models alone, below.
      -
+
+Measurement and clamp results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from one plain run of ``make test-top_meas`` with
+two jobs on this tree. The replay of every tick log through the integer
+model and the ring check of ``test.py`` were run by hand on the same run
+folder, because ``make`` skips ``test.py`` once a run has failed. Every
+tick log matched the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 60
+
+   * - Case
+     - Result
+     - CPU time
+     - Figures
+   * - ``meas_calib``
+     - fail
+     - 2.1 s
+     - 174 ticks at OSR 128, 200, 32 and 256, with the reset and the
+       committed gains. Every normalised, offset and calibrated register of
+       imb_sync and imb_cc equals the calibration bit for bit. Of the 1,566
+       observation words of codes 0 to 8, 1,560 differ, and every one of
+       them holds the normalised value, before the offset and the gain,
+       instead of the calibrated value of doc/regs_rec.rst.
+   * - ``meas_pll_follow``
+     - pass
+     - 44.6 s
+     - Mean omega 5e-8 pu from the grid of 1.07 pu from tick 2,000 (bound
+       1e-4). The step response peaks at the clamp for 20 ticks, as the
+       real-number chain does.
+   * - ``meas_pll_clamp``
+     - pass
+     - 70.3 s
+     - Omega at the bound and the integrator unchanged in all 1,000 and
+       1,600 clamped ticks. Overshoot after the return 0.044 pu, against
+       0.038 pu for the chain with the integrator held and 0.061 pu for the
+       winding one (bound 0.049 pu). Loss of sync in tick 1,729 of the low
+       step, the tick of the rule, outer gates low 3 clocks and every gate
+       163 clocks after the flag.
+   * - ``meas_oc``, two runs
+     - pass
+     - 0.4 s each
+     - Source 1 clock after the capture on channel 3 and 2 on channel 7,
+       outer gates low 4 and 5 clocks after it. Clear refused at 0.45 and
+       0.36 of full scale and accepted at 0.15. Every blanked pulse gave one
+       or two values beyond the window and tripped nothing, and the pulse
+       without blanking tripped. 3,042 and 3,282 values followed, no
+       difference from the window rule.
+   * - ``meas_rec_sup``
+     - fail (``test.py``)
+     - 62.5 s
+     - SAG 2.25 ms into the sag, trigger record with ``TRIG_INDEX`` 200,
+       DONE after 311 more records, the ring equal to the observation words
+       of every apex. ``|V+|`` and the state of every record equal the tick
+       log, NORMAL before the trigger record and SAG in it. The omega slot
+       differs in 57 of 512 records, and in each of them it holds omega of
+       the tick before (r34 of tick k-1), where doc/regs_rec.rst asks for
+       the results of the tick. Rode through with no trip and no loss of
+       sync.
 
 Model self-test
 ~~~~~~~~~~~~~~~
@@ -2101,6 +2256,10 @@ and the tick logs. Plusargs of ``imb_tb_top``:
        precharge, sup_trip, nseq_limit, nseq_zero, nseq_step, nseq_windup,
        start_live, restart_voc, start_bare, sag_bare, kff_commit,
        nseq_recover, jump, overmod_sag or droop
+   * - ``+case=NAME`` of the measurement cases
+     - meas_calib, meas_pll_follow, meas_pll_clamp, meas_oc or
+       meas_rec_sup, and ``+oc_zero_ref`` to run meas_oc at the zero
+       reference of the bring-up
    * - ``+seed=N``
      - seed of ``$urandom``
    * - ``+ticks=N``
@@ -2488,8 +2647,7 @@ Not covered yet
 * Carrier sync is not exercised. Rows 2 and 11 of the design review are
   covered by the unit tests of imb_pwm and imb_eng, and row 10 by the
   ``make test`` wall time.
-* The interlock source of imb_prot cannot be reached from the pins, and the
-  recorder trigger by the supervisor is not tested.
+* The interlock source of imb_prot cannot be reached from the pins.
 * The three random runs of 1,500 ticks run in the control-datapath harness
   (``ctrl_random``), not in this testbench.
 * The sag matrix is not compared with the model.
