@@ -952,7 +952,10 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        currents of imb_cc in clock F+60 (after step 33, before the registers
        are used again), and the observation words of codes 0 to 8
        (``u_ctrl.o_obs``, calibrated channels by doc/regs_rec.rst) at the
-       apex that ends the tick. Compared with the model.
+       apex that ends the tick. At the end the recorder records channels 0,
+       3, 5 and 8 for 16 ticks, and the ring read through ``REC_INDEX`` and
+       both data words must hold bits 27:12 of the calibrated values.
+       Compared with the model.
      -
    * - ``top_meas`` (``meas_pll_follow``)
      - PLL lock at 50 Hz with 0.3 pu of d current, then the grid source
@@ -1049,22 +1052,24 @@ tick log matched the model.
      - Figures
    * - ``meas_calib``
      - fail
-     - 2.1 s
-     - 174 ticks at OSR 128, 200, 32 and 256, with the reset and the
+     - 2.3 s
+     - 193 ticks at OSR 128, 200, 32 and 256, with the reset and the
        committed gains. Every normalised, offset and calibrated register of
-       imb_sync and imb_cc equals the calibration bit for bit. Of the 1,566
-       observation words of codes 0 to 8, 1,560 differ, and every one of
+       imb_sync and imb_cc equals the calibration bit for bit. Of the 1,737
+       observation words of codes 0 to 8, 1,731 differ, and every one of
        them holds the normalised value, before the offset and the gain,
-       instead of the calibrated value of doc/regs_rec.rst.
+       instead of the calibrated value of doc/regs_rec.rst. The recorder
+       shows the same: 62 of the 64 slots read back hold bits 27:12 of the
+       normalised value.
    * - ``meas_pll_follow``
      - pass
-     - 44.6 s
+     - 42.1 s
      - Mean omega 5e-8 pu from the grid of 1.07 pu from tick 2,000 (bound
        1e-4). The step response peaks at the clamp for 20 ticks, as the
        real-number chain does.
    * - ``meas_pll_clamp``
      - pass
-     - 70.3 s
+     - 65.7 s
      - Omega at the bound and the integrator unchanged in all 1,000 and
        1,600 clamped ticks. Overshoot after the return 0.044 pu, against
        0.038 pu for the chain with the integrator held and 0.061 pu for the
@@ -1082,7 +1087,7 @@ tick log matched the model.
        difference from the window rule.
    * - ``meas_rec_sup``
      - fail (``test.py``)
-     - 62.5 s
+     - 54.5 s
      - SAG 2.25 ms into the sag, trigger record with ``TRIG_INDEX`` 200,
        DONE after 311 more records, the ring equal to the observation words
        of every apex. ``|V+|`` and the state of every record equal the tick

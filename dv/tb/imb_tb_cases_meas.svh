@@ -95,6 +95,24 @@
     end
   endfunction
 
+  // expected calibrated channels of every apex, for the recorder
+  typedef struct {
+    bit valid;
+    longint value[9];
+    longint norm[9];
+  } cal_note_t;
+  cal_note_t cal_apex[$];
+
+  always @(posedge clk) begin
+    cal_note_t note;
+    if (u_dut.u_pwm.o_apex) begin
+      note.valid = cal_check && cal_ready && cal_obs_due;
+      note.value = cal_value;
+      note.norm = cal_norm;
+      cal_apex.push_back(note);
+    end
+  end
+
   always @(posedge clk) begin
     frame_t f;
     logic [31:0] ofs, gain;
@@ -168,9 +186,18 @@
                                     3.0 * 0.979, 3.0 * 0.9992};
   localparam real CAL_OFS_I[6] = '{0.0052, -0.0038, 0.0001, -0.0061, 0.0029, -0.00003};
 
+  localparam logic [31:0] CAL_REC_SELECT = 32'h0805_0300;
+  localparam int CAL_REC_RECORDS = 16;
+
   task automatic case_meas_calib();
     int osr_list[3] = '{200, 32, 256};
     real want, got;
+    int first;
+    int rec_compared = 0;
+    int rec_differ = 0;
+    int rec_norm = 0;
+    logic [31:0] lo, hi;
+    logic [63:0] record;
     u_plant.dc_stiff = 1;
     cal_check = 1;
     new_log();
@@ -212,6 +239,42 @@
     end
     set_osr(128);
     wait_frames(10);
+
+    // record four calibrated channels and read them back
+    $display("recorder slots of channels 0, 3, 5 and 8");
+    apb_write(rec_addr(REC_SELECT_WORD), CAL_REC_SELECT);
+    wait_mid_tick();
+    first = apex_log.size();
+    apb_write(rec_addr(REC_CTRL_WORD), 32'h0001);
+    while (apex_log.size() - first < CAL_REC_RECORDS + 1) wait_frames(1);
+    wait_mid_tick();
+    apb_write(rec_addr(REC_INDEX_WORD), 0);
+    for (int k = 0; k < CAL_REC_RECORDS; k++) begin
+      apb_read(rec_addr(REC_DATA_LO_WORD), lo);
+      apb_read(rec_addr(REC_DATA_HI_WORD), hi);
+      record = {hi, lo};
+      if (!cal_apex[first+k].valid) begin
+        error($sformatf("record %0d: no calibration expected at its apex", k));
+        continue;
+      end
+      for (int slot = 0; slot < REC_SLOTS; slot++) begin
+        int ch = int'(CAL_REC_SELECT[8*slot+:8]);
+        logic [31:0] value = 32'(cal_apex[first+k].value[ch]);
+        logic [31:0] norm = 32'(cal_apex[first+k].norm[ch]);
+        rec_compared++;
+        if (record[16*slot+:16] != value[27:12]) begin
+          rec_differ++;
+          if (record[16*slot+:16] == norm[27:12]) rec_norm++;
+          if (rec_differ <= 4)
+            error($sformatf("record %0d, channel %0d: %04x, calibrated %04x, normalised %04x", k, ch,
+                            record[16*slot+:16], value[27:12], norm[27:12]));
+        end
+      end
+    end
+    apb_write(rec_addr(REC_CTRL_WORD), 32'h0000);
+    $display("  %0d slots read back, %0d differ from the calibrated value, %0d of them equal the normalised value",
+             rec_compared, rec_differ, rec_norm);
+    cal_errors += rec_differ;
     cal_check = 0;
     $display("calibration checked in %0d ticks, %0d values, %0d differ, %0d raw frames matched the reference sinc3",
              cal_ticks, cal_compares, cal_errors, frames_checked);
@@ -237,6 +300,7 @@
   bit pll_clamp_prev = 0;
   bit pll_los_prev = 0;
   bit pll_watch = 0;
+  bit pll_check = 0;
   real pll_omega = 1.0;
   real pll_omega_min = 10.0;
   real pll_omega_max = -10.0;
@@ -278,7 +342,7 @@
       end
 
       // a clamped tick holds omega at its bound and the integrator still
-      if (clamp) begin
+      if (clamp && pll_check) begin
         pll_clamp_ticks++;
         if (!pll_clamp_prev) begin
           pll_clamp_first = pll_tick;
@@ -363,6 +427,7 @@
   endtask
 
   task automatic case_meas_pll_follow();
+    pll_check = 1;
     u_plant.dc_stiff = 1;
     max_cycles += 64'(PLL_SETTLE_TICKS + 1000) * t_half;
     new_log();
@@ -578,6 +643,7 @@
   endtask
 
   task automatic case_meas_pll_clamp();
+    pll_check = 1;
     u_plant.dc_stiff = 1;
     max_cycles += 64'(6000) * t_half;
     new_log();
@@ -941,6 +1007,7 @@
       "meas_pll_clamp": meas_case_id = 3;
       "meas_oc": begin
         u_plant.dc_stiff = 1;
+        new_log();
         prot_bring_up();
         require_prot();
         meas_case_id = 4;
