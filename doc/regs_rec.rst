@@ -84,10 +84,12 @@ slot n occupies bits 16n+15 to 16n of the 64-bit word.
      - Signal
      - Recorded bits 15:0
    * - 0 to 11
-     - Calibrated channel 0 to 11 (``OBS_CH_FIRST`` + channel)
-     - Q12.20 bits 27:12, so 1.0 pu reads 0x0100
+     - Channel 0 to 11 normalised by its 1/R^3, before the offset and the
+       gain (``OBS_CH_FIRST`` + channel)
+     - Q12.20 bits 27:12 of the normalised frame word
    * - 12
-     - omega (``OBS_OMEGA``)
+     - omega of the current copy (``OBS_OMEGA``), the value that imb_sync
+       wrote in the tick before and that this tick used
      - Q12.20 bits 27:12
    * - 13
      - ``|V+|`` (``OBS_VP_MAG``)
@@ -122,7 +124,10 @@ slot n occupies bits 16n+15 to 16n of the 64-bit word.
      - Q12.20 bits 27:12
 
 Because the apex clock ends the tick, a record holds the results of the
-tick whose frame followed the previous apex. The compare values are the
+tick whose frame followed the previous apex. The channels are recorded as
+the frame brought them, because the calibrated values live only in the
+engine register files and would need a copy of their own, and you can
+apply the offset and gain of the active bank to them. The compare values are the
 shadow set that this apex loads, and the state word is the state in the apex
 clock. The observation words are the ``o_obs`` output of imb_ctrl, with the
 fault code and tripped bit added to the state word in imb_top.

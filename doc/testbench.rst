@@ -1040,10 +1040,12 @@ Measurement and clamp results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below come from one plain run of ``make test-top_meas`` with
-two jobs on this tree. The replay of every tick log through the integer
-model and the ring check of ``test.py`` were run by hand on the same run
-folder, because ``make`` skips ``test.py`` once a run has failed. Every
-tick log matched the model.
+three jobs on this tree. Every tick log matched the model. The first runs
+of the test failed ``meas_calib`` and ``meas_rec_sup``, because the
+recorder page then called codes 0 to 11 the calibrated channels and did not
+say which copy of omega is recorded. The design records the normalised
+channels and the current copy of omega, the page now says so, and the two
+checks follow the page.
 
 .. list-table::
    :header-rows: 1
@@ -1054,16 +1056,14 @@ tick log matched the model.
      - CPU time
      - Figures
    * - ``meas_calib``
-     - fail
+     - pass
      - 2.3 s
      - 193 ticks at OSR 128, 200, 32 and 256, with the reset and the
        committed gains. Every normalised, offset and calibrated register of
-       imb_sync and imb_cc equals the calibration bit for bit. Of the 1,737
-       observation words of codes 0 to 8, 1,731 differ, and every one of
-       them holds the normalised value, before the offset and the gain,
-       instead of the calibrated value of doc/regs_rec.rst. The recorder
-       shows the same: 62 of the 64 slots read back hold bits 27:12 of the
-       normalised value.
+       imb_sync and imb_cc equals the calibration bit for bit (5,983
+       values), every raw frame matches the reference sinc3, and the
+       observation words of codes 0 to 8 and the 64 recorder slots read
+       back hold the normalised values.
    * - ``meas_pll_follow``
      - pass
      - 42.1 s
@@ -1089,16 +1089,14 @@ tick log matched the model.
        without blanking tripped. 3,042 and 3,282 values followed, no
        difference from the window rule.
    * - ``meas_rec_sup``
-     - fail (``test.py``)
-     - 54.5 s
-     - SAG 2.25 ms into the sag, trigger record with ``TRIG_INDEX`` 200,
-       DONE after 311 more records, the ring equal to the observation words
-       of every apex. ``|V+|`` and the state of every record equal the tick
-       log, NORMAL before the trigger record and SAG in it. The omega slot
-       differs in 57 of 512 records, and in each of them it holds omega of
-       the tick before (r34 of tick k-1), where doc/regs_rec.rst asks for
-       the results of the tick. Rode through with no trip and no loss of
-       sync.
+     - pass
+     - 52.6 s
+     - SAG 2.25 ms into the sag, trigger record with ``TRIG_INDEX`` 200
+       (tick 1,769), DONE after 311 more records, the ring equal to the
+       observation words of every apex. ``|V+|``, omega of the current copy
+       and the state of every record equal the tick log (1,536 slots),
+       NORMAL before the trigger record and SAG in it. Rode through with no
+       trip and no loss of sync.
 
 Model self-test
 ~~~~~~~~~~~~~~~

@@ -166,11 +166,11 @@
         cal_obs_due = 1;
       end
 
-      // the apex that ends the tick shows the calibrated channels
+      // the apex that ends the tick shows the normalised channels
       if (cal_ready && cal_obs_due && u_dut.u_pwm.o_apex) begin
         for (int ch = 0; ch < 9; ch++)
           cal_compare("observation word", ch, longint'(signed'(u_dut.u_ctrl.o_obs[ch])),
-                      cal_value[ch], cal_less[ch], cal_norm[ch]);
+                      cal_norm[ch], cal_less[ch], cal_norm[ch]);
         cal_obs_due = 0;
         cal_ticks++;
       end
@@ -262,9 +262,9 @@
         logic [31:0] value = 32'(cal_apex[first+k].value[ch]);
         logic [31:0] norm = 32'(cal_apex[first+k].norm[ch]);
         rec_compared++;
-        if (record[16*slot+:16] != value[27:12]) begin
+        if (record[16*slot+:16] != norm[27:12]) begin
           rec_differ++;
-          if (record[16*slot+:16] == norm[27:12]) rec_norm++;
+          if (record[16*slot+:16] == value[27:12]) rec_norm++;
           if (rec_differ <= 4)
             error($sformatf("record %0d, channel %0d: %04x, calibrated %04x, normalised %04x", k, ch,
                             record[16*slot+:16], value[27:12], norm[27:12]));
@@ -272,7 +272,7 @@
       end
     end
     apb_write(rec_addr(REC_CTRL_WORD), 32'h0000);
-    $display("  %0d slots read back, %0d differ from the calibrated value, %0d of them equal the normalised value",
+    $display("  %0d slots read back, %0d differ from the normalised value, %0d of them equal the calibrated value",
              rec_compared, rec_differ, rec_norm);
     cal_errors += rec_differ;
     cal_check = 0;

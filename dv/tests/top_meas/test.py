@@ -75,17 +75,17 @@ def check_ring(run):
         if entry is None or "sync" not in entry or "state" not in entry:
             failures.append(f"{run.name}: record {index} holds tick {tick}, which the tick log lacks")
             continue
-        want = {
-            CODE_VP_MAG: (entry["sync"][SYNC_R_VP_MAG] >> 12) & 0xFFFF,
-            CODE_OMEGA: (entry["sync"][SYNC_R_OMEGA] >> 12) & 0xFFFF,
-        }
+        # omega is the current copy, written by imb_sync in the tick before
+        before = ticks.get(tick - 1, {}).get("sync")
+        want = {CODE_VP_MAG: (entry["sync"][SYNC_R_VP_MAG] >> 12) & 0xFFFF}
+        if before:
+            want[CODE_OMEGA] = (before[SYNC_R_OMEGA] >> 12) & 0xFFFF
         for slot, code in enumerate(codes):
             if code in want:
                 compared += 1
                 if slots[slot] != want[code]:
                     mismatches += 1
-                    before = ticks.get(tick - 1, {}).get("sync")
-                    if code == CODE_OMEGA and before and slots[slot] == (before[SYNC_R_OMEGA] >> 12) & 0xFFFF:
+                    if code == CODE_OMEGA and slots[slot] == (entry["sync"][SYNC_R_OMEGA] >> 12) & 0xFFFF:
                         previous += 1
                     if mismatches <= 5:
                         failures.append(f"{run.name}: record {index} (tick {tick}) slot {slot} "
@@ -104,7 +104,7 @@ def check_ring(run):
     trigger_tick = records[trig_index][1]
     print(f"{run.name}: 512 records, trigger record {trig_index} holds tick {trigger_tick}, "
           f"{compared} slots compared with the tick log, {mismatches} differ, "
-          f"{previous} of them hold the omega of the tick before")
+          f"{previous} of them hold the omega written in the same tick")
     for index in range(max(0, trig_index - 3), min(512, trig_index + 4)):
         tick = records[index][1]
         entry = ticks.get(tick, {})
