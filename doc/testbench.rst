@@ -954,10 +954,11 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        the normalised registers of imb_cc at its done, the calibrated
        currents of imb_cc in clock F+60 (after step 33, before the registers
        are used again), and the observation words of codes 0 to 8
-       (``u_ctrl.o_obs``, calibrated channels by doc/regs_rec.rst) at the
-       apex that ends the tick. At the end the recorder records channels 0,
-       3, 5 and 8 for 16 ticks, and the ring read through ``REC_INDEX`` and
-       both data words must hold bits 27:12 of the calibrated values.
+       (``u_ctrl.o_obs``, normalised channels by doc/regs_rec.rst) must
+       equal the normalised values at the apex that ends the tick. At the
+       end the recorder records channels 0, 3, 5 and 8 for 16 ticks, and
+       the ring read through ``REC_INDEX`` and both data words must hold
+       bits 27:12 of the normalised values.
        Compared with the model.
      -
    * - ``top_meas`` (``meas_pll_follow``)
@@ -1026,8 +1027,9 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        through ``REC_INDEX`` and both data words and compared with the
        observation words of every apex, as in ``top_rec``, and written to
        ``rec.txt``. ``test.py`` compares the ``|V+|`` and omega slots of
-       every record with bits 27:12 of r32 and r34 of imb_sync in the tick
-       log and the state with its ``E`` record, requires NORMAL in every
+       every record with bits 27:12 of r32 of imb_sync in the tick log and
+       of r34 in the tick log of the tick before (the current copy of
+       omega), and the state with its ``E`` record, requires NORMAL in every
        record before the trigger record and another state in it. The sag is
        then followed to NORMAL as in the matrix, with no trip and no loss of
        sync. Compared with the model.
