@@ -27,8 +27,13 @@ Structure
      - Protection, trip-bus and recorder cases, included in ``imb_tb_top``.
    * - ``imb_tb_cases_apb.svh``
      - APB port case and its pin monitor, included in ``imb_tb_top``.
+   * - ``imb_tb_cases_gate.svh``
+     - Dead-time, minimum-pulse and carrier-sync cases, with a
+       clock-by-clock reference of the gate stage at the pins and a
+       testbench sync master, included in ``imb_tb_top``.
    * - ``imb_tb_dual``
-     - Two chips with their own models on one trip bus. File list
+     - Two chips with their own models on one trip bus. The sync case also
+       connects ``o_sync`` of stage 0 to ``i_sync`` of stage 1. File list
        ``imb_tb_dual.f``.
    * - ``imb_tb_apb_host``
      - APB4 host with the tasks ``write``, ``write_strb``, ``read`` and
@@ -655,9 +660,9 @@ Tests
 -----
 
 Every top-level test builds the same file list and selects its case with
-``+case``, except ``top_dual`` and ``top_regmap``, which have testbenches
-of their own. The runner starts every run from random register contents
-(``+verilator+rand+reset+2``). Tests that compare with the model have a
+``+case``, except ``top_dual``, ``top_dual_sync`` and ``top_regmap``, which
+have testbenches of their own. The runner starts every run from random
+register contents (``+verilator+rand+reset+2``). Tests that compare with the model have a
 ``test.py`` that passes every ``tick*.log`` of the build folder to the model's
 comparison (``imb_model.compare``), which fails on the first differing bit.
 
@@ -705,6 +710,68 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        APB traffic. Every tick after every reset is compared with the model.
        Two runs with different random initial states.
      - 1, 6
+   * - ``top_gate_time``
+     - PLL lock and gate enable, then ``PWM_CFG0`` and ``PWM_CFG1`` written
+       through the host in one half, away from its apexes, so that both are
+       taken at the next apex: dead time 1 with minimum pulse 0, 37 with 20,
+       255 with 1,200, 37 with 1,200 and a dead-time field of 0, for four to
+       six halves each, and a minimum of 6,000 for two halves. A reference
+       of the PWM and gate stage page judges every clock of ``o_gate``. It
+       takes the valleys from ``o_sync``, the compare set of every shadow
+       load (``u_ctrl.o_shadow`` at ``u_seq.o_shadow_wr``) and the words as
+       written, forms the request of each phase with the minimum-pulse rule
+       and the two-clock request delay, and steps the leg sequencer table
+       with the dead time in force. The pins must match it in every clock,
+       the gate monitor runs with the dead time and minimum pulse in force,
+       and the shortest dead time at the pins must equal the programmed
+       one. The minimum is then written against the compare set of the
+       coming apex, one clock below, equal to and one clock above the
+       shortest active part of a phase (long parts, then parts of at most
+       400 clocks with a minimum of 0 in every fourth half) and the
+       shortest O part. A minimum one clock above the shortest part, written
+       in the clock before an apex, must drop that part at the apex, and
+       one written in an apex clock must leave that half alone and be taken
+       at the next apex. The dead time goes from 255 to 37 with the write in
+       the clock before a valley at which a phase waits for its outer
+       switch, which must rise two clocks after the valley, from 37 to 255
+       with the write in an apex clock, which takes it at the next apex,
+       and from 255 to 1 inside a half. The stage must keep running. Two
+       runs with different random initial states, 5.0 M clocks and about
+       14 CPU-seconds each, in which about 1.0 M clocks after the lock are
+       judged with no mismatch (``make test-top_gate_time``).
+     -
+   * - ``top_gate_sync``
+     - PLL lock and gate enable, ``SYNC_LIMIT`` 6, follower mode and a
+       testbench master on ``i_sync``: on the follower valleys, then 45
+       clocks late, 50 clocks early, with a uniform jitter of up to 9
+       clocks, half a period away and back. The master then stops and
+       restarts with its first valley 5 clocks before a follower valley
+       (seen in the clock of the lag computation) and 4 clocks before (not
+       seen), and the stage finally runs in master mode with master pulses
+       313 clocks away. At every valley the testbench computes the lag and
+       both corrections of the PWM and gate stage page and requires
+       ``o_sync`` at the predicted valley, the apex of every frame (6R + 16
+       clocks before its strobe) at the predicted clock, every half within
+       T_HALF plus or minus ``SYNC_LIMIT``, exactly one shadow load between
+       two frames and before the apex, and ``PWM_STAT1.LENGTH`` and
+       ``PWM_STAT0.SYNC_SEEN`` as predicted in the middle of a rising half.
+       After each offset the follower valley must fall in the clock of the
+       master valley. Master mode must not correct. No overrun, watchdog or
+       trip. Two runs, 4.8 M clocks and about 14 CPU-seconds each
+       (``make test-top_gate_sync``).
+     -
+   * - ``top_dual_sync``
+     - ``imb_tb_dual`` with ``o_sync`` of stage 0 on ``i_sync`` of stage 1.
+       Stage 0 is moved 100 clocks behind by one half of T_HALF + 100, then
+       stage 1 follows with the reset ``SYNC_LIMIT`` of 8. It must lock
+       within ``|e| / 2M + 3`` periods, hold the clock of the master valley
+       for four more valleys, change no half (measured from its frames) by
+       more than 8 clocks and use the full 8. The ``o_sync`` pulses of both
+       stages must fall on the valley apexes of their frames, and both
+       stages must keep running. Two runs, 0.26 M clocks and about 2
+       CPU-seconds each, locked after 8 periods against the bound of 9
+       (``make test-top_dual_sync``).
+     -
    * - ``top_apb``
      - The APB port at the pins, with the gates off. A monitor judges every
        clock against the APB timing of doc/interface.rst: the wait clocks of
@@ -2117,6 +2184,8 @@ and the tick logs. Plusargs of ``imb_tb_top``:
        0.8,0.5,0.2 and 110)
    * - ``+case=NAME`` of the protection cases
      - prot_sources, prot_commit, prot_loop or rec
+   * - ``+case=gate_time``, ``+case=gate_sync``
+     - the dead-time and minimum-pulse case and the carrier-sync case
    * - ``+case=apb``, ``+apb_trace``
      - the APB port case, and with ``+apb_trace`` one line per transfer with
        its setup clock, wait clocks and the resets and record writes it met
@@ -2485,9 +2554,11 @@ half of that check.
 Not covered yet
 ---------------
 
-* Carrier sync is not exercised. Rows 2 and 11 of the design review are
-  covered by the unit tests of imb_pwm and imb_eng, and row 10 by the
-  ``make test`` wall time.
+* Rows 2 and 11 of the design review are covered by the unit tests of
+  imb_pwm and imb_eng, and row 10 by the ``make test`` wall time.
+* Carrier sync is run with a testbench master and with two chips in one
+  clock domain, so the clock of uncertainty that board delay and the
+  synchronizer can add in hardware is not exercised.
 * The interlock source of imb_prot cannot be reached from the pins, and the
   recorder trigger by the supervisor is not tested.
 * The three random runs of 1,500 ticks run in the control-datapath harness

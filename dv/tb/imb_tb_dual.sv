@@ -39,6 +39,11 @@ module imb_tb_dual;
   logic trip_bus_n;
   assign trip_bus_n = !(|trip) && !hold_bus;
 
+  // The sync case chains o_sync of stage 0 to i_sync of stage 1. Every other
+  // case leaves i_sync low on both stages.
+  bit sync_chain = 0;
+  logic [N_STAGE-1:0] sync_pin;
+
   // follow the pins and sources of every stage
   longint outer_high_clock[N_STAGE];
   longint gate_high_clock[N_STAGE];
@@ -97,9 +102,10 @@ module imb_tb_dual;
         .i_desat  (desat[s]),
         .i_trip_n (trip_bus_n),
         .o_trip   (trip[s]),
-        .i_sync   (1'b0),
+        .i_sync   (s == 1 && sync_chain && sync_pin[0]),
         .o_sync   (sync_out)
     );
+    assign sync_pin[s] = sync_out;
 
     imb_tb_apb_host #(
         .TIMEOUT(4000)
@@ -145,6 +151,44 @@ module imb_tb_dual;
     logic [N_FLT-1:0] latched_r = '0;
     logic trip_r = 1'b0;
     logic rst_r = 1'b0;
+
+    // Follow the valleys on o_sync and the apexes that the frames give, 6R + 16
+    // clocks after their apex. Clocks are numbered at the falling edge.
+    longint valley_at = -1;
+    int unsigned valleys = 0;
+    longint apex_at = -1;
+    int half_min = 1 << 30;
+    int half_max = 0;
+    int unsigned valley_frames = 0;
+    int unsigned valley_misses = 0;
+
+    always @(negedge clk) begin
+      if (!rst_n[s]) begin
+        valley_at = -1;
+        apex_at = -1;
+      end else begin
+        if (sync_out) begin
+          valley_at = cycle;
+          valleys++;
+        end
+        if (frame_strobe[s]) begin
+          frame_t f;
+          longint apex;
+          f = u_dut.u_ctrl.i_frame;
+          apex = cycle - (6 * longint'(f.norm.osr) + 16);
+          if (apex_at >= 0) begin
+            if (apex - apex_at < half_min) half_min = int'(apex - apex_at);
+            if (apex - apex_at > half_max) half_max = int'(apex - apex_at);
+          end
+          if (valley_at >= 0 && apex - valley_at < PWM_T_HALF_RESET / 2 &&
+              valley_at - apex < PWM_T_HALF_RESET / 2) begin
+            valley_frames++;
+            if (apex != valley_at) valley_misses++;
+          end
+          apex_at = apex;
+        end
+      end
+    end
 
     always @(posedge clk) begin
       if ((gate[s] & 12'h999) != 0) outer_high_clock[s] = tb_clock;
@@ -457,6 +501,89 @@ module imb_tb_dual;
     $display("  both stages restarted");
   endtask
 
+  // Stage 1 follows o_sync of stage 0. Stage 0 is first moved behind stage 1
+  // by one long half period, so the follower starts with a lag.
+  localparam int SYNC_SHIFT = 100;
+  localparam int SYNC_LIMIT = 8;
+
+  function automatic longint valley_of(int s);
+    return s == 0 ? g_stage[0].valley_at : g_stage[1].valley_at;
+  endfunction
+
+  task automatic wait_valley(int s);
+    longint last = valley_of(s);
+    do @(negedge clk); while (valley_of(s) == last);
+  endtask
+
+  task automatic set_halves(int s, int t_half_value, bit follow);
+    logic [31:0] cfg0, cfg1;
+    apb_read(s, PWM_BASE, cfg0);
+    apb_read(s, PWM_BASE + 12'h4, cfg1);
+    apb_write(s, PWM_BASE, {cfg0[31:15], 15'(t_half_value)});
+    apb_write(s, PWM_BASE + 12'h4, {cfg1[31:17], follow, cfg1[15:0]});
+  endtask
+
+  task automatic case_sync();
+    longint lag;
+    int periods, bound, frames0, frames1;
+    glb_stat_t st;
+
+    $display("stage 0 moved %0d clocks behind stage 1 by one long half", SYNC_SHIFT);
+    sync_chain = 1;
+    wait_valley(0);
+    wait_clocks(1000);
+    set_halves(0, PWM_T_HALF_RESET + SYNC_SHIFT, 0);
+    wait_clocks(PWM_T_HALF_RESET);
+    set_halves(0, PWM_T_HALF_RESET, 0);
+    wait_valley(0);
+    wait_valley(1);
+    wait_valley(0);
+    lag = valley_of(0) - valley_of(1);
+    $display("  stage 1 valley %0d clocks before the valley of stage 0", lag);
+    if (lag != SYNC_SHIFT) fail($sformatf("stage 0 moved by %0d clocks, expected %0d", lag, SYNC_SHIFT));
+
+    $display("stage 1 follows with a sync limit of %0d", SYNC_LIMIT);
+    g_stage[1].half_min = 1 << 30;
+    g_stage[1].half_max = 0;
+    set_halves(1, PWM_T_HALF_RESET, 1);
+    bound = SYNC_SHIFT / (2 * SYNC_LIMIT) + 3;
+    periods = 0;
+    do begin
+      wait_valley(0);
+      wait_clocks(SYNC_SHIFT + 1);
+      periods++;
+      if (periods > bound) fail($sformatf("stage 1 not locked after %0d periods, %0d clocks away", periods,
+                                          valley_of(0) - valley_of(1)));
+    end while (valley_of(1) != valley_of(0));
+    $display("  locked after %0d periods (bound %0d)", periods, bound);
+
+    frames0 = g_stage[0].valley_frames;
+    frames1 = g_stage[1].valley_frames;
+    for (int k = 0; k < 4; k++) begin
+      wait_valley(0);
+      wait_clocks(2);
+      if (valley_of(1) != valley_of(0))
+        fail($sformatf("stage 1 valley in clock %0d, stage 0 in clock %0d", valley_of(1), valley_of(0)));
+    end
+    wait_clocks(1000);
+    $display("  four more valleys in the clock of the master valley");
+    $display("  stage 1 half periods %0d to %0d clocks, T_HALF %0d, limit %0d", g_stage[1].half_min,
+             g_stage[1].half_max, PWM_T_HALF_RESET, SYNC_LIMIT);
+    if (g_stage[1].half_min < PWM_T_HALF_RESET - SYNC_LIMIT || g_stage[1].half_max > PWM_T_HALF_RESET + SYNC_LIMIT)
+      fail("stage 1 changed a half period by more than the sync limit");
+    if (g_stage[1].half_max != PWM_T_HALF_RESET + SYNC_LIMIT)
+      fail("stage 1 never corrected by the full sync limit");
+    for (int s = 0; s < N_STAGE; s++) begin
+      int unsigned seen = s == 0 ? g_stage[0].valley_frames - frames0 : g_stage[1].valley_frames - frames1;
+      int unsigned misses = s == 0 ? g_stage[0].valley_misses : g_stage[1].valley_misses;
+      $display("  stage %0d: %0d valley frames since the lock, %0d with o_sync off the valley apex", s, seen, misses);
+      if (seen < 4 || misses != 0) fail($sformatf("stage %0d: o_sync not at the valley apex", s));
+      read_stat(s, st);
+      if (!st.run || st.gates_off || st.tripped)
+        fail($sformatf("stage %0d not running (GLB_STAT %08x)", s, 32'(st)));
+    end
+  endtask
+
   // stop a hung run
   always @(posedge clk) if (cycle > 4_000_000) fail($sformatf("watchdog: %0d clocks", cycle));
 
@@ -488,6 +615,7 @@ module imb_tb_dual;
     if (test_case == "follow" || test_case == "all") case_follow();
     if (test_case == "both" || test_case == "all") case_both();
     if (test_case == "reset" || test_case == "all") case_reset_held();
+    if (test_case == "sync") case_sync();
 
     $display("simulated %0d clocks in %0.1f s", cycle, wall_seconds() - wall_start);
     $display("TEST PASSED");

@@ -1415,6 +1415,7 @@ module imb_tb_top;
   `include "dv/tb/imb_tb_cases_cut.svh"
   `include "dv/tb/imb_tb_cases_limit.svh"
   `include "dv/tb/imb_tb_cases_apb.svh"
+  `include "dv/tb/imb_tb_cases_gate.svh"
 
   // Check every raw frame against the reference decimator. The window ends a
   // few bits before F, and the pin-to-capture delay is not fixed to the
@@ -1525,6 +1526,8 @@ module imb_tb_top;
       fork begin case_cut(test_case); end_run(); end join_none
       "recover_1ph", "export_unbal": fork begin case_limit(test_case); end_run(); end join_none
       "apb": fork begin case_apb(); end_run(); end join_none
+      "gate_time": fork begin case_gate_time(); end_run(); end join_none
+      "gate_sync": fork begin case_gate_sync(); end_run(); end join_none
       default: fail($sformatf("unknown case %s", test_case));
     endcase
   end
