@@ -738,17 +738,25 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        and from 255 to 1 inside a half. The stage must keep running. Two
        runs with different random initial states, 5.0 M clocks and about
        14 CPU-seconds each, in which about 1.0 M clocks after the lock are
-       judged with no mismatch (``make test-top_gate_time``).
+       judged with no mismatch (``make test-top_gate_time``). A request
+       straight from one level to the other, which the sequencer takes
+       through one clock of O, occurs once in each run.
      -
    * - ``top_gate_sync``
      - PLL lock and gate enable, ``SYNC_LIMIT`` 6, follower mode and a
        testbench master on ``i_sync``: on the follower valleys, then 45
        clocks late, 50 clocks early, with a uniform jitter of up to 9
-       clocks, half a period away and back. The master then stops and
+       clocks, half a period away and back, then 37 clocks late with a
+       ``SYNC_LIMIT`` of 0, which must not correct, and back with the limit
+       of 6. The master then stops and
        restarts with its first valley 5 clocks before a follower valley
        (seen in the clock of the lag computation) and 4 clocks before (not
-       seen), and the stage finally runs in master mode with master pulses
-       313 clocks away. At every valley the testbench computes the lag and
+       seen). With the master 100 clocks away the follower mode is cleared
+       in the rising half of a correction, so the falling half must not be
+       corrected, because the correction that it samples two clocks before
+       the peak is 0 in master mode. The stage then runs in master mode with
+       master pulses 313 clocks away. At every valley the testbench computes
+       the lag and
        both corrections of the PWM and gate stage page and requires
        ``o_sync`` at the predicted valley, the apex of every frame (6R + 16
        clocks before its strobe) at the predicted clock, every half within
@@ -757,8 +765,10 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        ``PWM_STAT0.SYNC_SEEN`` as predicted in the middle of a rising half.
        After each offset the follower valley must fall in the clock of the
        master valley. Master mode must not correct. No overrun, watchdog or
-       trip. Two runs, 4.8 M clocks and about 14 CPU-seconds each
-       (``make test-top_gate_sync``).
+       trip. Two runs, 5.0 M clocks and about 14 CPU-seconds each
+       (``make test-top_gate_sync``). On this tree both runs fail: the
+       falling half after the mode write is still corrected by the limit
+       (5,006 clocks against 5,000). Every other check passes.
      -
    * - ``top_dual_sync``
      - ``imb_tb_dual`` with ``o_sync`` of stage 0 on ``i_sync`` of stage 1.

@@ -114,6 +114,7 @@
   int unsigned gate_dropped_active = 0;
   int unsigned gate_dropped_o = 0;
   int unsigned gate_zero_parts = 0;
+  int unsigned gate_direct = 0;
   int unsigned gate_halves_seen = 0;
 
   // Dead times seen at the pins since the last reset of the figures. The
@@ -220,6 +221,7 @@
     logic [11:0] now = gate;
     int index;
     int req[3];
+    bit req_ok;
     int dt_now;
 
     // follow the valleys on o_sync and the peaks from the half period
@@ -263,7 +265,8 @@
 
     // request and dead time of this clock
     index = gate_half_of(q - 2);
-    if (index >= 0) for (int p = 0; p < 3; p++) req[p] = gate_request(index, q - 2, p);
+    req_ok = index >= 0;
+    if (req_ok) for (int p = 0; p < 3; p++) req[p] = gate_request(index, q - 2, p);
     index = gate_half_of(q - 1);
     dt_now = index >= 0 ? gate_halves[index].dead_time : 0;
     if (gate_prev_valid && gate_dt_prev > 0) begin
@@ -274,6 +277,7 @@
     // predict this clock from the last one
     if (gate_prev_valid && gate_req_valid && gate_dt_prev > 0) begin
       gate_clocks_checked++;
+      for (int p = 0; p < 3; p++) if (req_ok && req[p] * gate_req_prev[p] == -1) gate_direct++;
       for (int p = 0; p < 3; p++) begin
         bit [3:0] settled;
         logic [3:0] want;
@@ -324,7 +328,7 @@
 
     gate_prev = now;
     gate_prev_valid = 1;
-    gate_req_valid = gate_half_of(q - 2) >= 0;
+    gate_req_valid = req_ok;
     gate_req_prev = req;
     gate_dt_prev = dt_now;
   endfunction
@@ -640,8 +644,8 @@
     check_running();
     if (seq_stat.overrun_count != 0 || seq_stat.watchdog)
       error($sformatf("sequencer: %0s", seq_causes()));
-    $display("gate reference: %0d clocks judged, %0d mismatches, monitor edges %0d", gate_clocks_checked,
-             gate_mismatches, u_mon.edges);
+    $display("gate reference: %0d clocks judged, %0d mismatches, %0d requests straight from one level to the other, monitor edges %0d",
+             gate_clocks_checked, gate_mismatches, gate_direct, u_mon.edges);
     if (error_count > 0) fail($sformatf("%0d errors", error_count));
   endtask
 
@@ -713,6 +717,16 @@
   int sync_last_lag = 0;
   bit sync_prev_out = 0;
 
+  int sync_shift = 0;
+  int sync_first = 0;
+  longint sync_peak = -1;
+
+  function automatic void sync_note_correction(int value);
+    int size = value < 0 ? -value : value;
+    if (value != 0) sync_corrected++;
+    if (size > sync_largest) sync_largest = size;
+  endfunction
+
   function automatic int clamp_int(int value, int limit);
     return value > limit ? limit : (value < -limit ? -limit : value);
   endfunction
@@ -720,40 +734,41 @@
   function automatic void sync_judge(longint q);
     if (sync_out && sync_prev_out) error($sformatf("o_sync high for more than one clock at clock %0d", q));
 
-    // predict the two halves of a valley
+    // predict the rising half at a valley, from the lag three clocks before
     if (sync_out && !sync_prev_out) begin
       pwm_cfg_note_t cfg = pwm_cfg_at(q - 2);
       int t = cfg_t_half(pwm_cfg_at(q - 3).cfg0);
-      int limit = cfg_sync_limit(cfg.cfg0);
       bit follow = cfg_follow(cfg.cfg1);
       longint master = -1;
       longint lag;
-      int shift = 0, first = 0, second = 0;
       if (sync_expect_valley >= 0 && q != sync_expect_valley)
         error($sformatf("o_sync in clock %0d, valley expected in clock %0d", q, sync_expect_valley));
       foreach (sync_master[i]) if (sync_master[i] <= q - 5) master = sync_master[i];
       lag = master < 0 ? 0 : q - master;
-      if (master >= 0 && lag < 3 * t) shift = lag <= t ? -int'(lag) : 2 * t - int'(lag);
+      sync_shift = 0;
+      if (master >= 0 && lag < 3 * t) sync_shift = lag <= t ? -int'(lag) : 2 * t - int'(lag);
       sync_seen_expect = follow && master >= 0 && lag < 3 * t;
-      if (follow) begin
-        first = clamp_int(shift, limit);
-        second = clamp_int(shift - first, cfg_sync_limit(pwm_cfg_at(q + t + first - 2).cfg0));
-      end
-      if (first != 0 || second != 0) sync_corrected++;
-      if ((first < 0 ? -first : first) > sync_largest) sync_largest = first < 0 ? -first : first;
-      if ((second < 0 ? -second : second) > sync_largest) sync_largest = second < 0 ? -second : second;
+      sync_first = follow ? clamp_int(sync_shift, cfg_sync_limit(cfg.cfg0)) : 0;
+      sync_note_correction(sync_first);
       sync_last_lag = master < 0 ? 0 : (lag <= t ? int'(lag) : int'(lag) - 2 * t);
+      sync_peak = q + cfg_t_half(cfg.cfg0) + sync_first;
       sync_apexes.push_back(q);
-      sync_apexes.push_back(q + t + first);
-      sync_plan.push_back('{q, t + first});
-      sync_plan.push_back('{q + t + first, t + second});
-      if (sync_plan.size() > 8) begin
-        void'(sync_plan.pop_front());
-        void'(sync_plan.pop_front());
-      end
-      sync_expect_valley = q + 2 * t + first + second;
+      sync_apexes.push_back(sync_peak);
+      sync_plan.push_back('{q, int'(sync_peak - q)});
+      sync_expect_valley = -1;
       sync_valley = q;
       sync_valleys++;
+    end
+
+    // The falling half takes the rest of the shift, limited by the sync
+    // limit two clocks before the peak.
+    if (q == sync_peak - 2) begin
+      pwm_cfg_note_t cfg = pwm_cfg_at(q);
+      int second = cfg_follow(cfg.cfg1) ? clamp_int(sync_shift - sync_first, cfg_sync_limit(cfg.cfg0)) : 0;
+      sync_note_correction(second);
+      sync_expect_valley = sync_peak + cfg_t_half(cfg.cfg0) + second;
+      sync_plan.push_back('{sync_peak, int'(sync_expect_valley - sync_peak)});
+      if (sync_plan.size() > 8) void'(sync_plan.pop_front());
     end
     sync_prev_out = sync_out;
 
@@ -802,7 +817,8 @@
     at = sync_valley + t_half / 2;
     gate_setup_at(at - 1);
     u_apb.read(A_PWM_STAT1, stat1);
-    h = sync_plan[sync_plan.size() - 2];
+    h = sync_plan[sync_plan.size() - 1];
+    if (h.apex != sync_valley) fail($sformatf("%s: no prediction for the half of clock %0d", label, at));
     if (int'(stat1[31:16]) != h.length)
       error($sformatf("%s: PWM_STAT1.LENGTH %0d in clock %0d, expected %0d", label, stat1[31:16], at, h.length));
     u_apb.read(A_PWM_STAT0, stat0);
@@ -829,7 +845,7 @@
     sync_offset = offset;
     sync_jitter = jitter;
     sync_wait_valleys(valleys);
-    $display("  %0d valleys, %0d corrected, largest correction %0d clocks, %0d frames on their apex", valleys,
+    $display("  %0d valleys, %0d halves corrected, largest correction %0d clocks, %0d frames on their apex", valleys,
              sync_corrected - corrected, sync_largest, sync_frames);
   endtask
 
@@ -846,6 +862,7 @@
     $display("master restarts %0d clocks before a follower valley", ahead);
     sync_drive = 0;
     sync_wait_valleys(3);
+    while (sync_expect_valley < 0) @(negedge clk);
     sync_start(sync_expect_valley - ahead, 0);
     sync_read_status($sformatf("first master valley %0d clocks ahead", ahead));
     if (sync_seen_expect != (ahead >= 5)) error("restart: the reference expects another outcome");
@@ -854,6 +871,7 @@
   endtask
 
   localparam int SYNC_LIMIT_TEST = 6;
+  longint cycle_written;
 
   task automatic case_gate_sync();
     new_log();
@@ -887,6 +905,21 @@
     sync_read_status("half a period away");
     sync_phase("back", -50, 0, 8);
     sync_expect_locked("back");
+
+    $display("sync limit 0 turns the correction off");
+    gate_setup_at(sync_valley + 2 * t_half + 1000);
+    pwm_write(0, make_cfg0(t_half, PWM_DEAD_TIME_RESET, 0));
+    sync_wait_valleys(1);
+    begin
+      int unsigned corrected = sync_corrected;
+      sync_phase("37 clocks late", -50 + 37, 0, 4);
+      sync_read_status("sync limit 0");
+      if (sync_corrected != corrected) error("correction with a sync limit of 0");
+    end
+    gate_setup_at(sync_valley + 2 * t_half + 1000);
+    pwm_write(0, make_cfg0(t_half, PWM_DEAD_TIME_RESET, SYNC_LIMIT_TEST));
+    sync_wait_valleys(6);
+    sync_expect_locked("sync limit restored");
     sync_check_loop("follower");
 
     $display("master stops");
@@ -902,9 +935,28 @@
     sync_restart(5);
     sync_restart(4);
 
-    $display("master mode with pulses on i_sync");
+    // Clear the follower mode in the rising half of a correction. The falling
+    // half samples the correction two clocks before the peak, where the unit
+    // is already master, so it must not correct.
+    $display("master mode written in the middle of a correction");
+    sync_start(sync_valley + 2 * t_half, 100);
+    sync_wait_valleys(3);
     gate_setup_at(sync_valley + 2 * t_half + 1000);
     pwm_write(1, make_cfg1(PWM_MIN_PULSE_RESET, 0));
+    cycle_written = cycle - 1;
+    begin
+      longint peak = sync_peak;
+      int expected;
+      while (sync_expect_valley < 0) @(negedge clk);
+      expected = int'(sync_expect_valley - peak);
+      sync_wait_valleys(1);
+      $display("  mode written in clock %0d, peak in clock %0d: falling half %0d clocks, expected %0d", cycle_written,
+               peak, sync_valley - peak, expected);
+      sync_wait_valleys(2);
+    end
+    sync_drive = 0;
+
+    $display("master mode with pulses on i_sync");
     sync_wait_valleys(1);
     begin
       int unsigned corrected = sync_corrected;
@@ -916,7 +968,7 @@
     sync_drive = 0;
     sync_check_loop("master");
 
-    $display("carrier sync: %0d valleys, %0d corrected, largest correction %0d, %0d frames on their apex",
+    $display("carrier sync: %0d valleys, %0d halves corrected, largest correction %0d, %0d frames on their apex",
              sync_valleys, sync_corrected, sync_largest, sync_frames);
     if (sync_largest != SYNC_LIMIT_TEST) error($sformatf("largest correction %0d, limit %0d", sync_largest,
                                                          SYNC_LIMIT_TEST));
