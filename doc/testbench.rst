@@ -748,7 +748,9 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        clocks late, 50 clocks early, with a uniform jitter of up to 9
        clocks, half a period away and back, then 37 clocks late with a
        ``SYNC_LIMIT`` of 0, which must not correct, and back with the limit
-       of 6. The master then stops and
+       of 6. A master valley exactly T_HALF after the follower valley must
+       shorten the follower halves and one clock less must lengthen them.
+       The master then stops and
        restarts with its first valley 5 clocks before a follower valley
        (seen in the clock of the lag computation) and 4 clocks before (not
        seen). With the master 100 clocks away the follower mode is cleared
@@ -765,7 +767,7 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        ``PWM_STAT0.SYNC_SEEN`` as predicted in the middle of a rising half.
        After each offset the follower valley must fall in the clock of the
        master valley. Master mode must not correct. No overrun, watchdog or
-       trip. Two runs, 5.0 M clocks and about 14 CPU-seconds each
+       trip. Two runs, 5.2 M clocks and about 15 CPU-seconds each
        (``make test-top_gate_sync``). On this tree both runs fail: the
        falling half after the mode write is still corrected by the limit
        (5,006 clocks against 5,000). Every other check passes.

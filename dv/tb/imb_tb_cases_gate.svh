@@ -870,6 +870,22 @@
     sync_expect_locked($sformatf("restart %0d ahead", ahead));
   endtask
 
+  // put the master valley a given number of clocks after the follower valley
+  task automatic sync_away(int away, int direction);
+    int base = sync_offset;
+    int length;
+    $display("master valley %0d clocks after the follower valley", away);
+    sync_offset = base + away;
+    sync_wait_valleys(2);
+    sync_read_status($sformatf("%0d clocks after", away));
+    length = sync_plan[sync_plan.size() - 1].length;
+    if (direction * (length - t_half) != SYNC_LIMIT_TEST)
+      error($sformatf("master %0d clocks after the follower valley: rising half of %0d clocks", away, length));
+    sync_offset = base;
+    sync_wait_valleys(6);
+    sync_expect_locked($sformatf("back from %0d clocks after", away));
+  endtask
+
   localparam int SYNC_LIMIT_TEST = 6;
   longint cycle_written;
 
@@ -920,6 +936,11 @@
     pwm_write(0, make_cfg0(t_half, PWM_DEAD_TIME_RESET, SYNC_LIMIT_TEST));
     sync_wait_valleys(6);
     sync_expect_locked("sync limit restored");
+
+    // A lag of exactly T_HALF counts as late and one clock more as early, so
+    // the follower turns in opposite directions on either side.
+    sync_away(t_half, -1);
+    sync_away(t_half - 1, 1);
     sync_check_loop("follower");
 
     $display("master stops");
