@@ -735,10 +735,15 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        the clock before a valley at which a phase waits for its outer
        switch, which must rise two clocks after the valley, from 37 to 255
        with the write in an apex clock, which takes it at the next apex,
-       and from 255 to 1 inside a half. The stage must keep running. Two
-       runs with different random initial states, 5.0 M clocks and about
-       14 CPU-seconds each, in which about 1.0 M clocks after the lock are
-       judged with no mismatch (``make test-top_gate_time``). A request
+       and from 255 to 1 inside a half. The gates are then turned off and
+       on with dead times of 255 and 1. The pins do not show the clock in
+       which the gate enable reaches the unit, so the reference pauses there
+       and the monitor alone judges the turn-off and the start from 0000,
+       whose shortest dead time must equal the programmed one. The stage
+       must keep running. Two runs with different random initial states,
+       5.1 M clocks and about 15 CPU-seconds each, in which about 1.05 M
+       clocks after the lock are judged with no mismatch
+       (``make test-top_gate_time``). A request
        straight from one level to the other, which the sequencer takes
        through one clock of O, occurs once in each run.
      -

@@ -97,6 +97,7 @@
 
   bit gate_watch = 0;
   bit gate_drive_mon = 0;
+  bit gate_hold = 0;
   gate_half_t gate_halves[$];
   shadow_t gate_req_set = '0;
   shadow_t gate_loaded = '0;
@@ -275,7 +276,7 @@
     end
 
     // predict this clock from the last one
-    if (gate_prev_valid && gate_req_valid && gate_dt_prev > 0) begin
+    if (gate_prev_valid && gate_req_valid && gate_dt_prev > 0 && !gate_hold) begin
       gate_clocks_checked++;
       for (int p = 0; p < 3; p++) if (req_ok && req[p] * gate_req_prev[p] == -1) gate_direct++;
       for (int p = 0; p < 3; p++) begin
@@ -540,6 +541,36 @@
     $display("  %0d mismatches at the pins so far", gate_mismatches);
   endtask
 
+  // Turn the gates off and on with a programmed dead time. The clock in
+  // which the gate enable reaches the unit is not given at the pins, so the
+  // reference pauses and the monitor alone judges the turn-off and the start
+  // from 0000.
+  task automatic gate_enable_cycle(int dead_time);
+    longint written, off_at = -1;
+    $display("gates off and on with dead time %0d", dead_time);
+    gate_program(dead_time, 240);
+    gate_wait_halves(2);
+    gate_hold = 1;
+    set_gates(0);
+    written = cycle - 1;
+    for (int k = 0; k < 2 * t_half && off_at < 0; k++) begin
+      @(negedge clk);
+      if (gate == 0) off_at = cycle;
+    end
+    if (off_at < 0) error("gates not off within a tick of the gate enable write");
+    gate_wait_halves(1);
+    gate_figures_reset();
+    set_gates(1);
+    gate_wait_halves(2);
+    gate_hold = 0;
+    gate_wait_halves(2);
+    $display("  every gate low %0d clocks after the write, restart with %0d rises, shortest dead time %0d",
+             off_at - written, gate_rises, dead_time + gate_slack_min);
+    if (gate_rises == 0 || gate_slack_min != 0)
+      error($sformatf("restart with dead time %0d: %0d rises, slack %0d", dead_time, gate_rises, gate_slack_min));
+    check_running();
+  endtask
+
   // Change the dead time while running. The field is taken in every apex
   // clock and used from the next clock.
   task automatic gate_dead_change();
@@ -640,6 +671,8 @@
     gate_wait_halves(2);
 
     gate_dead_change();
+    gate_enable_cycle(255);
+    gate_enable_cycle(1);
 
     check_running();
     if (seq_stat.overrun_count != 0 || seq_stat.watchdog)
