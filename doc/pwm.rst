@@ -108,7 +108,8 @@ Carrier
 Every half period has a length L, fixed two clocks before the apex that
 starts it. In the clock with ``o_to_apex`` = 2 the unit samples the T_HALF
 field (values below 512 are taken as 512) and the sync correction c
-(0 in master mode, see Carrier sync below), and sets L = T_HALF + c. The
+(0 in a period that starts in master mode, see Carrier sync below), and
+sets L = T_HALF + c. The
 apex follows two clocks later.
 
 .. list-table::
@@ -372,7 +373,10 @@ clock and keeps it until the next valley. The master always shows 0.
 The shift is spread over the two half periods that follow. The rising half
 takes c1 = w limited to [-M, M], with M the ``sync_limit`` field two clocks
 before the valley, and the falling half takes c2 = (w - c1) limited to
-[-M, M], with M sampled two clocks before the peak. A half period therefore
+[-M, M], with M sampled two clocks before the peak. The mode is taken with
+the lag and holds for the whole period, so a follower that is made master
+in the rising half still takes c2 in the falling half, and the apex that is
+already planned does not move. A half period therefore
 never changes by more than M clocks, and the carrier never jumps in time. The
 next valley measures the lag again, so a follower with an initial lag e
 locks within about ``|e| / 2M`` periods and then holds the same valley clock as

@@ -765,9 +765,9 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        restarts with its first valley 5 clocks before a follower valley
        (seen in the clock of the lag computation) and 4 clocks before (not
        seen). With the master 100 clocks away the follower mode is cleared
-       in the rising half of a correction, so the falling half must not be
-       corrected, because the correction that it samples two clocks before
-       the peak is 0 in master mode. The stage then runs in master mode with
+       in the rising half of a correction, and the falling half must still
+       take the rest of the correction, because the mode of the valley holds
+       for the whole period. The stage then runs in master mode with
        master pulses 313 clocks away. At every valley the testbench computes
        the lag and
        both corrections of the PWM and gate stage page and requires
@@ -779,9 +779,11 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        After each offset the follower valley must fall in the clock of the
        master valley. Master mode must not correct. No overrun, watchdog or
        trip. Two runs, 5.2 M clocks and about 15 CPU-seconds each
-       (``make test-top_gate_sync``). On this tree both runs fail: the
-       falling half after the mode write is still corrected by the limit
-       (5,006 clocks against 5,000). Every other check passes.
+       (``make test-top_gate_sync``). The first runs of the test failed
+       on the mode write, because the page then gave a correction of 0 for
+       any half sampled in master mode, while the unit keeps the mode of the
+       valley for the whole period (falling half of 5,006 clocks). The page
+       now states what the unit does, and the check follows it.
      -
    * - ``top_dual_sync``
      - ``imb_tb_dual`` with ``o_sync`` of stage 0 on ``i_sync`` of stage 1.

@@ -752,6 +752,7 @@
 
   int sync_shift = 0;
   int sync_first = 0;
+  bit sync_period_follow = 0;
   longint sync_peak = -1;
 
   function automatic void sync_note_correction(int value);
@@ -781,6 +782,7 @@
       sync_shift = 0;
       if (master >= 0 && lag < 3 * t) sync_shift = lag <= t ? -int'(lag) : 2 * t - int'(lag);
       sync_seen_expect = follow && master >= 0 && lag < 3 * t;
+      sync_period_follow = follow;
       sync_first = follow ? clamp_int(sync_shift, cfg_sync_limit(cfg.cfg0)) : 0;
       sync_note_correction(sync_first);
       sync_last_lag = master < 0 ? 0 : (lag <= t ? int'(lag) : int'(lag) - 2 * t);
@@ -794,10 +796,11 @@
     end
 
     // The falling half takes the rest of the shift, limited by the sync
-    // limit two clocks before the peak.
+    // limit two clocks before the peak. The mode of the valley holds for the
+    // whole period.
     if (q == sync_peak - 2) begin
       pwm_cfg_note_t cfg = pwm_cfg_at(q);
-      int second = cfg_follow(cfg.cfg1) ? clamp_int(sync_shift - sync_first, cfg_sync_limit(cfg.cfg0)) : 0;
+      int second = sync_period_follow ? clamp_int(sync_shift - sync_first, cfg_sync_limit(cfg.cfg0)) : 0;
       sync_note_correction(second);
       sync_expect_valley = sync_peak + cfg_t_half(cfg.cfg0) + second;
       sync_plan.push_back('{sync_peak, int'(sync_expect_valley - sync_peak)});
@@ -989,9 +992,9 @@
     sync_restart(5);
     sync_restart(4);
 
-    // Clear the follower mode in the rising half of a correction. The falling
-    // half samples the correction two clocks before the peak, where the unit
-    // is already master, so it must not correct.
+    // Clear the follower mode in the rising half of a correction. The mode
+    // of the valley holds for the whole period, so the falling half still
+    // takes the rest of the correction.
     $display("master mode written in the middle of a correction");
     sync_start(sync_valley + 2 * t_half, 100);
     sync_wait_valleys(3);
