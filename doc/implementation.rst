@@ -549,17 +549,17 @@ laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - +0.473 / +0.152
      - 90 min on 3 cores
    * - ``imb_mod``
-     - 215ffe4
+     - a9eacbb
      - ``make pnr PNR_UNITS=imb_mod``
-     - 29,142
-     - 348,011
-     - 957.4 x 957.4
+     - 27,164
+     - 314,916
+     - 911.6 x 911.6
      - 42 %
      - 0
      - 0
-     - +0.279 / +5.717
-     - +0.595 / +0.102
-     - 148 min on 2 cores
+     - +0.314 / +5.569
+     - +0.625 / +0.111
+     - 52 min on 4 cores
    * - ``imb_outer``
      - 9ed91f2
      - ``make pnr PNR_UNITS=imb_outer``
@@ -601,9 +601,10 @@ CORDIC slots of imb_mod have moved in the package, which imb_outer reads in
 elaboration checks alone, so its synthesized logic is the same. Its two
 earlier runs, on earlier RTL, were stopped in the detailed router.
 
-The imb_mod row is of the unit before the limit towards the anchor, so it
-is not a layout of the final imb_mod (below). That run converged from
-18,447 violations after the first pass to 0 after the eighth.
+The imb_mod row is of the final imb_mod, with the limit towards the anchor.
+Since its commit imb_mod has not changed. Its layout before the rewrite
+(tree 215ffe4, 29,142 cells) had +0.279 ns of slow setup slack, so the
+rewrite, 2,000 cells smaller, gained a little.
 
 The first imb_regs run that routed clean (tree 215ffe4) missed setup at the
 slow corner by 14 ps on the path from the input port ``i_paddr[2]`` (3.0 ns
