@@ -289,6 +289,26 @@ module imb_cc
   assign rg_neg_b = (r_g_b == COEF_MIN) ? COEF_MAX : -r_g_b;
   assign xg_neg_b = (x_g_b == COEF_MIN) ? COEF_MAX : -x_g_b;
 
+  // Register the negated words
+  // The negation ripples from the bank port into the operand register and
+  // missed the slow corner by 19 ps once hold repair had padded that path.
+  // The words change only at an apex, and the cut reads them from its step 9.
+  coef_t r_neg_r;
+  coef_t rg_neg_r;
+  coef_t xg_neg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_neg_r  <= '0;
+      rg_neg_r <= '0;
+      xg_neg_r <= '0;
+    end else begin
+      r_neg_r  <= r_neg_b;
+      rg_neg_r <= rg_neg_b;
+      xg_neg_r <= xg_neg_b;
+    end
+  end
+
   // Run the root and divide helper at its fixed cut steps
   // The first divide gives 2^-8 / |Z|^2, which the cut keeps as the
   // admittance scale. The roots take |v*|, |I-| and |i_f| from their
@@ -482,12 +502,12 @@ module imb_cc
     b_ext[CC_B_KEEP] = keep_b;
     b_ext[CC_B_MOVE] = move_b;
     b_ext[CC_B_SIN_NEG] = sin_neg_b;
-    b_ext[CC_B_R_NEG] = r_neg_b;
-    b_ext[CC_B_XG_NEG] = xg_neg_b;
+    b_ext[CC_B_R_NEG] = r_neg_r;
+    b_ext[CC_B_XG_NEG] = xg_neg_r;
     b_ext[CC_B_SCALE] = scale_b;
     b_ext[CC_B_SCALE_M1] = scale_m1_b;
     b_ext[CC_B_KEEP_LAG] = keep_lag_b;
-    b_ext[CC_B_RG_NEG] = rg_neg_b;
+    b_ext[CC_B_RG_NEG] = rg_neg_r;
   end
 
   // Build the limit pairs
@@ -811,6 +831,17 @@ module imb_cc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_vlim && !read_before |-> i_vlim_valid)
   else $error("imb_cc: linear range read at step %0d while not valid", pc);
+
+  // The registered negations equal the bank wherever a step reads them
+  a_neg_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (reads_b(
+      CC_B_R_NEG
+  ) || reads_b(
+      CC_B_RG_NEG
+  ) || reads_b(
+      CC_B_XG_NEG
+  )) |-> (r_neg_r == r_neg_b && rg_neg_r == rg_neg_b && xg_neg_r == xg_neg_b))
+  else $error("imb_cc: negated bank word read at step %0d before it was registered", pc);
 
   // The helper is idle whenever an operation starts
   a_help_idle :
