@@ -120,48 +120,60 @@ make lint elab test coverage formal mutants
 ## Results
 
 Each figure names the make target that measured it, and every target is
-the requirements' figure or a bound of the specification. Unless a row says
-otherwise, the figures come from one run of `.ci/run` on a clean clone of
-this tree with an empty `HOME` on an 8-core machine, beside `make report`
-and `make synth`, and the tests on the known-issues list ran in it. Only
-documents (this README and pages of `doc/`) changed after that run.
+a figure or bound of the specification. Unless a row says otherwise, the
+figures come from one run of `.ci/run` on a clean clone of tree 53e5a43 with
+an empty `HOME` on an 8-core machine, beside two layouts, and the tests on
+the known-issues list ran in it. After that run the negated resistance and
+grid reactance words of imb_cc were registered to meet timing in its layout,
+so they carry the same values one clock later. One mutant (M63) was drawn on
+the changed lines, and documents changed. The tests and mutants were not run
+again after that change. The reported sag cases and the synthesis rows come
+from other runs, which are named where they are given.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Mismatches against the integer model, three random runs of 1,500 ticks through the control-datapath harness, with random sags, infeasible references, `k_ff` commits, gate enables and every supervisor transition | 0 | 0 | `make test-ctrl_random` |
 | Mismatches against the integer model, 400-tick profile of the whole chip (1,453 ticks logged) | 0 | 0 | `make test-top_profile` |
 | Frame strobe to shadow load, every tick | at most 456 clocks (480 less the 5 % margin of the specification) | 398 clocks | `make test-ctrl_random`, `make test-top_profile` |
-| Current-step overshoot above the reference at SCR 6 with the design's own delay | at most 5 % of the step | -0.25 % (1.07 % above the final value) | `make test-top_overshoot` |
+| Current-step overshoot above the reference at SCR 6 with the design's own delay | at most 5 % of the step | -0.27 % (1.07 % above the final value) | `make test-top_overshoot` |
 | Balanced-sag matrix (table below) | every case at SCR 6 or higher with 0.5 pu or more retained rides through | the four required cases ride through | `make test-top_sag` |
-| Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip or loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.87 and 0.85 pu in the sag, `\|I-\|` 0.034 and 0.055 pu at 40 ms, 0.014 and 0.022 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
-| The same sags with K_NEG 2.5 | no trip or loss of sync, peak phase current within 1.1 IMAX | both ride through: peak 1.02 and 0.93 pu in the sag, 0.86 and 0.61 pu after it | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
-| Voltage droop at SCR 6, source stepped from 1.0 to 1.05 pu and back | change of iq+ within 10 % of K_DROOP times the change of `\|V+\|` | 0.89 % off up, 0.38 % off down, no trip | `make test-top_droop` |
+| Unbalanced sags with a phase jump at SCR 6, K_NEG 0: phase a 0.3 pu and b 0.7 pu with 30 degrees, phase a 0.1 pu with 25 degrees, held 150 ms | no trip or loss of sync, peak phase current within 1.1 IMAX from two cycles after the onset, `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms | both ride through: peak 0.88 and 0.86 pu in the sag, `\|I-\|` 0.034 and 0.048 pu at 40 ms, 0.016 and 0.016 pu at 100 ms | `make test-top_jump_a3b7_k0`, `make test-top_jump_a1_k0` |
+| The same sags with K_NEG 2.5 | no trip or loss of sync, peak phase current within 1.1 IMAX | both ride through: peak 0.99 and 0.91 pu in the sag, 0.59 and 0.60 pu after it | `make test-top_jump_a3b7_kneg`, `make test-top_jump_a1_kneg` |
+| Voltage droop at SCR 6, source stepped from 1.0 to 1.05 pu and back | change of iq+ within 10 % of K_DROOP times the change of `\|V+\|` | 1.17 % off up, 0.41 % off down, no trip | `make test-top_droop` |
 | Gate enable on a live 1.0 pu grid | peak grid current at most 0.1 pu in 20 ms | 0.044 pu | `make test-top_start_live` |
+| Restart after a host trip with the link lifted past the PV open-circuit voltage | peak grid current at most 0.1 pu above the largest reference of imb_outer in 20 ms, link within 2 % of its reference from tick 189 (six time constants of the crossover of the reset gains, doc/testbench.rst), no trip | peak 0.007 pu below that reference, link within 2 % from tick 143, no trip | `make test-top_restart_voc` |
 | Commit of `k_ff` 0.5 to 1.0 and back while exporting 1 pu | grid current within 0.05 pu of its reference | 0.016 pu before, 0.015 and 0.012 pu after the two commits | `make test-top_kff_commit` |
-| Night start on the bare capacitor, Q_REF -0.5 pu | link within 2 % of its reference from tick 990 | from tick 937, no trip | `make test-top_start_bare` |
-| Night run on the bare capacitor at full capacitive droop, 1 s | link within 5 % of its reference, no trip | within 4.02 %, no trip | `make test-top_cut_night` |
-| Start at zero reference on a link near the grid peak | peak grid current within the current of the rule plus 0.1 pu (0.140 pu, the rule without a damping allowance) | 0.124 pu | `make test-top_cut_start` |
-| Unbalanced sag at the feasible limit on host references, then recovery | `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms after the sag, no trip | 0.022 and 0.012 pu, no trip | `make test-top_nseq_recover` |
-| Overmodulation on a sagging link, then recovery | cut and vector limit clear within 990 ticks, grid current within 0.05 pu of the references 40 ticks later | clear in 316 ticks, 0.017 pu | `make test-top_overmod_sag` |
-| Link after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | within 2 % of its reference from tick 990 | from tick 564 | `make test-top_outer_windup` |
-| Sag on the bare capacitor with recovery | no trip, link within 2 % from tick 990 | from tick 554, no trip | `make test-top_sag_bare` |
-| Single-phase sag from 1 pu export at SCR 6 | no cut flag in the first 20 ms, peak grid current within 1.1 IMAX from two cycles after the onset | no cut flag, peak 1.056 pu | `make test-top_cut_sag1ph` |
+| Night start on the bare capacitor, Q_REF -0.5 pu | link within 2 % of its reference from tick 990 | from tick 905, no trip | `make test-top_start_bare` |
+| Night run on the bare capacitor at full capacitive droop, 1 s | link within 5 % of its reference, no trip | within 2.68 %, no trip | `make test-top_cut_night` |
+| Start at zero reference on a link near the grid peak | peak grid current within the current of the rule plus 0.1 pu (0.140 pu, the rule without a damping allowance) | 0.123 pu | `make test-top_cut_start` |
+| Unbalanced sag at the feasible limit on host references, then recovery | `\|I-\|` at most 0.08 pu at 40 ms and 0.04 pu at 100 ms after the sag, no trip | 0.022 and 0.013 pu, no trip | `make test-top_nseq_recover` |
+| Overmodulation on a sagging link, then recovery | cut and vector limit clear within 990 ticks, grid current within 0.05 pu of the references 40 ticks later | clear in 272 ticks, 0.031 pu | `make test-top_overmod_sag` |
+| Link after IMAX returns from 0.3 to 1.0 pu near the PV open-circuit voltage | within 2 % of its reference from tick 990 | from tick 98 | `make test-top_outer_windup` |
+| Sag on the bare capacitor with recovery | no trip, link within 2 % from tick 990 | from tick 460, no trip | `make test-top_sag_bare` |
+| Single-phase sag from 1 pu export at SCR 6 | no cut flag in the first 20 ms, peak grid current within 1.1 IMAX from two cycles after the onset | no cut flag, peak 1.057 pu | `make test-top_cut_sag1ph` |
 | Sag recovery with a 20 degree jump | no tick of the radial backstop | none in the sag or after the return | `make test-top_cut_jump20` |
-| Q_REF -1.0 pu on an overmodulated, sagging link, then Q_REF 0 with the PV source restored | link moves towards its reference | from 988.6 V to 1,125.6 V in 400 ticks (reference 1,126.8 V) | `make test-top_outer_overmod` |
-| Return from a single-phase sag to 0.2 pu at SCR 6 with a capacitive recovery reference | no tick in which the cut turns the reference absorbing | none in the 67 capacitive ticks | `make test-top_recover_1ph` |
-| Feasible-reference cases: holds with Z_g of the grid, at 0 and at twice the grid, a commit of Z_g alone, the high grid, windup, export in an unbalanced sag, restart near the PV open-circuit voltage | bounds of doc/testbench.rst | fail (Known issues) | `make test-top_cut_hold`, `make test-top_cut_highgrid`, `make test-top_cut_scr3_zg0`, `make test-top_cut_zg_commit`, `make test-top_cut_zg_twice`, `make test-top_windup`, `make test-top_export_unbal`, `make test-top_restart_voc` |
-| Ride-through, limit and start cases on the floating-point model of the whole control law | every required case | 26 of 36 required cases | `make test-model_ride` |
+| Q_REF -1.0 pu on an overmodulated, sagging link, then Q_REF 0 with the PV source restored | link moves towards its reference | from 994.2 V to 1,125.9 V in 400 ticks (reference 1,126.8 V) | `make test-top_outer_overmod` |
+| Return from a single-phase sag to 0.2 pu at SCR 6 with a capacitive recovery reference | no tick in which the cut turns the reference absorbing | none in the 127 capacitive ticks | `make test-top_recover_1ph` |
+| Feasible-reference cases: holds with Z_g of the grid, at 0 and at twice the grid, a commit of Z_g alone, the high grid, windup, export in an unbalanced sag | bounds of doc/testbench.rst | fail (Known issues), from tick 80 on up to 0.490, 0.520, 0.612, 0.496 and 0.324 pu from the current of the rule, the windup release at most 78 % of the step, 0.023 pu of 100 Hz in the export | `make test-top_cut_hold`, `make test-top_cut_scr3_zg0`, `make test-top_cut_zg_twice`, `make test-top_cut_zg_commit`, `make test-top_cut_highgrid`, `make test-top_windup`, `make test-top_export_unbal` |
+| Ride-through, limit and start cases on the floating-point model of the whole control law | every required case | fail (Known issues), 27 of 37 required cases pass | `make test-model_ride` |
 | Source to every outer gate low, every fault source | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
-| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,730 of 1,742) and 97.1 % of branches (981 of 1,010), without the reported cases of `make report` | `make coverage` |
+| Calibration of channels 0 to 8 at OSR 128, 200, 32 and 256, and a recorder triggered by the supervisor in a sag | every bit as doc/sync.rst and doc/cc.rst, trigger record at the first apex out of NORMAL | 0 of 5,983 calibrated values differ, the trigger record holds the first SAG tick, 0 of 512 records differ | `make test-top_meas` |
+| PLL frequency clamp, window comparator with hysteresis and blanking | omega within 1e-4 pu of a 53.5 Hz grid from tick 2,000, held at the clamp bound beyond it, comparator as doc/prot.rst | 3.3e-8 pu, integrator held in all 2,600 clamped ticks, loss of sync in tick 1,729 as the rule, 6,324 comparator values as its model | `make test-top_meas` |
+| Programmed dead time (1, 37 and 255 clocks) and minimum pulse at the pins | pins as doc/pwm.rst in every clock, shortest dead time equal to the programmed one | 1,055,004 clocks judged in each of two runs with no mismatch, shortest dead time as programmed | `make test-top_gate_time` |
+| Carrier sync of one stage to a testbench master | every half within T_HALF plus or minus `SYNC_LIMIT`, follower valley on the master valley after each offset | largest correction 6 clocks with a limit of 6, on the master valley after every offset | `make test-top_gate_sync` |
+| Carrier sync of two chained stages, 100 clocks apart | locked within `\|e\| / 2M + 3` periods (doc/pwm.rst), no half changed by more than M | locked after 8 periods (bound 9), halves of 5,000 to 5,008 clocks with M of 8 | `make test-top_dual_sync` |
+| APB timing, wait states and resets in mid-transfer at the pins | every clock as the APB timing of doc/interface.rst | 2,254 transfers and 40 resets in mid-transfer in each of two runs, no error | `make test-top_apb` |
+| Every documented register and the register header against the register tables | no difference | 213 reset values, 15,908 probes of mask and access type on 215 words and 79 committed words match, 0 of 1,429 header macros disagree | `make test-top_regmap` |
+| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,732 of 1,744) and 97.4 % of branches (986 of 1,012), without the reported cases of `make report` | `make coverage` |
 | Cover points of the test plan | every point hit or excluded with a reason | all 82 points hit | `make coverage` |
-| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes about 2 CPU-seconds with a proved lemma on its tick age | `make formal` |
-| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 61 rows, 43 killed, 6 proved equivalent (M01, M03, M29 by eqy, M34 and M44 from reset by SymbiYosys on a cut of their module, M55 by equal netlists), 1 waived with its reason (M47) and 11 gone (M09, M16, M31, M41, M42, M48, M53, M54, and M56 to M58, drawn on the changed lines, which do not build) | `make mutants` |
-| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on this tree beside `make report`) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
-| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 124,900 cells, 1.973 mm2 with the recorder macro, exactly four multipliers, one in each engine | `make synth` |
-| Synthesized netlist of this tree started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset; host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
+| Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes under one CPU-second with a proved lemma on its tick age | `make formal` |
+| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 62 rows, 44 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build). M63, drawn on the registered words of imb_cc after that run, has not been run | `make mutants` |
+| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree aaa66f0, whose RTL differs from this tree only in the registered words of imb_cc) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
+| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 124,958 cells, 1.973 mm2 with the recorder macro (tree aaa66f0), exactly four multipliers, one in each engine | `make synth` |
+| Synthesized netlist of tree aaa66f0 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro and the final imb_outer (setup +0.498 ns slow, hold +0.115 ns fast) meet every target. imb_regs meets every target with its registered read address (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank words changed since. imb_cc and imb_mod of this tree have no layout (the imb_mod layout is of the earlier unit) | `make pnr` |
-| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 9 minutes 16 seconds, `.ci/run` 14 minutes 19 seconds, both beside `make report` and `make synth` | `.ci/run` |
-| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 79.5 CPU-minutes (`make test` 64.0: 48.5 in 150 runs, 10.7 in builds, 4.7 in checks), so about 40 minutes on two cores of this machine and about 54 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
+| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 9 minutes 38 seconds, `.ci/run` 15 minutes 54 seconds, both beside two layouts | `.ci/run` |
+| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 88.8 CPU-minutes of user and system time (`make test` 72.5 of them, 54.8 in 165 runs, 12.5 in builds and 5.1 in checks, longest run `top_cut_night` at 290 CPU-seconds), so about 44 minutes on two cores of this machine and about 60 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case.
 The four required cases run in CI (`make test-top_sag`), the five reported
@@ -171,18 +183,21 @@ deep sags.
 
 | SCR | Retained | Rides through | Peak grid current | Lowest link | Supervisor states | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| 3 | 0.8 pu | yes | 0.675 pu | 1,106 V | NORMAL, SAG, RECOVERY | `make report` |
-| 3 | 0.5 pu | yes | 1.011 pu | 1,039 V | NORMAL, SAG, RECOVERY | `make report` |
-| 3 | 0.2 pu | yes | 1.134 pu | 1,114 V | NORMAL, SAG, RECOVERY | `make report` |
-| 6 | 0.8 pu | yes | 0.678 pu | 1,104 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 6 | 0.5 pu | yes | 1.051 pu | 971 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 6 | 0.2 pu | yes | 1.186 pu | 1,105 V | NORMAL, SAG, RECOVERY | `make report` |
-| 12 | 0.8 pu | yes | 0.714 pu | 1,103 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 12 | 0.5 pu | yes | 1.056 pu | 1,043 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
-| 12 | 0.2 pu | yes | 1.250 pu | 1,113 V | NORMAL, SAG, RECOVERY | `make report` |
+| 3 | 0.8 pu | yes | 0.687 pu | 1,110.3 V | NORMAL, SAG, RECOVERY | `make report` |
+| 3 | 0.5 pu | yes | 1.004 pu | 1,059.2 V | NORMAL, SAG, RECOVERY | `make report` |
+| 3 | 0.2 pu | yes | 1.211 pu | 1,115.7 V | NORMAL, SAG, RECOVERY | `make report` |
+| 6 | 0.8 pu | yes | 0.701 pu | 1,108.5 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
+| 6 | 0.5 pu | yes | 1.047 pu | 983.0 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
+| 6 | 0.2 pu | yes | 1.183 pu | 1,110.7 V | NORMAL, SAG, RECOVERY | `make report` |
+| 12 | 0.8 pu | yes | 0.685 pu | 1,106.7 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
+| 12 | 0.5 pu | yes | 1.044 pu | 1,061.7 V | NORMAL, SAG, RECOVERY | `make test-top_sag` |
+| 12 | 0.2 pu | yes | 1.204 pu | 1,108.7 V | NORMAL, SAG, RECOVERY | `make report` |
 
-The reported rows come from one plain run of `make report` on this tree
-(11.7 CPU-minutes), which printed no miss of the matrix.
+The reported rows, and the table below, come from one plain run of
+`make report` on a clean clone of tree 203bc5b (11.1 CPU-minutes), which
+printed no miss of the matrix. Between that tree and 53e5a43 only tests,
+testbench files and documents changed, and none of them touches the plant
+or the sag cases.
 
 Unbalanced sags with a phase jump at SCR 3, held 150 ms, reported and not
 required (`make test-top_jump_scr3`, part of `make report`). The peak grid
@@ -191,10 +206,10 @@ current is taken from 40 ms after the onset to the end of the sag and from
 
 | Sag | K_NEG | Rides through | Peak in the sag | Peak after the sag | `\|I-\|` at 40 and 100 ms |
 | --- | --- | --- | --- | --- | --- |
-| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 0 | yes | 0.813 pu | 0.625 pu | 0.032 and 0.015 pu |
-| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 2.5 | yes | 0.931 pu | 0.716 pu | not bounded |
-| Phase a 0.1 pu, 25 degrees | 0 | yes | 0.788 pu | 0.637 pu | 0.049 and 0.015 pu |
-| Phase a 0.1 pu, 25 degrees | 2.5 | yes | 0.973 pu | 0.768 pu | not bounded |
+| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 0 | yes | 0.821 pu | 0.642 pu | 0.033 and 0.016 pu |
+| Phase a 0.3 pu, b 0.7 pu, 30 degrees | 2.5 | yes | 0.941 pu | 0.556 pu | not bounded |
+| Phase a 0.1 pu, 25 degrees | 0 | yes | 0.797 pu | 0.638 pu | 0.037 and 0.014 pu |
+| Phase a 0.1 pu, 25 degrees | 2.5 | yes | 0.985 pu | 0.607 pu | not bounded |
 
 ## Known issues
 
