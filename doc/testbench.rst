@@ -1155,7 +1155,7 @@ checks follow the page.
    * - ``meas_pll_follow``
      - pass
      - 42.1 s
-     - Mean omega 5e-8 pu from the grid of 1.07 pu from tick 2,000 (bound
+     - Mean omega 3.3e-8 pu from the grid of 1.07 pu from tick 2,000 (bound
        1e-4). The step response peaks at the clamp for 20 ticks, as the
        real-number chain does.
    * - ``meas_pll_clamp``
