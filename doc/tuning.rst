@@ -544,6 +544,22 @@ share the cause with the limit: in the hold ``|v+|`` of the DSOGI runs up to
 by up to 12 degrees, and the filtered damping share keeps VLIM' 0.02 to
 0.04 pu below the value that the rule of the test assumes.
 
+A second search changed the inputs of the cut instead: ``v_s`` from the
+frame of this tick, from a DDSRF of the filter voltage or from this tick's
+currents, the damping share unfiltered or rising at once, lags that grow
+with the distance from the target, the reference in use reset to the rule
+at the first cut, and integrators moved to the anchor. None passed a hold
+without failing another case. After the link step the vector limit holds
+the applied voltage within 0.01 pu of the anchor, which lies 0.007 pu inside
+VLIM+ while the request of the PI lies 0.3 pu outside, so the PI has no
+authority over the slow L/R mode of the filter (about 36 ms), and the
+integrator moves by less than 0.005 pu in the 200 ticks of the hold. An
+anchor taken from the target of the rule instead of the reference in use
+brought the high grid to 0.257 pu and the two Z_g commits to 0.441 and
+0.544 pu and broke nothing, but every hold still failed. The holds need
+authority for the PI near an anchor on the circle, or a faster integral
+path.
+
 The anchor ``v_s + Z u`` lies j X_2 u above the steady-state converter
 voltage of the reference, because v+dq is the capacitor voltage and ``x_dec``
 counts L2 as well. An anchor without X_2 was run on a scratch copy of the
