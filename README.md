@@ -125,10 +125,12 @@ figures come from one run of `.ci/run` on a clean clone of tree 53e5a43 with
 an empty `HOME` on an 8-core machine, beside two layouts, and the tests on
 the known-issues list ran in it. After that run the negated resistance and
 grid reactance words of imb_cc were registered to meet timing in its layout,
-so they carry the same values one clock later. One mutant (M63) was drawn on
-the changed lines, and documents changed. The tests and mutants were not run
-again after that change. The reported sag cases and the synthesis rows come
-from other runs, which are named where they are given.
+so they carry the same values one clock later, and one mutant (M63) was
+drawn on the changed lines. A last `.ci/run` on a clean clone of tree
+14b0a4a, which has that change, passed with an empty `HOME` beside two
+layouts and gave the coverage, mutant and time rows. Only documents changed
+after it. The reported sag cases and the synthesis rows come from other
+runs, which are named where they are given.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -164,16 +166,16 @@ from other runs, which are named where they are given.
 | Carrier sync of two chained stages, 100 clocks apart | locked within `\|e\| / 2M + 3` periods (doc/pwm.rst), no half changed by more than M | locked after 8 periods (bound 9), halves of 5,000 to 5,008 clocks with M of 8 | `make test-top_dual_sync` |
 | APB timing, wait states and resets in mid-transfer at the pins | every clock as the APB timing of doc/interface.rst | 2,254 transfers and 40 resets in mid-transfer in each of two runs, no error | `make test-top_apb` |
 | Every documented register and the register header against the register tables | no difference | 213 reset values, 15,908 probes of mask and access type on 215 words and 79 committed words match, 0 of 1,429 header macros disagree | `make test-top_regmap` |
-| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,732 of 1,744) and 97.4 % of branches (986 of 1,012), without the reported cases of `make report` | `make coverage` |
+| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,733 of 1,745) and 97.4 % of branches (988 of 1,014), without the reported cases of `make report` | `make coverage` |
 | Cover points of the test plan | every point hit or excluded with a reason | all 82 points hit | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes under one CPU-second with a proved lemma on its tick age | `make formal` |
-| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 62 rows, 44 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build). M63, drawn on the registered words of imb_cc after that run, has not been run | `make mutants` |
+| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 63 rows, 45 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build) | `make mutants` |
 | Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree aaa66f0, whose RTL differs from this tree only in the registered words of imb_cc) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 124,958 cells, 1.973 mm2 with the recorder macro (tree aaa66f0), exactly four multipliers, one in each engine | `make synth` |
 | Synthesized netlist of tree aaa66f0 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro and the final imb_outer (setup +0.498 ns slow, hold +0.115 ns fast) meet every target. imb_regs meets every target with its registered read address (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank words changed since. imb_cc and imb_mod of this tree have no layout (the imb_mod layout is of the earlier unit) | `make pnr` |
-| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 9 minutes 38 seconds, `.ci/run` 15 minutes 54 seconds, both beside two layouts | `.ci/run` |
-| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 88.8 CPU-minutes of user and system time (`make test` 72.5 of them, 54.8 in 165 runs, 12.5 in builds and 5.1 in checks, longest run `top_cut_night` at 290 CPU-seconds), so about 44 minutes on two cores of this machine and about 60 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
+| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 10 minutes 1 second, `.ci/run` 16 minutes 8 seconds, both beside two layouts, so `make test` misses its aim by 1 second there | `.ci/run` |
+| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 89.5 CPU-minutes of user and system time (`make test` 73.1 of them, 56.4 in 165 runs, 11.7 in builds and 5.0 in checks, longest run `top_cut_night` at 301 CPU-seconds), so about 45 minutes on two cores of this machine and about 61 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case.
 The four required cases run in CI (`make test-top_sag`), the five reported
@@ -289,6 +291,9 @@ The items in detail, and the weaknesses found so far:
   257 frame words of imb_sdm and one shared divide helper for imb_cc and
   imb_outer (doc/implementation.rst, Flops that could go). None was removed,
   because every unit that holds one has a layout.
+- `make test` took 10 minutes 1 second in the last `.ci/run` on 8 cores,
+  beside two layouts, against the aim of 10 minutes (9 minutes 38 seconds in
+  the run before it, also beside two layouts).
 - Mutant M47 is waived with its reason. M34 and M44 are shown equivalent
   from reset on a cut of their module only.
 - Started from X, the inner gates become known only when the internal
