@@ -618,6 +618,15 @@ mod bank has lost ``RESERVE``, so imb_regs of the final tree holds the same
 number of bank words with other reset values and write masks. That block
 has not been laid out again.
 
+The first imb_cc run of the final unit (tree d28f831, 35,771 cells) routed
+clean but missed setup at the slow corner by 19 ps, on the path from the bank
+port ``i_coef`` (3.0 ns of input delay) through the negation of the grid
+reactance, the operand select and four hold-repair delay cells into the
+B-operand register of the engine. The negated resistance, grid resistance
+and grid reactance are now registered (54 flops). The bank words change only
+at an apex and the cut reads them from its step 9, so the values are the
+same one clock later, and an assertion checks it.
+
 Commit 03eafee of the imb_rec run is not in the history of this tree. The
 run had the 1,173 unit pins of the imb_rec of this tree, with its thirty
 observation words. The imb_rec row was judged by the check as described
