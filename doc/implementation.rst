@@ -561,17 +561,17 @@ laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - +0.625 / +0.111
      - 52 min on 4 cores
    * - ``imb_outer``
-     - 9ed91f2
+     - 14b0a4a
      - ``make pnr PNR_UNITS=imb_outer``
-     - 24,717
-     - 280,895
-     - 845.6 x 845.6
-     - 44 %
+     - 25,160
+     - 283,596
+     - 850.6 x 850.6
+     - 43 %
      - 0
      - 0
-     - +0.498 / +6.153
-     - +0.570 / +0.115
-     - 89 min on 3 cores
+     - +1.015 / +6.131
+     - +0.638 / +0.117
+     - 35 min on 4 cores
    * - ``imb_regs``
      - 5ae51d4
      - ``make pnr PNR_UNITS=imb_regs``
@@ -596,10 +596,11 @@ not apply. With the script left out (``FASTROUTE_TCL`` empty, as for
 imb_rec) the detailed router went from 18,323 violations after its first
 pass to 0 after its sixth.
 
-The imb_outer row is of the final imb_outer. Since its commit only the
-CORDIC slots of imb_mod have moved in the package, which imb_outer reads in
-elaboration checks alone, so its synthesized logic is the same. Its two
-earlier runs, on earlier RTL, were stopped in the detailed router.
+The imb_outer row is of the final imb_outer, with the shifted integral gain
+in SAG and RECOVERY. Its run of tree 9ed91f2, before that change, was clean
+as well (setup +0.498 ns slow, hold +0.115 ns fast). A first run of the
+final unit stopped in the detailed router when the disk of the machine
+filled up, and the row is of the second.
 
 The imb_mod row is of the final imb_mod, with the limit towards the anchor.
 Since its commit imb_mod has not changed. Its layout before the rewrite
