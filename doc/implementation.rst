@@ -572,6 +572,18 @@ laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - +1.015 / +6.131
      - +0.638 / +0.117
      - 35 min on 4 cores
+   * - ``imb_cc``
+     - 14b0a4a
+     - ``make pnr PNR_UNITS=imb_cc``
+     - 36,045
+     - 418,303
+     - 1,100.9 x 1,100.9
+     - 37 %
+     - 0
+     - 0
+     - -0.056 / +5.562
+     - +0.319 / +0.122
+     - 52 min on 4 cores
    * - ``imb_regs``
      - 5ae51d4
      - ``make pnr PNR_UNITS=imb_regs``
@@ -619,14 +631,19 @@ mod bank has lost ``RESERVE``, so imb_regs of the final tree holds the same
 number of bank words with other reset values and write masks. That block
 has not been laid out again.
 
-The first imb_cc run of the final unit (tree d28f831, 35,771 cells) routed
+The imb_cc row misses slow setup, so imb_cc is not signed off (below). The
+first imb_cc run of the final unit (tree d28f831, 35,771 cells) routed
 clean but missed setup at the slow corner by 19 ps, on the path from the bank
 port ``i_coef`` (3.0 ns of input delay) through the negation of the grid
 reactance, the operand select and four hold-repair delay cells into the
 B-operand register of the engine. The negated resistance, grid resistance
 and grid reactance are now registered (54 flops). The bank words change only
 at an apex and the cut reads them from its step 9, so the values are the
-same one clock later, and an assertion checks it.
+same one clock later, and an assertion checks it. The second run (the row
+above) routed clean as well and misses by 56 ps on a path of the same kind,
+from the imb_sync export port ``i_sync_exp`` (3.0 ns of input delay) through
+a negation and the operand select and two hold-repair delay cells into the
+same B-operand register.
 
 Commit 03eafee of the imb_rec run is not in the history of this tree. The
 run had the 1,173 unit pins of the imb_rec of this tree, with its thirty
@@ -643,15 +660,26 @@ earlier tree. Since then imb_pwm has changed only in code under the formal
 defines, and the layout configuration only in the imb_rec part, so the
 synthesized unit is the same.
 
-Units without a finished layout
--------------------------------
+Units without a signed-off layout
+---------------------------------
 
-Two blocks of the final tree have no layout, and the layout of imb_regs is
-of its RTL before the last bank-word changes (above). The known issues of
-the README list them.
+Two blocks of the final tree are not signed off. The known issues of the
+README list them.
 
-- imb_cc and imb_mod. Both were rewritten for the limit towards the anchor
-  and the cut between the apex and the sample, and neither has been laid
-  out since. The imb_mod row above is of tree 215ffe4, before the rewrite.
-  The earlier imb_cc runs (trees bf413dd and 77ea15c) were stopped in the
-  detailed router.
+- imb_cc misses setup at the slow corner after two runs, by 19 ps on the
+  first (tree d28f831) and by 56 ps on the second (tree 14b0a4a). Every
+  other check of both runs passes. The cause is the same in both: operands
+  that come from a port of the unit with 3.0 ns of input delay (the
+  coefficient bank, the exports of imb_sync) are negated or rounded and
+  selected in the clock in which they enter the B-operand register of the
+  engine, and the hold repair puts delay cells on the same paths. The fix
+  is to register every B operand that is formed from a port, as was done
+  for the three bank words, at about 18 flops per operand. The earlier
+  imb_cc runs (trees bf413dd and 77ea15c) were stopped in the detailed
+  router.
+- imb_regs of the final tree has not been laid out again. Since its clean
+  run (tree 5ae51d4) the reset values of ``KP_DC`` and ``KI_TS_DC`` and the
+  reset values and write masks of the last bank-word change have changed,
+  and one status field was renamed, so it holds the same registers with
+  other constants. Its run of the final tree was stopped to free a slot for
+  imb_mod, and no slot was free again in time for a run of about two hours.
