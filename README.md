@@ -173,7 +173,7 @@ runs, which are named where they are given.
 | Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree aaa66f0, whose RTL differs from this tree only in the registered words of imb_cc) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 124,958 cells, 1.973 mm2 with the recorder macro (tree aaa66f0), exactly four multipliers, one in each engine | `make synth` |
 | Synthesized netlist of tree aaa66f0 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
-| Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro and the final imb_outer (setup +0.498 ns slow, hold +0.115 ns fast) meet every target. imb_regs meets every target with its registered read address (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank words changed since. imb_cc and imb_mod of this tree have no layout (the imb_mod layout is of the earlier unit) | `make pnr` |
+| Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro, and the final imb_mod (setup +0.314 ns slow, hold +0.111 ns fast) and imb_outer (setup +1.015 ns slow, hold +0.117 ns fast) meet every target. The final imb_cc routes clean but misses slow setup after two runs, by 19 ps at best (56 ps on this tree). imb_regs meets every target (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank constants changed since, and the final imb_regs has not been laid out again | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 10 minutes 1 second, `.ci/run` 16 minutes 8 seconds, both beside two layouts, so `make test` misses its aim by 1 second there | `.ci/run` |
 | `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 89.5 CPU-minutes of user and system time (`make test` 73.1 of them, 56.4 in 165 runs, 11.7 in builds and 5.0 in checks, longest run `top_cut_night` at 301 CPU-seconds), so about 45 minutes on two cores of this machine and about 61 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
@@ -228,7 +228,11 @@ list. These items hold it back:
   (`top_export_unbal`).
 - The model tests `model_ride` (10 of 37 required cases) and `model_loop`
   fail.
-- LAYOUT_STATUS
+- imb_cc misses setup at the slow corner after two runs of its final RTL,
+  by 19 ps at best, on paths from its input ports through a negation of the
+  operand into the B-operand register of its engine, which hold repair also
+  pads. imb_regs of the final tree, whose bank constants changed after its
+  clean layout, has not been laid out again (doc/implementation.rst).
 
 The items in detail, and the weaknesses found so far:
 
