@@ -93,7 +93,9 @@ Against the table before it, only imb_outer and imb_regs changed. imb_outer
 gained the select of the shifted integral gain in SAG and RECOVERY and came
 out 166 um2 smaller, within the spread of ABC described below, and imb_regs
 grew by 314 um2 for the new reset values of ``KP_DC`` and ``KI_TS_DC``.
-Every other unit gave the same cells and area.
+Every other unit gave the same cells and area. The three registered negated
+bank words of imb_cc (54 flops) came after this run and are not in the
+table.
 
 Against the table before that (tree with the measured negative-sequence
 current in the limit of imb_outer, same script) the chip shrank by about 18,100 um2

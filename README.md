@@ -128,8 +128,8 @@ grid reactance words of imb_cc were registered to meet timing in its layout,
 so they carry the same values one clock later, and one mutant (M63) was
 drawn on the changed lines. A last `.ci/run` on a clean clone of tree
 14b0a4a, which has that change, passed with an empty `HOME` beside two
-layouts and gave the coverage, mutant and time rows. Only documents changed
-after it. The reported sag cases and the synthesis rows come from other
+layouts and gave the coverage, mutant and time rows. Only documents and
+the wording of the known-issues list changed after it. The reported sag cases and the synthesis rows come from other
 runs, which are named where they are given.
 
 | Figure | Target | Measured | Make target |
