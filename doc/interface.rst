@@ -320,8 +320,9 @@ outcome is fixed as below. The unit pages give the full rules.
    * - Two shadow writes in one tick
      - The later one is used.
    * - Norm word (OSR) written in the apex clock
-     - Latched in that clock and used from the window of the next apex
-       (doc/sdm.rst).
+     - That apex latches and judges the word before the write. The new word
+       is latched, and judged for ``norm_err``, at the next apex and used
+       from the window of the apex after it (doc/sdm.rst).
    * - Event and a write of 1 to the same ``GLB_STATUS`` bit
      - The bit stays set.
    * - Write of 1 to ``GLB_STATUS.CUT`` or ``CUT_ILIM`` later in the tick

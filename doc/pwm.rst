@@ -134,8 +134,9 @@ corrections the carrier is the usual triangle 0 .. T_HALF .. 0 with a period
 of 2 T_HALF clocks. A correction moves the turning value of the next peak,
 and ``o_carrier`` can step by more than one count there.
 
-The valid range of T_HALF is 512 to 32,767. At chip level the measurement
-window needs T_HALF of at least 3,200. After the internal reset the unit
+The valid range of T_HALF is 512 to 32,767. At chip level T_HALF must also
+meet the decimator rule of doc/sdm.rst (Frame strobe), which 3,200
+meets for every OSR pair. After the internal reset the unit
 starts in the last two clocks of a falling half, so the first apex is a
 valley two clocks after the release.
 

@@ -176,7 +176,8 @@ secure or privileged registers.
 
 A transfer answered with an error changes no state. ``o_prdata`` is 0 for a
 write, for a read that is answered with an error, in the wait clock of a
-register read and outside the access phase. ``o_pslverr`` is high only in access clocks.
+register read and outside the access phase. It is undefined while a
+transfer waits for the reset. ``o_pslverr`` is high only in access clocks.
 
 Access types
 ^^^^^^^^^^^^

@@ -48,7 +48,8 @@ enable. Words 7 to 31 are unmapped.
        modulator clock, [3] ``OFFSET_DONE`` auto offset finished,
        [4] ``INTERLOCK`` gate interlock error, [5] ``CMP_SAT`` compare
        saturation, [6] ``OVERRUN`` sequencer overrun, [7] ``WATCHDOG``,
-       [8] ``PHASE_JUMP``, [9] ``LOSS_OF_SYNC``, [10] ``TRIP``,
+       [8] ``PHASE_JUMP``, [9] ``LOSS_OF_SYNC``, [10] ``TRIP`` the stage
+       became tripped (``GLB_STAT.TRIPPED`` rose),
        [11] ``COMMIT_APPLIED``, [12] ``FRAME_DROP`` frame dropped by the
        measurement, [13] ``OFFSET_ABORT`` auto offset aborted, [14] ``NORM_ERR``
        OSR outside 32 to 256, [15] ``FAULT`` fault latched by imb_prot,
@@ -70,7 +71,8 @@ enable. Words 7 to 31 are unmapped.
      - inputs
      - Chip state from the top: [4:0] ``FIRST_FAULT`` (``fault_e`` of the
        first latched fault), [8] ``TRIPPED``, [9] ``GATES_OFF``, [10] ``RUN``
-       (gates enabled and not tripped), [11] ``LOCKED`` (PLL lock),
+       (``GATE_EN`` set and the gates not blocked, so 0 while a fault is
+       latched and during the settling time), [11] ``LOCKED`` (PLL lock),
        [13:12] ``SUP_STATE`` (ride-through supervisor), [14] ``CUT`` and
        [15] ``CUT_ILIM`` (the cut flags of the last tick, below). Bits
        [7:5] and [31:16] read 0.

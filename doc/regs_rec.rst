@@ -102,12 +102,13 @@ slot n occupies bits 16n+15 to 16n of the 64-bit word.
        ``OBS_VREF_NQ``)
      - Q12.20 bits 27:12
    * - 22 to 24
-     - Shadow compare value of phase a, b, c (``OBS_CMP_A`` to
-       ``OBS_CMP_C``)
+     - Compare value of phase a, b, c that imb_mod wrote in the tick
+       (``OBS_CMP_A`` to ``OBS_CMP_C``), also in a tick that overran,
+       whose set the apex does not load
      - The 16-bit compare count
    * - 25
      - PLL angle (``OBS_THETA``)
-     - Turns, Q12.20 bits 27:12
+     - Turns, bits 27:12 of the Q4.28 angle, 2^-16 turn per count
    * - 26
      - ``|V-|`` (``OBS_VN_MAG``)
      - Q12.20 bits 27:12
@@ -128,8 +129,8 @@ tick whose frame followed the previous apex. The channels are recorded as
 the frame brought them, because the calibrated values live only in the
 engine register files and would need a copy of their own, and you can
 apply the offset and gain of the active bank to them. The compare values are the
-shadow set that this apex loads, and the state word is the state in the apex
-clock. The observation words are the ``o_obs`` output of imb_ctrl, with the
+set that imb_mod wrote in the tick, which the apex loads unless the tick
+overran, and the state word is the state in the apex clock. The observation words are the ``o_obs`` output of imb_ctrl, with the
 fault code and tripped bit added to the state word in imb_top.
 
 Arming and triggers

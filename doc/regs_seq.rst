@@ -25,13 +25,16 @@ as 0 and ignore writes. The fields are explained on the Sequencer page.
      - RW
      - 2,000
      - [15:0] ``FRAME_TIMEOUT``, clocks after an apex within which a frame
-       must arrive. 0 disables the frame check.
+       must arrive. 0 disables the frame check. Read in every clock, so a
+       write is used from the clock after its access clock, and a value
+       below the clocks already counted raises the loss in that clock.
    * - 0x088
      - ``SEQ_APEX_TIMEOUT``
      - RW
      - 10,000
      - [16:0] ``APEX_TIMEOUT``, clocks after an apex within which the next
-       apex must arrive. 0 disables the apex check.
+       apex must arrive. 0 disables the apex check. Read in every clock
+       as ``FRAME_TIMEOUT``.
    * - 0x08C
      - ``SEQ_LATENCY``
      - RO
