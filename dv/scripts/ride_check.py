@@ -5,8 +5,13 @@ import sys
 import time
 from pathlib import Path
 
+from verdict import Verdict
+
 LINE = re.compile(r"RIDE name=(\w+) value=(\S+) bound=(\S+) kind=(max|min) required=([01])")
 MODEL = Path(__file__).resolve().parents[1] / "model"
+
+# misses of every figure and Judge of this check
+VERDICT = Verdict()
 
 
 def read_figures(build):
@@ -45,9 +50,18 @@ def compare_model(build):
 
 def main(build, names, report=False, extra=None):
     build = Path(build)
+    status = judge_figures(build, names, report, extra)
+    if status != 0 and VERDICT.count() == 0:
+        VERDICT.fail("the check failed without a named figure")
+    VERDICT.write(build)
+    return status
+
+
+def judge_figures(build, names, report, extra):
     try:
         figures = read_figures(build)
     except ValueError as error:
+        VERDICT.fail(error)
         print(error)
         return 1
 
@@ -59,12 +73,15 @@ def main(build, names, report=False, extra=None):
         sign = "<=" if kind == "max" else ">="
         print(f"{name:<40} {value:10.4f} {sign} {bound:9.4f}  {verdict}")
         if required and not met(value, bound, kind):
+            VERDICT.miss(name)
             status = 1
         if required and report:
+            VERDICT.fail(f"{name}: marked required in a reported test")
             print(f"{name}: marked required in a reported test")
             status = 1
     missing = [name for name in names if name not in figures]
     for name in missing:
+        VERDICT.fail(f"missing figure {name}")
         print(f"missing figure {name}")
     if missing:
         status = 1
@@ -72,14 +89,19 @@ def main(build, names, report=False, extra=None):
 
     # judge the figures that test.py computes from the plant
     if extra is not None:
+        before = VERDICT.count()
         try:
             if extra(build) != 0:
                 status = 1
+                if VERDICT.count() == before:
+                    VERDICT.fail("the check of test.py failed without a named figure")
         except ValueError as error:
+            VERDICT.fail(error)
             print(error)
             status = 1
 
     if compare_model(build) != 0:
+        VERDICT.fail("model comparison failed")
         status = 1
     return status
 
@@ -254,9 +276,11 @@ class Judge:
         sign = "<=" if kind == "max" else ">="
         print(f"{name:<40} {value:10.4f} {sign} {bound:9.4f}  {verdict}")
         if required and not good:
+            VERDICT.miss(name)
             self.status = 1
 
     def fail(self, text):
+        VERDICT.fail(text)
         print(text)
         self.status = 1
 

@@ -9,10 +9,12 @@ import numpy as np
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 from imb_model.ctrl import CtrlModel, TickInputs  # noqa: E402
 from imb_model.engine import to_signed  # noqa: E402
 from imb_model.loop import OMEGA_BASE, TS, LclPlant, PlantParams  # noqa: E402
 from imb_model.tables import TableError  # noqa: E402
+from verdict import Verdict  # noqa: E402
 
 SCR = 6.0
 HALF_LINK = 1.2
@@ -123,16 +125,17 @@ print(f"overshoot above the reference {100 * overshoot:.2f} %, limited ticks {li
 print(f"id+ of imb_cc: peak {own.max():.4f} pu, "
       f"{100 * (own.max() - STEP) / STEP:.2f} % above the reference")
 
-failures = 0
+verdict = Verdict()
 if overshoot > TARGET:
     print(f"  FAIL overshoot above {100 * TARGET:.0f} %")
-    failures += 1
+    verdict.miss("overshoot")
 if limited:
     print("  FAIL the step reached the voltage limit, so it does not test the linear loop")
-    failures += 1
+    verdict.miss("linear_range")
 
 print(f"wall time {time.time() - started:.1f} s")
-if failures:
+verdict.write(sys.argv[1])
+if verdict.count():
     print("TEST FAILED")
     sys.exit(1)
 print("TEST PASSED")

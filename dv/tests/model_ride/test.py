@@ -8,11 +8,14 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 from imb_model import ride_cases  # noqa: E402
 from imb_model.ride import CUT_WORDS, cut_words, reset_bank  # noqa: E402
+from verdict import Verdict, slug  # noqa: E402
 
 started = time.time()
 failures = []
+verdict = Verdict()
 
 # read the reset bank
 try:
@@ -51,8 +54,11 @@ with ProcessPoolExecutor(jobs) as pool:
             print(f"    not met: {label}")
         if not result.passed and result.required:
             failures.append(name)
+            for label in result.failed():
+                verdict.miss(f"{name}:{slug(label)}")
 
 print(f"wall time {time.time() - started:.1f} s")
+verdict.write(sys.argv[1])
 if failures:
     print(f"TEST FAILED ({len(failures)} required cases: {', '.join(failures)})")
     sys.exit(1)
