@@ -2763,6 +2763,53 @@ synchronized reset arrives two clocks after the pin. The gate monitor ignores
 the gates until the first reset has reached them, and the logger drops the
 records of a tick that began before its log was opened.
 
+Known issues
+~~~~~~~~~~~~
+
+A test that fails stays in the suite and has one line in
+``dv/known_issues.txt``: the name of the test, the checks that may miss in
+square brackets, and the reason. The summary of ``make test`` prints KNOWN
+for a listed test that fails only when all of the following hold:
+
+* Every run of the test ended with its pass line, so the gate monitor, the
+  assertions and every check of the testbench passed.
+* The check of the test wrote its verdict completely.
+* The verdict names at least one missed check, every missed check is one of
+  the entry, and it has no failure without a name.
+
+Any other outcome of a listed test is printed as FAIL with the reason and
+fails ``make test``, in the same way as a failure of a test that is not
+listed. A listed test that passes is printed as PASS with its entry.
+
+The verdict is ``verdict.txt`` beside ``check.log``. It has a line
+``missed NAME`` for each named check that missed, a line ``unnamed TEXT``
+for each failure without a name, and a last line ``end N`` with the number
+of lines above it. The check writes it only when it ends normally, so a
+crash or an exception leaves no verdict, and ``run_test`` deletes the
+verdict of the last check before it starts the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Named checks
+     - Failures without a name
+   * - Top-level tests judged by ``ride_check.py`` and ``cut_check.py``
+     - Each required figure, by the name that ``check.log`` prints, from
+       ``ride.txt`` or from the check of the test
+     - A missing figure or record, an unparsed line, a register value of
+       ``doc/`` that differs from the package, a failed model comparison
+   * - ``model_ride``
+     - ``CASE:LABEL`` for each label of a required case that was not met,
+       with the label in lower case, its signs spelled out (``prime``,
+       ``plus``, ``percent``) and any other run of characters as one
+       underscore
+     - None. A case that stops with an exception leaves no verdict.
+   * - ``model_loop``
+     - ``overshoot`` and ``linear_range`` (the step reached the vector
+       limit)
+     - None
+
 Model replay
 ~~~~~~~~~~~~
 
