@@ -156,7 +156,7 @@ runs, which are named where they are given.
 | Sag recovery with a 20 degree jump | no tick of the radial backstop | none in the sag or after the return | `make test-top_cut_jump20` |
 | Q_REF -1.0 pu on an overmodulated, sagging link, then Q_REF 0 with the PV source restored | link moves towards its reference | from 994.2 V to 1,125.9 V in 400 ticks (reference 1,126.8 V) | `make test-top_outer_overmod` |
 | Return from a single-phase sag to 0.2 pu at SCR 6 with a capacitive recovery reference | no tick in which the cut turns the reference absorbing | none in the 127 capacitive ticks | `make test-top_recover_1ph` |
-| Feasible-reference cases: holds with Z_g of the grid, at 0 and at twice the grid, a commit of Z_g alone, the high grid, windup, export in an unbalanced sag | bounds of doc/testbench.rst | fail (Known issues), from tick 80 on up to 0.490, 0.520, 0.612, 0.496 and 0.324 pu from the current of the rule, the windup release at most 78 % of the step, 0.023 pu of 100 Hz in the export | `make test-top_cut_hold`, `make test-top_cut_scr3_zg0`, `make test-top_cut_zg_twice`, `make test-top_cut_zg_commit`, `make test-top_cut_highgrid`, `make test-top_windup`, `make test-top_export_unbal` |
+| Feasible-reference cases: holds with Z_g of the grid, at 0 and at twice the grid, a commit of Z_g alone, the high grid, windup, export in an unbalanced sag | bounds of doc/testbench.rst | fail (Known issues), from tick 80 on up to 0.490, 0.520, 0.612, 0.496 and 0.399 pu from the current of the rule, the windup release at most 78 % of the step, 0.023 pu of 100 Hz in the export | `make test-top_cut_hold`, `make test-top_cut_scr3_zg0`, `make test-top_cut_zg_twice`, `make test-top_cut_zg_commit`, `make test-top_cut_highgrid`, `make test-top_windup`, `make test-top_export_unbal` |
 | Ride-through, limit and start cases on the floating-point model of the whole control law | every required case | fail (Known issues), 27 of 37 required cases pass | `make test-model_ride` |
 | Source to every outer gate low, every fault source | at most 16 clocks | 3 clocks (13 from the desat and trip pins with a deglitch of 8) | `make test-top_prot_sources` |
 | Calibration of channels 0 to 8 at OSR 128, 200, 32 and 256, and a recorder triggered by the supervisor in a sag | every bit as doc/sync.rst and doc/cc.rst, trigger record at the first apex out of NORMAL | 0 of 5,983 calibrated values differ, the trigger record holds the first SAG tick, 0 of 512 records differ | `make test-top_meas` |
@@ -215,8 +215,10 @@ current is taken from 40 ms after the onset to the end of the sag and from
 
 ## Known issues
 
-Failing tests stay in the suite and are listed with their figures in
-`dv/known_issues.txt`, which `make test` reads. The block is not release
+Failing tests stay in the suite and are listed in `dv/known_issues.txt`
+with the checks that may miss and the reason. `make test` excuses a listed
+test only when its runs pass and its check misses nothing but those checks
+(doc/testbench.rst, Known issues). The block is not release
 1.0. A release needs every feature to pass its top-level tests, every layout
 to be clean, and no failing feature test, data corruption or hang on that
 list. These items hold it back:
@@ -241,7 +243,7 @@ The items in detail, and the weaknesses found so far:
   gives, and the limit towards the anchor of imb_cc leaves only the margin
   between VLIM' and VLIM+ to steer the current back out, so it moves along
   VLIM+ for hundreds of ticks. From hold tick 80 the current is up to
-  0.49 pu (`top_cut_hold`), 0.32 pu (`top_cut_highgrid`), 0.52 pu
+  0.49 pu (`top_cut_hold`), 0.40 pu (`top_cut_highgrid`), 0.52 pu
   (`top_cut_scr3_zg0`), 0.50 pu (`top_cut_zg_commit`) and 0.61 pu
   (`top_cut_zg_twice`) from the current of the rule, against 0.05 pu
   (0.1 pu at SCR 3). `python3 dv/scripts/rule_calc.py` gives the same
