@@ -104,9 +104,11 @@ Normalised channels
 
 ``o_norm`` carries the normalised value of every channel, in the channel
 order of imb_pkg: va, vb, vc from imb_sync, the six currents from imb_cc, Vp
-and Vn from imb_mod. Channel 11 (spare) has no engine and reads zero. The
-values are engine registers, so each one changes only at its unit's
-normalisation step.
+and Vn from imb_mod, and the spare channel 11 from imb_sync. The values are
+engine registers, so each one changes only at its unit's normalisation step.
+The exception is channel 11, whose register r18 of imb_sync holds a DSOGI
+intermediate from F+33 to F+57 (Grid synchronisation, Timing). No apex can
+fall there, and an assertion fails at an apex before F+58.
 
 ``o_norm_valid`` is asserted for one clock, in the clock after the last of
 the three ``o_done`` of a tick. By then every unit has written its

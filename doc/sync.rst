@@ -8,7 +8,8 @@ positive and the negative sequence, and transforms both into dq with the
 angle that it predicted in the previous tick. The CORDIC turns v+dq into the
 phase error and the magnitude of V+, a PI controller with a frequency clamp
 and anti-windup closes the loop, and the angle of the next tick and the
-modulation angle are rotated into sin and cos for imb_cc and imb_mod. All
+modulation angle are rotated into sin and cos for imb_cc and imb_mod. The
+unit also normalises the spare channel 11 for the fault recorder. All
 arithmetic runs on the unit's own engine (doc/engine.rst) through a fixed
 table of 293 steps. Comparisons, counters and flags sit in side logic beside
 the engine and act on it only through conditions on predicated write-back.
@@ -35,8 +36,9 @@ Ports
    * - ``i_frame``
      - in
      - ``frame_t``
-     - Raw words of channels 0 to 2 and the normalisation word. Must hold
-       from F+1 to F+7.
+     - Raw words of channels 0 to 2 and 11 and the normalisation word.
+       Channels 0 to 2 must hold from F+1 to F+7, channel 11 and the
+       normalisation word from F+1 to F+55.
    * - ``i_run``
      - in
      - logic
@@ -73,6 +75,12 @@ Ports
      - ``q_t``
      - Normalised va, vb, vc (r0 to r2) for the auto offset. They change at
        the write-back of steps 1, 4 and 6.
+   * - ``o_norm_spare``
+     - out
+     - ``q_t``
+     - Normalised channel 11 (r18) for the fault recorder. It holds
+       channel 11 of the frame from F+58 to F+32 of the next tick (see
+       `Timing`_).
    * - ``o_done``
      - out
      - logic
@@ -122,6 +130,14 @@ j may read a value when j is at least the export step plus three.
      - ``mag_valid``
      - 155 (``SYNC_STEP_EXPORT_MAG``)
      - F+159
+
+Step 54 normalises channel 11 into r18 after the last read of r18 at step
+36, so ``o_norm_spare`` shows channel 11 of the frame from F+58 to F+32 of the
+next tick, when step 29 writes the partial x2 of the beta axis there again.
+The next apex comes at least 6R + 40 clocks, so at least 232 clocks, after F
+(Measurement unit page, Frame strobe). The fault recorder samples its
+observation words in the apex clock, so it always records channel 11 of the
+frame. An assertion in imb_ctrl fails when an apex comes before F+58.
 
 Note that ``vp_d`` is written at step 47 and ``vp_mag`` at step 129, before
 their valid bits are set, and that the sequences in alpha-beta are written
@@ -230,6 +246,8 @@ rounding.
    ``v+q = v+b cos - v+a sin`` in the positive frame, and
    ``v-d = v-a cos - v-b sin``, ``v-q = v-a sin + v-b cos`` in the negative
    frame, which turns at -theta. In steady state both pairs are constant.
+#. Spare channel: ``n_11 = raw_11 * mant / 2^shift`` (r18), as in item 1.
+   It feeds no loop.
 #. Vectoring of v+dq gives the phase error ``e = atan2(v+q, v+d)`` in turns
    and abs(V+). The phase error is written as zero instead when abs(V+) is
    below ``v_min``, so the PLL holds its frequency while the voltage is too
@@ -288,6 +306,9 @@ Engine inputs
    * - ``A_EXT``
      - 8, 9
      - ``cos_mod_nxt``, ``sin_mod_nxt`` sign-extended.
+   * - ``A_EXT``
+     - 10
+     - Raw word of channel 11 (spare), 26 bits sign-extended to 32.
    * - ``B_EXT``
      - 0
      - ``i_frame.norm.mant`` (always below 2^17, so positive).
@@ -361,8 +382,13 @@ Registers
      - ``w`` and ``-w``, scaled by 2^16
      - Q-4.36
      - 0
-   * - r13 to r18
+   * - r13 to r17
      - DSOGI intermediates (input error, drive, partial x2)
+     - Q12.20
+     - 0
+   * - r18
+     - Partial x2 of the beta axis (steps 29 to 36), then channel 11
+       normalised (from step 54)
      - Q12.20
      - 0
    * - r19 to r22
@@ -475,7 +501,9 @@ in f0. Rows with ``nop`` are bubbles.
 Registers r34, r35 and r37 hold the state of the previous tick until they are
 rewritten. Steps 8, 10, 17 and 20 read r9 and r10 before Clarke rewrites them
 at steps 23 and 25, so they read the sample of tick k-1, as the DSOGI
-requires. Exactly one of steps 140, 142 and 144 writes r37 in a tick.
+requires. Exactly one of steps 140, 142 and 144 writes r37 in a tick. Step
+54 writes r18 again after its last read at step 36, and no later step reads
+it.
 
 .. _sync-schedule:
 
@@ -536,7 +564,8 @@ Step     Op     A       B           Shift  Dest  Clamp  Predicate  Flag      Res
 51       add    r26     ext 3       16     r29   -      -          -         v-d
 52       start  r25     ext 2       16     -     -      -          -
 53       add    r26     ext 1       16     r30   -      -          -         v-q
-54-126   nop    -       -           -      -     -      -          -         bubble
+54       start  ext 10  ext 0       frame  r18   -      -          -         channel 11 normalised
+55-126   nop    -       -           -      -     -      -          -         bubble
 127      start  ext 4   imm 65536   16     r31   -      c4 = 1     -         phase error, turns
 128      start  one     imm 0       16     r31   -      c4 = 0     -         phase error, turns
 129      start  ext 3   imm 65536   16     r32   -      -          -         abs(V+)
@@ -615,7 +644,9 @@ and generates the raw words from real-valued three-phase voltages. Every tick
 it checks the unit against a floating-point model of the signal chain above
 that starts from the unit's own state of the previous tick, and it runs a
 free-running copy of the same model for the flag timing. After lock and
-settling it compares the exports with the true grid. The last column gives
+settling it compares the exports with the true grid. Channel 11 carries a
+sinusoid at 0.9 of full scale that reaches plus and minus full scale in two
+of every 50 ticks. The last column gives
 the worst result over all runs of ``make test-sync``.
 
 .. list-table::
@@ -632,6 +663,10 @@ the worst result over all runs of ``make test-sync``.
      - pass
    * - sin and cos against the angle in r38 and r39
      - 2e-5
+     - pass
+   * - ``o_norm_spare`` against channel 11 normalised with the rounding of
+       the engine, in every clock from F+58 to the next F
+     - exact
      - pass
    * - Lock, balanced 1.0 pu at 50 Hz, initial angle 1 rad
      - 1,200 ticks

@@ -66,6 +66,7 @@ module imb_ctrl
 
   // Normalised channels per unit
   q_t            [2:0] norm_from_sync;
+  q_t                  norm_spare_from_sync;
   q_t            [5:0] norm_from_cc;
   q_t            [1:0] norm_from_mod;
 
@@ -90,6 +91,7 @@ module imb_ctrl
       .o_exp         (o_sync_exp),
       .o_flags       (o_sync_flags),
       .o_norm        (norm_from_sync),
+      .o_norm_spare  (norm_spare_from_sync),
       .o_theta       (sync_theta),
       .o_done        (o_sync_done)
   );
@@ -212,10 +214,10 @@ module imb_ctrl
 
   // Collect normalised channels
   always_comb begin
-    o_norm = '0;
     o_norm[CH_VC:CH_VA] = norm_from_sync;
     o_norm[CH_ICC:CH_IGA] = norm_from_cc;
     o_norm[CH_VN:CH_VP] = norm_from_mod;
+    o_norm[CH_SPARE] = norm_spare_from_sync;
   end
 
   // Gather the recorder observation points
@@ -296,6 +298,27 @@ module imb_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(|(done_seen_r & {o_mod_done, o_cc_done, o_sync_done})))
   else $error("imb_ctrl: a unit finished twice in one tick");
+
+  // Count clocks from the frame strobe
+  step_idx_t since_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_start_r <= '1;
+    end else if (i_start) begin
+      since_start_r <= step_idx_t'(1);
+    end else if (since_start_r != '1) begin
+      since_start_r <= since_start_r + 1'b1;
+    end
+  end
+
+  // imb_sync keeps another value in the register of the spare channel until
+  // its step SYNC_STEP_NORM_SPARE, so an apex before that write would not
+  // record channel 11 of the frame.
+  a_apex_after_spare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apex |-> since_start_r > step_idx_t'(SYNC_STEP_NORM_SPARE + 3))
+  else $error("imb_ctrl: apex before imb_sync normalised the spare channel of the frame");
 `endif
 
 endmodule

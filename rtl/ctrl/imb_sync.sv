@@ -23,6 +23,7 @@ module imb_sync
     output sync_exp_t           o_exp,
     output sync_flags_t         o_flags,
     output q_t            [2:0] o_norm,
+    output q_t                  o_norm_spare,
     output q_t                  o_theta,
     output logic                o_done
 );
@@ -332,6 +333,7 @@ module imb_sync
     a_ext[SYNC_AEXT_RAW_VA] = q_t'(i_frame.raw[CH_VA]);
     a_ext[SYNC_AEXT_RAW_VB] = q_t'(i_frame.raw[CH_VB]);
     a_ext[SYNC_AEXT_RAW_VC] = q_t'(i_frame.raw[CH_VC]);
+    a_ext[SYNC_AEXT_RAW_SPARE] = q_t'(i_frame.raw[CH_SPARE]);
     a_ext[SYNC_AEXT_VP_MAG] = vp_mag_r;
     a_ext[SYNC_AEXT_VP_ANG] = vp_ang_r;
     a_ext[SYNC_AEXT_VN_MAG] = vn_mag_r;
@@ -466,9 +468,29 @@ module imb_sync
   assign o_norm[0] = eng_reg[SYNC_R_NORM_VA];
   assign o_norm[1] = eng_reg[SYNC_R_NORM_VB];
   assign o_norm[2] = eng_reg[SYNC_R_NORM_VC];
+  assign o_norm_spare = eng_reg[SYNC_R_NORM_SPARE];
   assign o_done = eng_done;
 
 `ifndef SYNTHESIS
+  // Return 1 when the spare channel step is the last step to touch its register
+  function automatic bit spare_kept();
+    localparam logic [IDX_W-1:0] SPARE = IDX_W'(SYNC_R_NORM_SPARE);
+    if (!(SYNC_TABLE[SYNC_STEP_NORM_SPARE].mac && SYNC_TABLE[SYNC_STEP_NORM_SPARE].wb
+          && SYNC_TABLE[SYNC_STEP_NORM_SPARE].wb_idx == SPARE
+          && SYNC_TABLE[SYNC_STEP_NORM_SPARE].a_src == A_EXT
+          && SYNC_TABLE[SYNC_STEP_NORM_SPARE].a_idx == IDX_W'(SYNC_AEXT_RAW_SPARE))) begin
+      return 1'b0;
+    end
+    for (int k = SYNC_STEP_NORM_SPARE + 1; k < int'(SYNC_N_STEPS); k++) begin
+      if (SYNC_TABLE[k].mac && ((SYNC_TABLE[k].wb && SYNC_TABLE[k].wb_idx == SPARE)
+          || (SYNC_TABLE[k].a_src == A_REG && SYNC_TABLE[k].a_idx == SPARE)
+          || (SYNC_TABLE[k].b_src == B_REG && SYNC_TABLE[k].b_idx == SPARE))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Check the schedule against the slot table
   initial begin
     assert (CORDIC_SLOTS[SYNC_SLOT_VP].owner == OWN_SYNC && CORDIC_SLOTS[SYNC_SLOT_VP].mode == CORDIC_VEC)
@@ -488,6 +510,11 @@ module imb_sync
     else $fatal(1, "imb_sync: a step reads a CORDIC result before it arrives");
     assert (SYNC_STEP_WRAP >= SYNC_STEP_THETA_SUM + 4)
     else $fatal(1, "imb_sync: wrap steps run before their conditions settle");
+    assert (spare_kept())
+    else $fatal(1, "imb_sync: a step after the spare channel step touches its register");
+    // The next apex comes at least 6R + 40 clocks after F (Measurement unit page).
+    assert (SYNC_STEP_NORM_SPARE + 4 <= 6 * SDM_OSR_MIN + 40)
+    else $fatal(1, "imb_sync: the spare channel is written after the earliest apex");
   end
 
   // Track results seen in this tick
@@ -550,6 +577,15 @@ module imb_sync
       i_frame.norm
   ))
   else $error("imb_sync: frame changed while the grid voltages were read");
+
+  a_spare_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cycle_r <= step_idx_t'(SYNC_STEP_NORM_SPARE + 1) |-> $stable(
+      i_frame.raw[CH_SPARE]
+  ) && $stable(
+      i_frame.norm
+  ))
+  else $error("imb_sync: frame changed while the spare channel was read");
 
   a_wrap_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(

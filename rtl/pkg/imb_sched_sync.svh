@@ -22,6 +22,7 @@ localparam int unsigned SYNC_R_UA = 15;
 localparam int unsigned SYNC_R_UB = 16;
 localparam int unsigned SYNC_R_PA = 17;
 localparam int unsigned SYNC_R_PB = 18;
+localparam int unsigned SYNC_R_NORM_SPARE = 18;
 localparam int unsigned SYNC_R_X1A = 19;
 localparam int unsigned SYNC_R_X2A = 20;
 localparam int unsigned SYNC_R_X1B = 21;
@@ -60,7 +61,8 @@ localparam int unsigned SYNC_AEXT_COS = 6;
 localparam int unsigned SYNC_AEXT_SIN = 7;
 localparam int unsigned SYNC_AEXT_COS_MOD = 8;
 localparam int unsigned SYNC_AEXT_SIN_MOD = 9;
-localparam int unsigned SYNC_N_AEXT = 10;
+localparam int unsigned SYNC_AEXT_RAW_SPARE = 10;
+localparam int unsigned SYNC_N_AEXT = 11;
 
 localparam int unsigned SYNC_BEXT_MANT = 0;
 localparam int unsigned SYNC_BEXT_COS = 1;
@@ -107,6 +109,7 @@ localparam int unsigned SYNC_STEP_NORM = 6;
 localparam int unsigned SYNC_STEP_EXPORT_VAB = 45;
 localparam int unsigned SYNC_STEP_EXPORT_VP = 49;
 localparam int unsigned SYNC_STEP_EXPORT_VN = 53;
+localparam int unsigned SYNC_STEP_NORM_SPARE = 54;
 localparam int unsigned SYNC_STEP_VP_RESULT = 127;
 localparam int unsigned SYNC_STEP_OMEGA = 132;
 localparam int unsigned SYNC_STEP_THETA_SUM = 136;
@@ -251,6 +254,8 @@ localparam step_t SYNC_TABLE[SYNC_N_STEPS] = '{
     51: sync_mac(SYNC_ADD, A_REG, SYNC_R_VNB, B_EXT, SYNC_BEXT_NSIN, 16, SYNC_R_VND),
     52: sync_mac(SYNC_NEW, A_REG, SYNC_R_VNA, B_EXT, SYNC_BEXT_SIN, 16, SYNC_NO_WB),
     53: sync_mac(SYNC_ADD, A_REG, SYNC_R_VNB, B_EXT, SYNC_BEXT_COS, 16, SYNC_R_VNQ),
+    // spare channel for the recorder, into the partial x2b that step 36 read last
+    54: sync_norm(SYNC_AEXT_RAW_SPARE, SYNC_R_NORM_SPARE),
     // phase error, held at zero while V+ is low
     127: sync_pred(
              sync_mac(SYNC_NEW, A_EXT, SYNC_AEXT_VP_ANG, B_IMM, SYNC_IMM_ONE, 16, SYNC_R_ERR),

@@ -749,6 +749,8 @@ class SyncUnit(Unit):
             return self.mag_n
         if 6 <= index <= 9:
             return self.trig_nxt[index - 6]
+        if index == 10:
+            return self.raw[11]
         return 0
 
     def b_ext(self, index, number):

@@ -45,6 +45,7 @@ module tb_sync;
   sync_exp_t exp_out;
   sync_flags_t flags;
   q_t [2:0] norm;
+  q_t norm_spare;
   logic done;
 
   imb_sync u_sync (
@@ -67,6 +68,7 @@ module tb_sync;
       .o_exp(exp_out),
       .o_flags(flags),
       .o_norm(norm),
+      .o_norm_spare(norm_spare),
       .o_done(done)
   );
 
@@ -291,6 +293,7 @@ module tb_sync;
   // Build the frame of the present grid state
   task automatic make_frame(output real va, output real vb, output real vc);
     real v[3];
+    real spare;
     real full_scale;
     longint raw;
     full_scale = real'(osr) * real'(osr) * real'(osr);
@@ -302,6 +305,12 @@ module tb_sync;
     va = v[0];
     vb = v[1];
     vc = v[2];
+
+    // drive the spare channel, at full scale of either sign now and then
+    if (tick % 50 == 7) spare = 1.0;
+    else if (tick % 50 == 32) spare = -1.0;
+    else spare = 0.9 * $sin(0.37 * real'(tick));
+    frame.raw[CH_SPARE] = raw_t'(longint'($rtoi(spare * full_scale)));
   endtask
 
   function automatic norm_t norm_for(int r);
@@ -352,6 +361,23 @@ module tb_sync;
   int   since_f = -1;
   int   valid_errors = 0;
 
+  // Spare channel: o_norm_spare holds the frame's channel 11, normalised
+  // as the engine rounds it, from the write-back of its step to the next F
+  localparam int SPARE_FROM = SYNC_STEP_NORM_SPARE + 4;
+
+  q_t spare_want = '0;
+  int unsigned spare_checks = 0;
+  int spare_errors = 0;
+
+  function automatic q_t normalised(raw_t raw, norm_t n);
+    longint p;
+    p = longint'(raw) * longint'(n.mant);
+    if (n.shift != 0) p = (p + (longint'(1) <<< (int'(n.shift) - 1))) >>> n.shift;
+    if (p > 64'sd2147483647) p = 64'sd2147483647;
+    if (p < -64'sd2147483648) p = -64'sd2147483648;
+    return q_t'(p);
+  endfunction
+
   always @(posedge clk) start_q <= start;
 
   task automatic check_bit(string name, logic seen, logic expected);
@@ -368,6 +394,16 @@ module tb_sync;
     if (!rst_n) since_f = -1;
     else if (start_q) since_f = 1;
     else if (since_f > 0) since_f++;
+    if (since_f == 1) spare_want = normalised(frame.raw[CH_SPARE], frame.norm);
+    if (rst_n && since_f >= SPARE_FROM) begin
+      spare_checks++;
+      if (norm_spare !== spare_want) begin
+        spare_errors++;
+        if (spare_errors <= 10)
+          fail($sformatf("o_norm_spare %08x in clock F+%0d, channel 11 normalised %08x",
+                         norm_spare, since_f, spare_want));
+      end
+    end
     if (rst_n && since_f < 0) begin
       check_bit("vp_dq_valid", exp_out.vp_dq_valid, 1'b0);
       check_bit("vn_dq_valid", exp_out.vn_dq_valid, 1'b0);
@@ -842,6 +878,8 @@ module tb_sync;
     $display(
         "  largest deviation from the float model: v %0.2e pu, omega %0.2e pu, theta %0.2e turn",
         max_dev_v, max_dev_omega, max_dev_theta);
+    $display("  spare channel checked in %0d clocks, %0d differ", spare_checks, spare_errors);
+    if (spare_checks == 0) fail("the spare channel was never checked");
     $display("sync: %0d ticks, %0d clocks simulated, %.1f s wall", tick, clocks,
              wall_seconds() - wall_start);
     if (errors == 0) begin
