@@ -95,7 +95,13 @@ out 166 um2 smaller, within the spread of ABC described below, and imb_regs
 grew by 314 um2 for the new reset values of ``KP_DC`` and ``KI_TS_DC``.
 Every other unit gave the same cells and area. The three registered negated
 bank words of imb_cc (54 flops) came after this run and are not in the
-table.
+table, nor is the normalisation of channel 11 in imb_sync (one table step
+and one engine operand, no flop). Two runs of the script on the trees
+before and after that step gave the same flops in imb_sync and its engine
+(363 and 1,671), 387 um2 less in imb_sync, 6,780 um2 less in its engine and
+7,167 um2 less in the chip. The step adds a table row and an operand and
+removes nothing, so the drop is the spread of ABC described below and not a
+saving.
 
 Against the table before that (tree with the measured negative-sequence
 current in the limit of imb_outer, same script) the chip shrank by about 18,100 um2
@@ -599,8 +605,9 @@ laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - +0.350 / +0.068
      - 145 min on 3 cores
 
-The sources of imb_sync and its engine have not changed since the imb_sync
-run. Its first two runs failed in the detailed router: 26,242 violations
+The imb_sync row is of the tree before the normalisation of channel 11
+(step 54 of its table and the ``A_EXT`` operand 10), so imb_sync has to be
+laid out again. Its first two runs failed in the detailed router: 26,242 violations
 after the first pass at the common density of 0.60, and 23,294 at 0.42,
 nearly all Metal2 shorts and spacing violations, while the global router
 had put less than 5 % of its demand on Metal4 and Metal5. The platform's
