@@ -301,8 +301,8 @@ module imb_top
       .o_stat     (pwm_stat)
   );
 
-  // loss of sync counts as a fault only while running
-  assign los_evt = run && sync_flags.loss_of_sync && !loss_of_sync_r;
+  // raise loss of sync as a fault whether or not the gates run
+  assign los_evt = sync_flags.loss_of_sync && !loss_of_sync_r;
 
   // protection and fault latch
   imb_prot u_prot (
