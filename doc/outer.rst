@@ -169,10 +169,11 @@ the read clock of step 158. Elaboration checks stop the build when a read of
 another unit comes less than three steps after its export step
 (``SYNC_STEP_EXPORT_MAG``, ``SYNC_STEP_EXPORT_VN``, ``MOD_STEP_VN``,
 ``CC_STEP_EXPORT_VREF_P``), or when a helper result is read outside its
-window. The apex that ends an outer tick must come at least 306 clocks
-after F. Every OSR at the default
-T_HALF meets this, and so does the 440-clock tick of the control datapath
-harness.
+window. The references of an outer tick reach the next apex when that apex
+comes at F+306 or later, which every OSR at the default T_HALF gives, and so
+does the 440-clock tick of the control datapath harness. A shorter half
+period (T_HALF below 6R + 322, doc/seq.rst) makes every tick a late overrun,
+and the references then move at the apex after (`References`_).
 
 References
 ~~~~~~~~~~
@@ -183,7 +184,9 @@ them and the written bit is cleared, so ``o_exp`` shows the new references
 from the clock after the apex. imb_cc reads only the current copy, and its
 first tick to use new references is the one after that apex. The written
 bit is set by the write of r3 in the clock after the read stage has stopped
-(step 302), because step 142 also writes r3.
+(step 302, clock F+305), because step 142 also writes r3. When that write
+falls in an apex clock, the bit is set after the apex, so the references
+move at the next apex.
 
 An 8-bit count of outer ticks (``OUTER_COUNT_W``) is incremented, modulo
 256, at the F of every outer tick, before anything reads it. The references
@@ -216,10 +219,12 @@ its frame is missing or its phase is not 1, leaves the count alone.
 
 ``ref_cur_valid`` is always 1. The current copy holds zero references from
 reset and is only ever replaced by a complete set, so it is valid in every
-clock. An assertion fails when an apex comes after the engine of an outer
-tick has started and before the written bit is set. A reset in the middle of
-an outer tick therefore leaves the current copy at zero, and a missing frame
-leaves it unchanged.
+clock. Assertions check that the write of r3 comes in clock F+305 of an
+outer tick, that an apex after that clock finds the written bit set, and
+that an apex which came before the write is followed by an apex that finds
+it set, so the references of every outer tick move at one of the two apexes
+after its F. A reset in the middle of an outer tick leaves the current copy
+at zero, and a missing frame leaves it unchanged.
 
 Cross-unit reads
 ----------------
@@ -1031,7 +1036,8 @@ the integer model of doc/model.rst matches them bit for bit, the clamp
 skipped or not. imb_cc there ties ``cut_tick`` to 0, so the assertion on the
 age of the cut stays idle in that test. imb_seq does
 not check ``o_done``, because the unit is off the latency path. The
-assertion on the apex reports an outer tick that has not finished in time.
+assertions on the apex report an outer tick whose references are not
+written in time.
 The closed-loop behaviour of the DC-link loop and the balanced-sag matrix
 are measured by the top-level tests, not here. The skip of the clamp changes
 what these four of them see, and each also matches the integer model bit for

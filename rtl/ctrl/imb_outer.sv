@@ -412,7 +412,8 @@ module imb_outer
   // Track the next copy
   // The id+ reference is the last export written, so its write marks the set
   // complete. r3 also carries the last |I-| early in the tick, so only its
-  // write after the read stage has stopped counts.
+  // write after the read stage has stopped counts. A write in the clock of an
+  // apex completes the set after that apex has passed, so it waits for the next.
   logic written_r;
   logic started_r;
   logic export_wb;
@@ -424,7 +425,7 @@ module imb_outer
       written_r <= 1'b0;
       started_r <= 1'b0;
     end else if (i_apex) begin
-      written_r <= 1'b0;
+      written_r <= export_wb;
       started_r <= 1'b0;
     end else begin
       written_r <= written_r || export_wb;
@@ -545,10 +546,38 @@ module imb_outer
     !help_busy && !help_is_root |-> help_result <= OUTER_HELP_W'(1 << TRIG_FRAC))
   else $error("imb_outer: quotient above 1.0");
 
-  // The outer tick ends before the apex that moves its references
+  // Count clocks from the outer start and mark an apex before the write
+  localparam int unsigned WRITE_AGE = OUTER_STEP_EXPORT + 3;
+
+  int unsigned start_age;
+  bit          passed_r;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_age <= 0;
+      passed_r  <= 1'b0;
+    end else begin
+      if (eng_start) start_age <= 1;
+      else if (start_age != 0 && start_age <= WRITE_AGE) start_age <= start_age + 1;
+      if (i_apex) passed_r <= started_r && !written_r;
+    end
+  end
+
+  // The references are written in their fixed clock, and every apex after it
+  // finds them written. A half period shorter than that clock leaves the
+  // write to the next apex, which must then find it done.
+  a_write_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) export_wb |-> start_age == WRITE_AGE)
+  else $error("imb_outer: references written %0d clocks after the outer start", start_age);
+
   a_next_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apex && started_r |-> written_r)
-  else $error("imb_outer: apex before the references of the outer tick were written");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apex && started_r && start_age > WRITE_AGE |-> written_r)
+  else $error("imb_outer: apex after the write clock before the references were written");
+
+  a_late_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apex && passed_r |-> written_r)
+  else $error("imb_outer: references of an outer tick not written by the second apex");
 
   // The engine starts only in an outer tick, once per tick
   a_start_once :

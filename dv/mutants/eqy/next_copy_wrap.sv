@@ -46,20 +46,20 @@ module `NEXT_COPY_NAME
   assign o_ref = ref_cur_r;
   assign o_ref_tick = ref_tick_r;
 
-  // Start from a reset clock, and keep every apex out of a started run
+  // Start from a reset clock, and start no outer tick before the first apex
+  // after reset, because the first frame comes with the second apex
   logic init_r = 1'b1;
-  logic open_r;
+  logic apex_seen_r;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
-    if (!i_rst_n) open_r <= 1'b0;
-    else if (i_start) open_r <= 1'b1;
-    else if (export_wb) open_r <= 1'b0;
+    if (!i_rst_n) apex_seen_r <= 1'b0;
+    else if (i_apex) apex_seen_r <= 1'b1;
   end
 
   always_comb begin
     if (init_r) assume (!i_rst_n);
-    assume (!(i_apex && open_r));
+    assume (!(i_start && !apex_seen_r));
   end
 
 endmodule
