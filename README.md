@@ -111,7 +111,7 @@ make lint elab test coverage formal mutants
 | `make test-NAME` | One test |
 | `make coverage` | Line, branch and cover-point counts of the last `make test` built with `COV=1` against the targets |
 | `make formal` | SymbiYosys proofs under `formal/` |
-| `make mutants` | The mutant table against the unit tests |
+| `make mutants` | The mutant table, each row against the test that owns its file (a unit test, or top_prot_sources for imb_top) |
 | `make report` | The reported, not required, sag cases (outside CI) |
 | `make synth`, `make synth-eng` | Synthesis and slow-corner timing of the chip, or of the engine and CORDIC alone |
 | `make netlist-x`, `make netlist-top` | The synthesized netlist in Icarus from X, and through a pins-only test (outside CI) |
