@@ -19,12 +19,9 @@ Synthesis
 it to the SG13G2 cells, times it at the slow corner (1.08 V, 125 C) at
 80 MHz before placement, and lists the area of every unit and the
 multipliers that synthesis inferred. It needs ``$PDK_ROOT`` and takes
-about five minutes. The table below comes from one run on the tree with
-the limit towards the anchor of imb_cc, the cut on the source voltage
-between the apex and the sample, the outer clamp skip, the registered
-read address of imb_regs and the DC-link gains that depend on the
-supervisor state. The worst path runs from the write-control
-pipeline of the imb_mod engine to its register file, with +1.111 ns of
+about five minutes. The table below comes from one run on tree 178ce2d,
+whose RTL is that of this tree. The worst path runs from the write-control
+pipeline of the imb_mod engine to its register file, with +0.975 ns of
 slack, and no path runs from an input port to an output port. Exactly four
 32x18 multipliers are inferred, one in each engine.
 
@@ -41,11 +38,11 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 5,062
      - 65,565
    * - imb_pwm
-     - 4,011
-     - 53,747
+     - 3,981
+     - 53,323
    * - imb_eng in imb_sync
-     - 15,910
-     - 231,625
+     - 14,934
+     - 224,845
    * - imb_eng in imb_cc
      - 16,237
      - 265,235
@@ -53,20 +50,20 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 8,992
      - 137,469
    * - imb_eng in imb_mod
-     - 12,939
-     - 192,645
+     - 12,106
+     - 188,852
    * - imb_cordic
      - 7,200
      - 85,220
    * - imb_sync
-     - 3,025
-     - 41,784
+     - 2,985
+     - 41,635
    * - imb_cc
-     - 3,500
-     - 37,883
+     - 3,565
+     - 41,057
    * - imb_outer
-     - 5,535
-     - 72,554
+     - 5,545
+     - 72,820
    * - imb_mod
      - 4,363
      - 51,315
@@ -83,40 +80,22 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 1
      - 150,102
    * - imb_top glue
-     - 251
-     - 5,343
+     - 250
+     - 5,334
    * - Total
-     - 124,958
-     - 1,973,116
+     - 123,153
+     - 1,965,401
 
-Against the table before it, only imb_outer and imb_regs changed. imb_outer
-gained the select of the shifted integral gain in SAG and RECOVERY and came
-out 166 um2 smaller, within the spread of ABC described below, and imb_regs
-grew by 314 um2 for the new reset values of ``KP_DC`` and ``KI_TS_DC``.
-Every other unit gave the same cells and area. The three registered negated
-bank words of imb_cc (54 flops) came after this run and are not in the
-table, nor is the normalisation of channel 11 in imb_sync (one table step
-and one engine operand, no flop). Two runs of the script on the trees
-before and after that step gave the same flops in imb_sync and its engine
-(363 and 1,671), 387 um2 less in imb_sync, 6,780 um2 less in its engine and
-7,167 um2 less in the chip. The step adds a table row and an operand and
-removes nothing, so the drop is the spread of ABC described below and not a
-saving.
+Against the table before it (tree 14b0a4a less the registered negated words
+of imb_cc) the chip is 7,700 um2 smaller. imb_cc grew by 3,200 um2 for the
+three registered negated bank words (54 flops). imb_sync and its engine
+gained the normalisation of channel 11 (one table step and one engine
+operand, no flop) and came out 6,900 um2 smaller, and with the same RTL
+the imb_mod engine came out 3,800 um2 and imb_pwm 400 um2 smaller, which
+is the spread of ABC described below. imb_outer grew by 270 um2 with the
+fix of its written bit.
 
-Against the table before that (tree with the measured negative-sequence
-current in the limit of imb_outer, same script) the chip shrank by about 18,100 um2
-(0.9 %). imb_mod lost 25,900 um2: its engine register file went from 36 to
-32 words because the tail of the schedule reuses scratch registers, and its
-side logic lost the d priority, the grid-voltage floor and the import
-reserve (-12,700 um2), while its root helper now also divides for the
-segment towards the anchor. imb_cc grew by 4,700 um2 with the same 51
-engine registers: 36 more multiply steps in the cut table that starts at
-the apex, a second table, the divide of the admittance on the helper it
-already had, and two flops that start the cut only after a frame. imb_outer
-grew by 2,400 um2 for the outer-tick count, the ``ref_tick`` of the current
-copy and the bank word ``REF_STEP``, and imb_regs by 500 um2 for the
-registered read address (12 flops) and the new bank word, less the reserve
-word of imb_mod. The chip total moves by a few thousand um2 between runs of
+The chip total moves by a few thousand um2 between runs of
 the same units (the imb_mod engine by 4,100 um2 between two runs with the
 same imb_mod), because ABC maps the
 whole chip at once. imb_regs is the largest unit because every
@@ -127,7 +106,7 @@ save about 90 flops and a 34-bit subtractor.
 Flops that could go
 ~~~~~~~~~~~~~~~~~~~
 
-The chip holds 13,958 flops. Each unit was synthesized alone with a generic
+``make synth`` of tree 178ce2d maps 14,193 flops. Each unit was synthesized alone with a generic
 ``synth -flatten`` and its flops grouped by register, and each candidate
 below was checked against the rule that makes it safe. That rule was added
 as a simulation-only assertion on a copy of the tree and held in
@@ -135,7 +114,7 @@ as a simulation-only assertion on a copy of the tree and held in
 ``top_commit_trip``, the second run of ``top_sag``, ``top_overmod_sag`` and
 the unit tests of imb_sdm, imb_pwm, imb_seq, imb_sync, imb_mod and
 imb_cordic. None of them has been removed, because every unit that holds
-one has a layout, and together they come to about 571 flops (4.1 %).
+one has a layout, and together they come to about 571 flops (4.0 %).
 
 .. list-table:: Flops that could go
    :header-rows: 1
