@@ -861,6 +861,19 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        overrun, and the stage must trip with ``FLT_OVERRUN`` and every gate
        low.
      - 4
+   * - ``top_osr_t512``
+     - From reset, ``NORM`` 0x5A00_0020 (OSR 32), two apexes, then
+       ``PWM_CFG0`` 0x08A0_0200 (T_HALF 512), with the gates off. From the
+       first half of 512 clocks the run follows 40 ticks (ten outer ticks,
+       so every outer phase comes more than once). Each tick must have one
+       frame, apexes 512 clocks apart and exactly one late overrun, because
+       the Sequencer page (Half period and OSR) makes every tick at T_HALF
+       512 a late overrun. At the end the sequencer must show the late cause
+       alone, ``GLB_STAT`` ``TRIPPED`` with ``FIRST_FAULT`` 10,
+       ``PROT_LATCHED`` 0x0400 alone, ``o_trip`` high, every gate low and no
+       error event in ``GLB_STATUS``. Any assertion fails the run. One run,
+       31,000 clocks and under a CPU-second.
+     - 4
    * - ``top_overmod``
      - PLL lock and settled integrators, then halves at 520 V and 440 V on
        their capacitors, a reactive reference of -1.0 pu (which raises the
@@ -1119,6 +1132,19 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        record before the trigger record and another state in it. The sag is
        then followed to NORMAL as in the matrix, with no trip and no loss of
        sync. Compared with the model.
+     -
+   * - ``top_rec_spare`` (``meas_rec_spare``)
+     - Stiff link, host references of 0.4 and -0.2 pu, and the spare
+       modulator (channel 11) driven at 0.6 of full scale and 450 Hz, so
+       every channel carries a signal. ``REC_SELECT`` 0x0B00_0A0B (codes
+       11, 10, 0 and 11) at the reset ``NORM``, armed in mid-tick, and the
+       first 16 records read through ``REC_INDEX``. Every slot must hold
+       bits 27:12 of its channel normalised by the Measurement unit page
+       (OSR and normalisation), formed from the reference sinc3 word of the
+       frame before the apex and the default ``NORM``, rounded half up at
+       the shift as the engines do (Fault recorder page, Records). At least
+       one channel 11 slot must be non-zero. 16 records, as
+       ``meas_calib``. One run, 0.19 M clocks and about one CPU-second.
      -
    * - ``tb_selftest``
      - The models alone, below.
@@ -2367,6 +2393,23 @@ Cases
        that apex. A reset while recording returns the state, the index and
        the configuration to their reset values from the first access after
        it.
+   * - ``top_prot_los`` (``prot_los``)
+     - From reset, after the settling time of 65,535 clocks, with
+       ``GATE_EN`` 0: ``los_ticks`` 10 and ``v_min`` 1.5 pu committed, so
+       every tick is bad. Within 20 ticks of the commit (``los_ticks`` and
+       10 ticks of margin) ``GLB_STATUS.LOSS_OF_SYNC``, ``PROT_LATCHED``
+       0x1000 alone, ``FIRST_FAULT`` 12 with ``TRIPPED`` and ``o_trip``
+       must all be seen, and then the gates must be off (Protection page:
+       ``FLT_LOS`` is an event source that acts whatever the host has
+       enabled). A host clear while ``loss_of_sync`` still holds must be
+       accepted as the Clear and trip bus section gives. The state two
+       ticks after the clear and four ticks after a later ``GATE_EN`` is
+       printed and must be consistent: tripped with a latched source,
+       ``o_trip`` high and no ``RUN``, or running with nothing latched and
+       gate edges. Whether a flag that is already set raises a new event
+       is not stated on the pages, so either outcome passes. The same
+       sequence from a new reset with ``GATE_EN`` 1 must meet the same
+       bound. One run, 0.33 M clocks and about two CPU-seconds.
 
 Protection results
 ~~~~~~~~~~~~~~~~~~
@@ -2439,14 +2482,15 @@ and the tick logs. Plusargs of ``imb_tb_top``:
    * - Plusarg
      - Meaning
    * - ``+case=NAME``
-     - startup, profile, overshoot, reset, osr, overmod, dclink, watchdog,
+     - startup, profile, overshoot, reset, osr, osr_short, osr_t512,
+       overmod, dclink, watchdog,
        commit_trip, windup, sag_matrix, outer_windup, outer_overmod,
        precharge, sup_trip, nseq_limit, nseq_zero, nseq_step, nseq_windup,
        start_live, restart_voc, start_bare, sag_bare, kff_commit,
        nseq_recover, jump, overmod_sag or droop
    * - ``+case=NAME`` of the measurement cases
-     - meas_calib, meas_pll_follow, meas_pll_clamp, meas_oc or
-       meas_rec_sup, and ``+oc_zero_ref`` to run meas_oc at the zero
+     - meas_calib, meas_pll_follow, meas_pll_clamp, meas_oc, meas_rec_sup
+       or meas_rec_spare, and ``+oc_zero_ref`` to run meas_oc at the zero
        reference of the bring-up
    * - ``+seed=N``
      - seed of ``$urandom``
@@ -2463,7 +2507,7 @@ and the tick logs. Plusargs of ``imb_tb_top``:
      - SCR, retained voltages in pu and sag length of a sag_matrix run (6,
        0.8,0.5,0.2 and 110)
    * - ``+case=NAME`` of the protection cases
-     - prot_sources, prot_commit, prot_loop or rec
+     - prot_sources, prot_commit, prot_loop, rec or prot_los
    * - ``+case=gate_time``, ``+case=gate_sync``
      - the dead-time and minimum-pulse case and the carrier-sync case
    * - ``+case=apb``, ``+apb_trace``

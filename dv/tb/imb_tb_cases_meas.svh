@@ -284,6 +284,113 @@
     if (cal_errors > 0) fail($sformatf("%0d calibrated values differ", cal_errors));
   endtask
 
+  // Spare channel in the recorder. Every modulator carries a signal, and
+  // slot n of each record must hold bits 27:12 of the normalised word of
+  // the channel that REC_SELECT names, formed from the reference sinc3 of
+  // the tick and the default NORM (Fault recorder page, Records).
+  localparam logic [31:0] SPARE_REC_SELECT = 32'h0B00_0A0B;
+  localparam int SPARE_REC_RECORDS = 16;
+  localparam real SPARE_AMPLITUDE = 0.6;
+  localparam real SPARE_FREQ = 450.0;
+
+  typedef struct {
+    bit valid;
+    longint raw[N_CH];
+    longint norm[N_CH];
+  } spare_note_t;
+  spare_note_t spare_apex[$];
+  bit spare_watch = 0;
+  int unsigned spare_frames = 0;
+
+  // note the expected words of every apex while the case runs
+  always @(posedge clk) begin
+    spare_note_t note;
+    norm_t n;
+    if (spare_watch && u_dut.u_pwm.o_apex) begin
+      n = norm_t'(norm_word(128));
+      note.valid = frames_checked == spare_frames + 1;
+      for (int ch = 0; ch < N_CH; ch++) begin
+        note.raw[ch] = ref_raw[ch];
+        note.norm[ch] = sat_bits(eng_product(ref_raw[ch], longint'(n.mant), int'(n.shift)), 32);
+      end
+      spare_frames = frames_checked;
+      spare_apex.push_back(note);
+    end
+  end
+
+  task automatic case_meas_rec_spare();
+    logic [31:0] lo, hi, want32;
+    logic [63:0] record;
+    logic [15:0] got, want;
+    int first, ch;
+    int compared = 0;
+    int differ = 0;
+    int zeros = 0;
+    int spare_nonzero = 0;
+    int slot_differ[REC_SLOTS] = '{0, 0, 0, 0};
+    u_plant.dc_stiff = 1;
+
+    // drive the spare modulator with a sinusoid
+    $display("channel 11 at %0.2f of full scale, %0.0f Hz", SPARE_AMPLITUDE, SPARE_FREQ);
+    fork
+      forever begin
+        u_plant.spare = SPARE_AMPLITUDE * $sin(2.0 * PI * SPARE_FREQ * u_plant.t);
+        wait_clocks(64);
+      end
+    join_none
+    bring_up(0);
+    set_current_ref(0.4, -0.2);
+    wait_frames(4);
+
+    // record codes 11, 10, 0 and 11 from the next apex on
+    $display("REC_SELECT %08x, REC_CTRL ARM", SPARE_REC_SELECT);
+    spare_frames = frames_checked;
+    spare_watch = 1;
+    apb_write(rec_addr(REC_SELECT_WORD), SPARE_REC_SELECT);
+    wait_mid_tick();
+    first = spare_apex.size();
+    apb_write(rec_addr(REC_CTRL_WORD), 32'h0001);
+    while (spare_apex.size() - first < SPARE_REC_RECORDS + 1) wait_frames(1);
+    wait_mid_tick();
+
+    // read the ring from the oldest record
+    apb_write(rec_addr(REC_INDEX_WORD), 0);
+    for (int k = 0; k < SPARE_REC_RECORDS; k++) begin
+      apb_read(rec_addr(REC_DATA_LO_WORD), lo);
+      apb_read(rec_addr(REC_DATA_HI_WORD), hi);
+      record = {hi, lo};
+      if (!spare_apex[first+k].valid) begin
+        error($sformatf("record %0d: no single matched frame before its apex", k));
+        continue;
+      end
+      for (int slot = 0; slot < REC_SLOTS; slot++) begin
+        ch = int'(SPARE_REC_SELECT[8*slot+:8]);
+        want32 = 32'(spare_apex[first+k].norm[ch]);
+        want = want32[27:12];
+        got = record[16*slot+:16];
+        compared++;
+        if (ch == CH_SPARE && want != '0) spare_nonzero++;
+        if (got != want) begin
+          differ++;
+          slot_differ[slot]++;
+          if (got == '0) zeros++;
+          if (differ <= 6)
+            error($sformatf("record %0d, slot %0d (channel %0d): %04x, expected %04x (raw %0d, normalised %0d)", k,
+                            slot, ch, got, want, spare_apex[first+k].raw[ch], spare_apex[first+k].norm[ch]));
+        end
+      end
+    end
+    apb_write(rec_addr(REC_CTRL_WORD), 32'h0000);
+    spare_watch = 0;
+
+    $display("  %0d slots of %0d records compared, %0d differ (%0d of them read 0000)", compared, SPARE_REC_RECORDS,
+             differ, zeros);
+    $display("  differences per slot: code 11 %0d, code 10 %0d, code 0 %0d, code 11 %0d", slot_differ[0],
+             slot_differ[1], slot_differ[2], slot_differ[3]);
+    if (spare_nonzero == 0) error("channel 11 normalised to 0000 in every record, so the slots check nothing");
+    if (error_count > 0) fail($sformatf("%0d checks failed", error_count));
+  endtask
+
   // Follow imb_sync at every done: omega, integrator, clamp flag and the
   // count of bad ticks that the loss-of-sync rule of the Grid
   // synchronisation page gives.
@@ -994,6 +1101,7 @@
         3: case_meas_pll_clamp();
         4: case_meas_oc();
         5: case_meas_rec_sup();
+        6: case_meas_rec_spare();
         default: fail($sformatf("unknown measurement case %0d", meas_case_id));
       endcase
       meas_case_id = 0;
@@ -1013,6 +1121,7 @@
         meas_case_id = 4;
       end
       "meas_rec_sup": meas_case_id = 5;
+      "meas_rec_spare": meas_case_id = 6;
       default: fail($sformatf("unknown case %s", name));
     endcase
     handshake++;

@@ -1318,6 +1318,130 @@
     $display("  recording stopped, registers at their reset values");
   endtask
 
+  // Loss of sync with the gates off and on. Once v_min lies above the grid
+  // every tick is bad, so loss of sync rises los_ticks ticks after the
+  // commit, and FLT_LOS is an event source that must act whatever the host
+  // has enabled (Protection page, Ports and Fault sources).
+  localparam int LOS_TICKS_SHORT = 10;
+  localparam int LOS_BOUND_TICKS = 20;
+  localparam logic [31:0] LOS_V_MIN_HIGH = 32'h0018_0000;
+  localparam int LOS_STATUS_BIT = 9;
+
+  // reset, wait out the settling time and enable the gates if asked
+  task automatic los_reset(bit gates, string label);
+    logic [31:0] data;
+    logic err;
+    $display("%s", label);
+    pulse_reset(20);
+    apb_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
+    wait_frames(1);
+    u_plant.set_grid_angle(2.0 * PI * u_plant.grid_freq * (6.0 * frame_osr() + 16.0) * T_CLK_NS *
+                           1.0e-9);
+    host_try(1'b1, OUTER_CFG_BASE, 32'h1, data, err);
+    wait_reset_hold();
+    prot_read(PROT_LATCHED_WORD, data);
+    if (data != 0) fail($sformatf("%s: PROT_LATCHED %08x after the settling time", label, data));
+    status_clear(32'hFFFF_FFFF);
+    if (gates) begin
+      write_gates(1);
+      wait_frames(2);
+      expect_running(label);
+    end
+  endtask
+
+  // write los_ticks and v_min, commit, and follow the next ticks
+  task automatic los_expect_trip(bit gates, string label);
+    logic [31:0] status, latched;
+    glb_stat_t st;
+    int seen_status, seen_latch, seen_first, seen_trip, n;
+    apb_write(SYNC_BANK_BASE + 12'(4 * SYNC_W_LOS_TICKS), LOS_TICKS_SHORT);
+    apb_write(SYNC_BANK_BASE + 12'(4 * SYNC_W_V_MIN), LOS_V_MIN_HIGH);
+    commit_banks();
+    $display("  los_ticks %0d and v_min %08x committed with GATE_EN %0d", LOS_TICKS_SHORT, LOS_V_MIN_HIGH, gates);
+    seen_status = -1;
+    seen_latch = -1;
+    seen_first = -1;
+    seen_trip = -1;
+
+    // the first frame after the commit starts tick 1
+    wait_frames(1);
+    for (n = 1; n <= LOS_BOUND_TICKS; n++) begin
+      wait_frames(1);
+      apb_read(glb_addr(GLB_STATUS_WORD), status);
+      prot_read(PROT_LATCHED_WORD, latched);
+      read_glb_stat(st);
+      if (seen_status < 0 && status[LOS_STATUS_BIT]) seen_status = n;
+      if (seen_latch < 0 && latched == 32'h1 << FLT_LOS) seen_latch = n;
+      if (seen_first < 0 && st.tripped && st.first_fault == FLT_LOS) seen_first = n;
+      if (seen_trip < 0 && trip === 1'b1) seen_trip = n;
+      if (seen_status > 0 && seen_latch > 0 && seen_first > 0 && seen_trip > 0) break;
+    end
+    $display("  after tick %0d: GLB_STATUS %08x, PROT_LATCHED %08x, GLB_STAT %08x, o_trip %b", n > LOS_BOUND_TICKS ?
+             LOS_BOUND_TICKS : n, status, latched, 32'(st), trip);
+    $display("  first seen in tick: LOSS_OF_SYNC %0d, PROT_LATCHED 0x1000 %0d, FIRST_FAULT 12 %0d, o_trip %0d",
+             seen_status, seen_latch, seen_first, seen_trip);
+    if (seen_status < 0) error($sformatf("%s: GLB_STATUS.LOSS_OF_SYNC not set within %0d ticks", label, LOS_BOUND_TICKS));
+    if (seen_latch < 0)
+      error($sformatf("%s: PROT_LATCHED %08x, not %08x, within %0d ticks", label, latched, 32'h1 << FLT_LOS,
+                      LOS_BOUND_TICKS));
+    if (seen_first < 0)
+      error($sformatf("%s: GLB_STAT %08x, not TRIPPED with FIRST_FAULT %0d, within %0d ticks", label, 32'(st), FLT_LOS,
+                      LOS_BOUND_TICKS));
+    if (seen_trip < 0) error($sformatf("%s: o_trip low for %0d ticks", label, LOS_BOUND_TICKS));
+    if (seen_first > 0) begin
+      wait_clocks(TRIP_BOUND + DT_MAX + 8);
+      read_glb_stat(st);
+      if (st.run || !st.gates_off || gate != '0)
+        error($sformatf("%s: GLB_STAT %08x and gates %03x after the trip", label, 32'(st), gate));
+    end
+  endtask
+
+  // report the state after a host action while loss of sync holds
+  task automatic los_state(string label, output bit tripped);
+    logic [31:0] status, latched;
+    glb_stat_t st;
+    apb_read(glb_addr(GLB_STATUS_WORD), status);
+    prot_read(PROT_LATCHED_WORD, latched);
+    read_glb_stat(st);
+    tripped = st.tripped;
+    $display("  %s: loss_of_sync %b, GLB_STATUS %08x, PROT_LATCHED %08x, GLB_STAT %08x, o_trip %b, gates %03x", label,
+             sync_flags.loss_of_sync, status, latched, 32'(st), trip, gate);
+    if (st.tripped && (latched == 0 || st.run || trip !== 1'b1))
+      error($sformatf("%s: tripped with PROT_LATCHED %08x, RUN %b and o_trip %b", label, latched, st.run, trip));
+    if (!st.tripped && (latched != 0 || trip !== 1'b0))
+      error($sformatf("%s: not tripped with PROT_LATCHED %08x and o_trip %b", label, latched, trip));
+  endtask
+
+  task automatic case_prot_los();
+    bit tripped;
+    int edges;
+
+    los_reset(0, "loss of sync with GATE_EN 0");
+    los_expect_trip(0, "GATE_EN 0");
+
+    // FLT_LOS is an event and never refuses a clear
+    $display("host clear and GATE_EN while loss of sync holds");
+    if (!sync_flags.loss_of_sync) error("loss_of_sync not set before the clear");
+    prot_clear(1, "host clear with loss of sync set");
+    wait_clocks(settle_time + 8);
+    wait_frames(2);
+    los_state("two ticks after the clear, GATE_EN 0", tripped);
+    edges = u_mon.edges;
+    write_gates(1);
+    wait_frames(4);
+    los_state("four ticks after GATE_EN", tripped);
+    if (!tripped) begin
+      if (u_mon.edges == edges) error("not tripped after GATE_EN, yet no gate edge");
+      $display("  the stage runs with loss_of_sync set and nothing latched (%0d gate edges)", u_mon.edges - edges);
+    end else begin
+      $display("  FLT_LOS latched again after GATE_EN");
+    end
+
+    los_reset(1, "loss of sync with GATE_EN 1");
+    los_expect_trip(1, "GATE_EN 1");
+    if (error_count > 0) fail($sformatf("%0d checks failed", error_count));
+  endtask
+
   // Bring the stage up once and run one case. Each case runs in its own
   // process, which keeps the simulator from expanding it into the caller.
   int prot_case_id = 0;
@@ -1354,6 +1478,14 @@
       handshake++;
     end
 
+  initial
+    forever begin
+      while (prot_case_id != 5) @(handshake);
+      case_prot_los();
+      prot_case_id = 0;
+      handshake++;
+    end
+
   // Reset, answer the first access, turn the grid to the angle the PLL
   // starts from and enable the gates without waiting for lock.
   task automatic prot_bring_up();
@@ -1376,6 +1508,12 @@
 
   task automatic case_prot(string name);
     u_plant.dc_stiff = 1;
+    if (name == "prot_los") begin
+      prot_case_id = 5;
+      handshake++;
+      while (prot_case_id != 0) @(handshake);
+      return;
+    end
     prot_bring_up();
     if (name != "rec") require_prot();
     case (name)

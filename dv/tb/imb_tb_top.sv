@@ -730,6 +730,94 @@ module imb_tb_top;
       fail($sformatf("stage not safe after the overrun (stat %08x, gates %03x)", 32'(st), gate));
   endtask
 
+  // T_HALF 512 at OSR 32. The frame comes at A + 208 and the present
+  // schedules load at F + 398, after the next apex at A + 512, so every tick
+  // must be a late overrun and the stage must trip on FLT_OVERRUN (Sequencer
+  // page, Half period and OSR). No other cause, source or assertion may fail.
+  localparam logic [31:0] T512_NORM = 32'h5A00_0020;
+  localparam logic [31:0] T512_PWM_CFG0 = 32'h08A0_0200;
+  localparam int T512_HALF = 512;
+  localparam int T512_TICKS = 40;
+  localparam logic [31:0] T512_STATUS_ERRORS = 32'h0001_7297;
+
+  task automatic wait_pwm_apex(output longint at);
+    do @(posedge clk); while (!u_dut.u_pwm.o_apex);
+    at = cycle;
+  endtask
+
+  task automatic case_osr_t512();
+    glb_stat_t st;
+    logic [31:0] status, latched;
+    longint apex_prev, apex_at;
+    int count_prev, count_now, frames_prev, late_ticks, n;
+
+    $display("NORM %08x from reset, two apexes, then PWM_CFG0 %08x", T512_NORM, T512_PWM_CFG0);
+    pulse_reset(20);
+    u_apb.read_expect(glb_addr(GLB_ID_WORD), GLB_ID_VALUE);
+    u_apb.write(sdm_addr(SDM_NORM_WORD), T512_NORM);
+    wait_pwm_apex(apex_at);
+    wait_pwm_apex(apex_at);
+    u_apb.write(PWM_BASE, T512_PWM_CFG0);
+
+    // wait for the first half period of 512 clocks
+    wait_pwm_apex(apex_prev);
+    n = 0;
+    do begin
+      wait_pwm_apex(apex_at);
+      if (apex_at - apex_prev != T512_HALF) apex_prev = apex_at;
+      if (++n > 3) fail("no half period of 512 clocks within three apexes of the write");
+    end while (apex_prev != apex_at - T512_HALF);
+    t_half = T512_HALF;
+    wait_clocks(4);
+    count_prev = int'(seq_stat.overrun_count);
+    frames_prev = int'(frames_checked);
+    $display("  half period of %0d clocks from clock %0d, overruns so far %0d (%0s)", T512_HALF, apex_prev,
+             count_prev, seq_causes());
+
+    // every tick must overrun exactly once
+    late_ticks = 0;
+    for (int k = 0; k < T512_TICKS; k++) begin
+      apex_prev = apex_at;
+      wait_pwm_apex(apex_at);
+      wait_clocks(4);
+      count_now = int'(seq_stat.overrun_count);
+      if (apex_at - apex_prev != T512_HALF)
+        error($sformatf("tick %0d: apex %0d clocks after the one before", k, apex_at - apex_prev));
+      if (int'(frames_checked) != frames_prev + 1)
+        error($sformatf("tick %0d: %0d frames between two apexes", k, int'(frames_checked) - frames_prev));
+      if (count_now == count_prev + 1 && seq_stat.cause_late) late_ticks++;
+      else error($sformatf("tick %0d: overrun count %0d after %0d (%0s)", k, count_now, count_prev, seq_causes()));
+      count_prev = count_now;
+      frames_prev = int'(frames_checked);
+      if (k % 10 == 9) $display("  %0d ticks at T_HALF %0d, %0d late overruns", k + 1, T512_HALF, late_ticks);
+    end
+
+    // judge the trip and the absence of every other error
+    glb_read_stat(st);
+    u_apb.read(glb_addr(GLB_STATUS_WORD), status);
+    u_apb.read(PROT_BASE + 12'(4 * (PROT_CFG_WORDS + 1)), latched);
+    $display("  sequencer %0s", seq_causes());
+    $display("  GLB_STAT %08x, GLB_STATUS %08x, PROT_LATCHED %08x, o_trip %b, gates %03x", 32'(st), status,
+             latched, trip, gate);
+    if (late_ticks != T512_TICKS) error($sformatf("%0d of %0d ticks were late overruns", late_ticks, T512_TICKS));
+    if (!seq_stat.overrun || !seq_stat.cause_late || seq_stat.cause_sync || seq_stat.cause_cc ||
+        seq_stat.cause_mod || seq_stat.watchdog || seq_stat.frame_lost || seq_stat.apex_lost)
+      error($sformatf("sequencer %0s, expected late overruns alone", seq_causes()));
+    if (!st.tripped || st.first_fault != FLT_OVERRUN || st.run || !st.gates_off)
+      error($sformatf("GLB_STAT %08x, expected TRIPPED, FIRST_FAULT %0d and the gates off", 32'(st),
+                      FLT_OVERRUN));
+    if (latched != 32'h1 << FLT_OVERRUN)
+      error($sformatf("PROT_LATCHED %08x, expected %08x", latched, 32'h1 << FLT_OVERRUN));
+    if (!status[6] || !status[10] || !status[15])
+      error($sformatf("GLB_STATUS %08x without OVERRUN, TRIP and FAULT", status));
+    if ((status & T512_STATUS_ERRORS) != 0)
+      error($sformatf("GLB_STATUS %08x has error events %08x", status, status & T512_STATUS_ERRORS));
+    if (trip !== 1'b1 || gate != '0) error($sformatf("o_trip %b and gates %03x after the trip", trip, gate));
+    if (error_count > 0) fail($sformatf("%0d checks failed", error_count));
+    $display("  %0d ticks at T_HALF %0d and OSR 32: a late overrun in each, tripped on FLT_OVERRUN", T512_TICKS,
+             T512_HALF);
+  endtask
+
   function automatic string seq_causes();
     return $sformatf("overrun %b watchdog %b late %b sync %b cc %b mod %b frame_lost %b apex_lost %b count %0d",
                      seq_stat.overrun, seq_stat.watchdog, seq_stat.cause_late, seq_stat.cause_sync,
@@ -1422,9 +1510,11 @@ module imb_tb_top;
   // few bits before F, and the pin-to-capture delay is not fixed to the
   // clock, so the newest bits skipped are searched and must fit all twelve
   // channels at once.
+  // The reference words of the last matched frame are kept for the cases.
   bit check_frames = 1;
   int unsigned frames_checked = 0;
   int frame_skip = -1;
+  longint ref_raw[N_CH];
   always @(posedge clk) begin
     if (frame_strobe && check_frames) check_frame();
   end
@@ -1432,14 +1522,18 @@ module imb_tb_top;
   function automatic void check_frame();
     frame_t f = u_dut.u_ctrl.i_frame;
     int r = int'(f.norm.osr);
+    longint words[N_CH];
     bit match;
     if (u_sinc3.count < longint'(3 * r + 16)) return;
     for (int skip = 0; skip <= 8; skip++) begin
       match = 1;
-      for (int ch = 0; ch < N_CH && match; ch++)
-        if (u_sinc3.word(ch, r, skip) != longint'(f.raw[ch])) match = 0;
+      for (int ch = 0; ch < N_CH && match; ch++) begin
+        words[ch] = u_sinc3.word(ch, r, skip);
+        if (words[ch] != longint'(f.raw[ch])) match = 0;
+      end
       if (match) begin
         frame_skip = skip;
+        ref_raw = words;
         frames_checked++;
         return;
       end
@@ -1497,6 +1591,7 @@ module imb_tb_top;
       "reset": fork begin case_reset(); end_run(); end join_none
       "osr": fork begin case_osr(); end_run(); end join_none
       "osr_short": fork begin case_osr_short(); end_run(); end join_none
+      "osr_t512": fork begin case_osr_t512(); end_run(); end join_none
       "overmod": fork begin case_overmod(); end_run(); end join_none
       "dclink": fork begin case_dclink(); end_run(); end join_none
       "watchdog": fork begin case_watchdog(); end_run(); end join_none
@@ -1511,7 +1606,7 @@ module imb_tb_top;
       "sup_trip": fork begin case_sup_trip(); end_run(); end join_none
       "nseq_step": fork begin case_nseq_step(); end_run(); end join_none
       "nseq_windup": fork begin case_nseq_windup(); end_run(); end join_none
-      "prot_sources", "prot_commit", "prot_loop", "rec":
+      "prot_sources", "prot_commit", "prot_loop", "rec", "prot_los":
       fork begin case_prot(test_case); end_run(); end join_none
       "start_live": fork begin case_start_live(); end_run(); end join_none
       "restart_voc": fork begin case_restart_voc(); end_run(); end join_none
@@ -1527,7 +1622,7 @@ module imb_tb_top;
       fork begin case_cut(test_case); end_run(); end join_none
       "recover_1ph", "export_unbal": fork begin case_limit(test_case); end_run(); end join_none
       "apb": fork begin case_apb(); end_run(); end join_none
-      "meas_calib", "meas_pll_follow", "meas_pll_clamp", "meas_oc", "meas_rec_sup":
+      "meas_calib", "meas_pll_follow", "meas_pll_clamp", "meas_oc", "meas_rec_sup", "meas_rec_spare":
       fork begin case_meas(test_case); end_run(); end join_none
       "gate_time": fork begin case_gate_time(); end_run(); end join_none
       "gate_sync": fork begin case_gate_sync(); end_run(); end join_none
