@@ -2409,7 +2409,7 @@ Cases
        gate edges. Whether a flag that is already set raises a new event
        is not stated on the pages, so either outcome passes. The same
        sequence from a new reset with ``GATE_EN`` 1 must meet the same
-       bound. One run, 0.33 M clocks and about two CPU-seconds.
+       bound. One run, 0.28 M clocks and about two CPU-seconds when it passes.
 
 Protection results
 ~~~~~~~~~~~~~~~~~~
