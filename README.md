@@ -165,14 +165,17 @@ runs, which are named where they are given.
 | Carrier sync of one stage to a testbench master | every half within T_HALF plus or minus `SYNC_LIMIT`, follower valley on the master valley after each offset | largest correction 6 clocks with a limit of 6, on the master valley after every offset | `make test-top_gate_sync` |
 | Carrier sync of two chained stages, 100 clocks apart | locked within `\|e\| / 2M + 3` periods (doc/pwm.rst), no half changed by more than M | locked after 8 periods (bound 9), halves of 5,000 to 5,008 clocks with M of 8 | `make test-top_dual_sync` |
 | APB timing, wait states and resets in mid-transfer at the pins | every clock as the APB timing of doc/interface.rst | 2,254 transfers and 40 resets in mid-transfer in each of two runs, no error | `make test-top_apb` |
+| Recorder codes 11, 10 and 0 with every channel driven, 16 records | each slot bits 27:12 of its channel normalised, from the testbench's own sinc3 | 64 of 64 slots equal | `make test-top_rec_spare` |
+| Loss of sync forced by the sync bank with `GATE_EN` 0, then from reset with `GATE_EN` 1 | `FLT_LOS` latched, `FIRST_FAULT` 12 and `o_trip` high within 20 ticks in both | both latch in tick 10 | `make test-top_prot_los` |
+| T_HALF 512 at OSR 32 for 40 ticks | a late overrun in every tick, the overrun trip alone, no assertion failure | 40 of 40 ticks late, `PROT_LATCHED` 0x0400 alone, no assertion failure | `make test-top_osr_t512` |
 | Every documented register and the register header against the register tables | no difference | 213 reset values, 15,908 probes of mask and access type on 215 words and 79 committed words match, 0 of 1,429 header macros disagree | `make test-top_regmap` |
 | RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,733 of 1,745) and 97.4 % of branches (988 of 1,014), without the reported cases of `make report` | `make coverage` |
 | Cover points of the test plan | every point hit or excluded with a reason | all 82 points hit | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes under one CPU-second with a proved lemma on its tick age | `make formal` |
 | Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 63 rows, 45 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build) | `make mutants` |
-| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree aaa66f0, whose RTL differs from this tree only in the registered words of imb_cc) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
-| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 124,958 cells, 1.973 mm2 with the recorder macro (tree aaa66f0), exactly four multipliers, one in each engine | `make synth` |
-| Synthesized netlist of tree aaa66f0 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
+| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree 178ce2d, whose RTL is that of this tree) | 0 ns or more | +0.975 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
+| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,153 cells, 1.965 mm2 with the recorder macro (tree 178ce2d), exactly four multipliers, one in each engine | `make synth` |
+| Synthesized netlist of tree 178ce2d started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro, and the final imb_mod (setup +0.314 ns slow, hold +0.111 ns fast) and imb_outer (setup +1.015 ns slow, hold +0.117 ns fast) meet every target. The final imb_cc routes clean but misses slow setup after two runs, by 19 ps at best (56 ps on this tree). imb_regs meets every target (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank constants changed since, and the final imb_regs has not been laid out again | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 10 minutes 1 second, `.ci/run` 16 minutes 8 seconds, both beside two layouts, so `make test` misses its aim by 1 second there | `.ci/run` |
 | `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 89.5 CPU-minutes of user and system time (`make test` 73.1 of them, 56.4 in 165 runs, 11.7 in builds and 5.0 in checks, longest run `top_cut_night` at 301 CPU-seconds), so about 45 minutes on two cores of this machine and about 61 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
@@ -293,7 +296,7 @@ The items in detail, and the weaknesses found so far:
 - The targets of the holds take the damping share from the plant's
   filtered damping bound over the judged window, which still carries the
   transient of the link step and moves the target by up to 0.038 pu.
-- About 571 flops (4.1 %) could go without a change at the pins, among them
+- About 571 flops (4.0 %) could go without a change at the pins, among them
   257 frame words of imb_sdm and one shared divide helper for imb_cc and
   imb_outer (doc/implementation.rst, Flops that could go). None was removed,
   because every unit that holds one has a layout.
@@ -314,5 +317,10 @@ The items in detail, and the weaknesses found so far:
   compare 0 active for a whole half when the minimum exceeds the half
   period, while the same page says that such a half stays O. No test
   reaches that case.
+- `FLT_LOS` is latched on a rise of loss of sync and does not refuse a
+  clear (doc/prot.rst), so a host that clears it while the PLL is still
+  out of sync and sets `GATE_EN` runs the stage with nothing latched until
+  the PLL locks and loses sync again. `top_prot_los` prints that case and
+  does not judge it.
 - The interlock fault source cannot be reached from the pins and is tested
   by `make test-pwm` and `make test-prot` only.
