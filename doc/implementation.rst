@@ -113,8 +113,8 @@ as a simulation-only assertion on a copy of the tree and held in
 ``ctrl_random``, ``top_profile``, ``top_osr``, ``top_watchdog``,
 ``top_commit_trip``, the second run of ``top_sag``, ``top_overmod_sag`` and
 the unit tests of imb_sdm, imb_pwm, imb_seq, imb_sync, imb_mod and
-imb_cordic. None of them has been removed, because every unit that holds
-one has a layout, and together they come to about 571 flops (4.0 %).
+imb_cordic. None of them has been removed, and together they come to about 571
+flops (4.0 %).
 
 .. list-table:: Flops that could go
    :header-rows: 1

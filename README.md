@@ -298,8 +298,7 @@ The items in detail, and the weaknesses found so far:
   transient of the link step and moves the target by up to 0.038 pu.
 - About 571 flops (4.0 %) could go without a change at the pins, among them
   257 frame words of imb_sdm and one shared divide helper for imb_cc and
-  imb_outer (doc/implementation.rst, Flops that could go). None was removed,
-  because every unit that holds one has a layout.
+  imb_outer (doc/implementation.rst, Flops that could go). None has been removed.
 - `make test` took 10 minutes 1 second in the last `.ci/run` on 8 cores,
   beside two layouts, against the aim of 10 minutes (9 minutes 38 seconds in
   the run before it, also beside two layouts).
