@@ -80,7 +80,7 @@ foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
 read_verilog $results/6_final.v
 link_design $unit
 read_sdc $results/6_final.sdc
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
 read_spef $results/6_final.spef
 puts "result clock-period [format %.3f [get_property [get_clocks clk] period]]"
 foreach corner {slow fast} {
@@ -144,7 +144,7 @@ fi
 # Require the clock of the SDC and a finite slack on every check
 # OpenSTA gives a slack of about 1e30 when no path is constrained, which
 # would otherwise pass as a large positive figure.
-period=$(sed -n 's/^create_clock .*-period \([0-9.]*\) .*/\1/p' "$out/src/syn/orfs/unit.sdc" 2>/dev/null || true)
+period=$(sed -n 's/^create_clock -name clk .*-period \([0-9.]*\) .*/\1/p' "$out/src/syn/orfs/unit.sdc" 2>/dev/null || true)
 if [[ -z $period ]] || ! awk -v a="$period" -v b="${value[clock-period]}" 'BEGIN { exit !(a == b) }'; then
   echo "[pnr] $unit: clock period '${value[clock-period]}' ns is not the '${period}' ns of unit.sdc" >&2
   exit 1
