@@ -245,9 +245,51 @@ Flow settings
 Timing constraints
 ------------------
 
-Every block is timed as if its ports met flops of the neighbouring block.
-Two blocks in series thus keep 6.5 ns of the 12.5 ns period for their own
-logic on each side of a port.
+Every block is laid out with ``syn/orfs/unit.sdc``. Its ports are timed
+against a virtual clock ``unit_clk`` that stands for the flops of the
+neighbouring blocks, and the two sides of every path between blocks add up
+to the period. An output of a block has a budget, the latest time after the
+late edge of ``unit_clk`` at which it may settle. The input that it drives
+arrives at that budget plus an allowance of 0.5 ns for the glue of imb_top
+and imb_ctrl (at most two gates, such as the CORDIC client select or the
+``run`` qualifier) and the wires between blocks. A path from block A to
+block B thus meets the period in the chip when A meets its output budget and
+B meets its input delay in their own layouts.
+
+The source latency of ``unit_clk`` bounds the clock insertion delay of every
+block. It was measured with ``make cts`` on the smallest and the largest
+trees, with placement parasitics, and rounded out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Block
+     - Slow corner
+     - Fast corner
+     - Latest and earliest sink
+   * - imb_seq
+     - 0.56 to 0.62 ns
+     - 0.25 to 0.29 ns
+     - flops
+   * - imb_rec
+     - 0.28 to 0.40 ns
+     - 0.17 to 0.20 ns
+     - the macro clock ``A_CLK`` is the earliest
+   * - imb_regs
+     - 1.09 to 1.46 ns
+     - 0.65 to 0.99 ns
+     - flops of the coefficient banks
+
+A setup path from a port is launched at the late latency (1.60 ns) and one
+to a port captured at the early latency (0.15 ns), and hold is checked the
+other way round. OpenSTA gives a source latency one value for every corner,
+so the hold checks at the slow corner assume the early edge of the fast
+corner and the setup checks at the fast corner the late edge of the slow
+corner. Both are pessimistic. The bounds assume that the chip's clock tree
+reaches the clock pin of every block, and every glue flop, at the same
+time, so that a neighbour's flop sees the clock between 0.15 and 1.60 ns
+after the block's own clock pin.
 
 .. list-table::
    :header-rows: 1
@@ -259,21 +301,154 @@ logic on each side of a port.
    * - Clock ``clk``
      - 12.5 ns
      - ``i_clk``
+   * - Virtual clock ``unit_clk``
+     - 12.5 ns, source latency 0.15 ns early and 1.60 ns late
+     - Every port that is not a chip pin
    * - Clock uncertainty
      - 0.25 ns
-     - ``clk``
+     - ``clk`` and ``unit_clk``
+   * - Output delay, maximum
+     - 12.5 - 0.25 - budget - (1.60 - 0.15) ns, so 10.8 ns less the budget
+     - Every output that is not a chip pin, on ``unit_clk``
+   * - Output delay, minimum
+     - 1.60 - 0.15 + 0.25 - 0.3 = 1.4 ns, so an output must not change
+       before 0.3 ns after the early edge
+     - Every output that is not a chip pin, on ``unit_clk``
+   * - Input delay, maximum
+     - budget of the driving output + 0.5 ns
+     - Every input that is not a chip pin, on ``unit_clk``
+   * - Input delay, minimum
+     - 0.3 ns
+     - Every input that is not a chip pin, on ``unit_clk``
    * - Input delay, maximum and minimum
      - 3.0 ns, 0.5 ns
-     - Every input but ``i_clk``
+     - APB inputs of imb_regs, on ``clk``, as in ``syn/imb_top.sdc``
    * - Output delay, maximum and minimum
      - 3.0 ns, 0 ns
-     - Every output
+     - ``o_pready``, ``o_prdata``, ``o_pslverr``, ``o_irq``, ``o_sd_clk``,
+       ``o_sync``, ``o_trip`` and ``o_gate`` on ``clk``, as in
+       ``syn/imb_top.sdc``. ``o_gate`` also drives imb_prot and keeps its
+       budget on ``unit_clk`` as well
    * - Driving cell
      - ``sg13g2_buf_2``
      - Every input but ``i_clk``
    * - Load
      - 0.02 pF
      - Every output
+
+The asynchronous pins of the chip (``i_rst_n``, ``i_sd_clk``, ``i_sd_data``,
+``i_sync``, ``i_desat``, ``i_trip_n``) reach only the synchronizers of
+imb_top, so every block sees them as outputs of a glue flop with the flop
+budget.
+
+An output that a flop drives has a budget of 0.8 ns, which leaves a block
+with a tree of 1.46 ns about 0.9 ns from its clock pin to the port. The
+table below lists every other budget. The budgets were taken from the
+clock-to-port and port-to-port delays of each block in the hierarchical
+netlist of ``make synth`` at the slow corner with ideal clocks, with a
+margin for the wires inside the block, and a block that passes an input
+through to an output gets at least the budget of that input plus its
+allowance. An input in the table takes the budget of its driver.
+
+.. list-table:: Budgets other than 0.8 ns, after the late edge of ``unit_clk``
+   :header-rows: 1
+   :widths: 17 27 9 47
+
+   * - Block
+     - Outputs
+     - Budget
+     - Driven by, and the inputs that take the budget
+   * - imb_cc
+     - ``o_done``, ``o_exp[7:6]`` (cut flags)
+     - 1.6 ns
+     - A compare after the flops. ``i_cc_done`` of imb_seq and imb_outer,
+       ``i_cc_exp[7:6]`` of imb_mod and imb_outer
+   * - imb_mod
+     - ``o_shadow_req``, ``o_cmp_sat``
+     - 1.6 ns
+     - A decode after the flops. ``i_shadow_req`` of imb_seq, bit 5 of
+       ``i_evt`` of imb_regs
+   * - imb_sdm
+     - ``o_bits``, ``o_bit_push``
+     - 2.2 ns
+     - Passed through from the pin synchronizers. ``i_bits``,
+       ``i_bit_push`` of imb_prot
+   * - imb_pwm
+     - ``o_to_apex``
+     - 2.2 ns
+     - A subtractor after the flops. ``i_to_apex`` of imb_sdm
+   * - imb_cc
+     - ``o_exp[16:9]`` (cut tick)
+     - 2.2 ns
+     - The reference tick of imb_outer, passed through.
+       ``i_cc_exp[16:9]`` of imb_mod and imb_outer
+   * - imb_prot
+     - ``o_tripped``
+     - 2.0 ns
+     - A decode after the flops. ``i_tripped`` of imb_outer, bit 10 of
+       ``i_evt`` of imb_regs
+   * - imb_seq
+     - ``o_shadow_wr``
+     - 2.4 ns
+     - Follows ``i_apex``. ``i_shadow_wr`` of imb_pwm
+   * - imb_rec
+     - ``o_busy``
+     - 2.4 ns
+     - Follows ``i_apex``. ``i_rec_busy`` of imb_regs
+   * - imb_prot
+     - ``o_gate_block``
+     - 3.2 ns
+     - A decode after the flops, and the ``run`` qualifier of imb_top.
+       ``i_trip`` of imb_pwm, ``i_run`` of imb_prot, imb_sync, imb_cc,
+       imb_mod and imb_outer
+   * - imb_pwm
+     - ``o_apex_peak``
+     - 3.2 ns
+     - A compare after the flops. Not connected in imb_top
+   * - imb_regs
+     - ``o_rec_rd``
+     - 3.4 ns
+     - Decoded from the APB pins (3.0 ns after the ideal edge).
+       ``i_rd`` of imb_rec
+   * - imb_sync, imb_mod
+     - ``o_cordic_*``
+     - 3.5 ns
+     - Operands selected from the engine registers. Every input of
+       imb_cordic but ``i_start``, through the client select of imb_ctrl
+   * - imb_prot
+     - ``o_stat``
+     - 5.5 ns
+     - Follows the configuration inputs. ``i_prot_stat`` and
+       ``i_glb_stat`` of imb_regs, ``i_obs`` of imb_rec
+   * - imb_rec
+     - ``o_rd_data``
+     - 5.6 ns
+     - The macro, 6.42 to 6.56 ns from ``A_CLK`` to ``A_DOUT`` at the slow
+       corner after a clock insertion of about 0.3 ns. ``i_rec_data`` of
+       imb_regs
+   * - imb_prot
+     - ``o_clear_refused_evt``
+     - 6.2 ns
+     - Follows the configuration and gate inputs. Bit 16 of ``i_evt`` of
+       imb_regs
+   * - imb_prot
+     - ``o_fault_evt``
+     - 7.1 ns
+     - Follows the configuration, gate and fault inputs. ``i_fault_evt`` of
+       imb_rec, bit 15 of ``i_evt`` of imb_regs
+   * - imb_rec
+     - ``o_trigger_evt``, ``o_done_evt``
+     - 10.2 ns
+     - Follow ``i_fault_evt``. Bits 20 and 19 of ``i_evt`` of imb_regs
+
+Three chains cross more than two blocks in one clock and set the largest
+budgets. The recorder read runs from the macro through the read multiplexer
+of imb_regs to ``o_prdata``: the port of imb_rec settles by 7.2 ns after the
+ideal edge, and imb_regs has 1.55 ns from its input to the chip pin, whose
+output delay leaves 9.25 ns. A fault runs from the configuration flops of
+imb_regs through imb_prot (``o_fault_evt``) and imb_rec (``o_done_evt``)
+into the event flops of imb_regs. The ``run`` qualifier runs from
+``o_gate_block`` of imb_prot through imb_top into every engine block.
 
 Blocks
 ------
