@@ -4,109 +4,127 @@
 create_clock -name clk -period 12.5 [get_ports i_clk]
 set_clock_uncertainty 0.25 [get_clocks clk]
 
-# Clock of the flops in the neighbouring units. Its source latency bounds the
-# clock tree insertion delay of every unit (0.17 ns at the macro of imb_rec,
-# fast corner, to 1.46 ns in imb_regs, slow corner), so that a port path is
-# launched or captured as far from the unit's own tree as a neighbour can be.
-create_clock -name unit_clk -period 12.5
-set_clock_uncertainty 0.25 [get_clocks unit_clk]
-set early 0.15
-set late 1.60
-set_clock_latency -source -early $early [get_clocks unit_clk]
-set_clock_latency -source -late $late [get_clocks unit_clk]
+# Clock at the chip's clock pin, ahead of the whole clock tree, for the ports
+# that are pins of the chip
+create_clock -name chip_clk -period 12.5
+set_clock_uncertainty 0.25 [get_clocks chip_clk]
 
-# Budget terms (ns). The glue allowance covers the gates of imb_top and
-# imb_ctrl between units (at most two) and the wires between units.
+# Budget terms (ns)
 set period 12.5
 set uncertainty 0.25
-set glue 0.5
-set hold 0.3
 set flop 0.8
+set hold 0.1
 
-# Output budgets of every unit, in ns after the late edge of unit_clk. A port
+# Glue allowances (ns) for the gates of imb_top and imb_ctrl and the wires
+# between units, added to the budget of the driving output
+set glue {
+  wire 0.5
+  gate 0.8
+  los 1.0
+  run 0.9
+  cordic 1.5
+  reset 1.2
+}
+
+# Output budgets of every unit, in ns after the unit's own clock edge. A port
 # that is not listed is driven by a flop and has the flop budget. An input
-# takes the budget of the output that drives it, plus the glue allowance.
+# takes the budget of the output that drives it plus the glue allowance of
+# the connection, given as "name allowance budget".
 set budgets {
   imb_sdm {
+    o_sat o_stat 1.0
     # wires from the pin synchronizers across the unit
     o_bits o_bit_push 2.2
-    i_to_apex 2.2
+    i_to_apex wire 2.2
   }
   imb_pwm {
     # count to the apex is subtracted after the flops
     o_to_apex 2.2
     # unconnected in imb_top, compare after the flops
     o_apex_peak 3.2
-    i_shadow_wr 2.4
-    i_trip 3.2
+    i_shadow_wr wire 2.0
+    i_trip wire 3.0
   }
   imb_seq {
+    o_stat o_outer_phase 1.0
     # load strobe follows the apex input
-    o_shadow_wr 2.4
-    i_cc_done i_shadow_req 1.6
+    o_shadow_wr 2.0
+    i_cc_done wire 1.2
+    i_shadow_req wire 1.4
   }
   imb_prot {
     # trip state and fault flags are decoded after the flops
-    o_tripped 2.0
-    o_gate_block 3.2
+    o_tripped 1.8
+    o_gate_block 3.0
     # status, fault and refusal events follow the inputs in the same clock
     o_stat 5.5
     o_clear_refused_evt 6.2
-    o_fault_evt 7.1
-    i_bits i_bit_push 2.2
-    i_run 3.2
+    o_fault_evt 7.5
+    i_bits i_bit_push wire 2.2
+    i_run run 3.0
+    i_los_evt los 0.8
+    i_sat wire 1.0
   }
   imb_rec {
     # busy and events follow the apex and the fault event in the same clock
-    o_busy 2.4
-    o_trigger_evt o_done_evt 10.2
+    o_busy 3.2
+    o_trigger_evt o_done_evt 10.6
     # read data comes from the macro, 6.42 to 6.56 ns after its clock (slow)
-    o_rd_data 5.6
-    i_rd 3.4
-    i_obs 5.5
-    i_fault_evt 7.1
+    o_rd_data 7.2
+    i_rd wire 4.8
+    i_obs wire 5.5
+    i_fault_evt wire 7.5
   }
   imb_regs {
     # recorder read strobe is decoded from the APB pins
-    o_rec_rd 3.4
-    i_rec_busy 2.4
-    i_glb_stat i_prot_stat 5.5
-    i_rec_data 5.6
-    i_evt[20:19] 10.2
-    i_evt[15] 7.1
-    i_evt[16] 6.2
-    i_evt[10] 2.0
-    i_evt[5] 1.6
+    o_rec_rd 4.8
+    i_evt gate 0.8
+    i_evt[5] gate 1.6
+    i_evt[10] gate 1.8
+    i_evt[15] wire 7.5
+    i_evt[16] wire 6.2
+    i_evt[20:19] wire 10.6
+    i_evt[22:21] gate 1.4
+    i_glb_stat i_prot_stat wire 5.5
+    i_rec_busy wire 3.2
+    i_rec_data wire 7.2
+    i_sdm_stat i_seq_stat wire 1.0
   }
   imb_sync {
     # CORDIC operands are selected from the engine registers
-    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 3.5
-    i_run 3.2
+    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 3.2
+    i_cordic_valid gate 0.8
+    i_run run 3.0
   }
   imb_cc {
     # done and cut flags are decoded after the flops
-    o_done o_exp[7:6] 1.6
+    o_done 1.2
+    o_exp[7:6] 1.4
     # cut tick is the reference tick of imb_outer, passed through
-    o_exp[16:9] 2.2
-    i_run 3.2
+    o_exp[16:9] 2.0
+    i_run run 3.0
   }
   imb_mod {
     # shadow request and saturation are decoded after the flops
-    o_shadow_req o_cmp_sat 1.6
+    o_shadow_req 1.4
+    o_cmp_sat 1.6
     # CORDIC operands are selected from the engine registers
-    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 3.5
-    i_cc_exp[7:6] 1.6
-    i_cc_exp[16:9] 2.2
-    i_run 3.2
+    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 3.2
+    i_cc_exp[7:6] wire 1.4
+    i_cc_exp[16:9] wire 2.0
+    i_run run 3.0
   }
   imb_outer {
-    i_cc_done i_cc_exp[7:6] 1.6
-    i_tripped 2.0
-    i_cc_exp[16:9] 2.2
-    i_run 3.2
+    i_outer_phase wire 1.0
+    i_cc_done wire 1.2
+    i_cc_exp[7:6] wire 1.4
+    i_tripped wire 1.8
+    i_cc_exp[16:9] wire 2.0
+    i_run run 3.0
   }
   imb_cordic {
-    i_req i_owner i_mode i_x i_y i_z 3.5
+    # request merge of imb_ctrl, selected by the request of imb_sync
+    i_req i_owner i_mode i_x i_y i_z cordic 3.2
   }
 }
 
@@ -139,26 +157,66 @@ proc ports_except {ports names} {
   return $kept
 }
 
+# Pick the clock pin of the flop whose name sorts first.
+# Unit port delays are launched and captured at the propagated clock arrival
+# on this pin, because the chip's clock tree must balance the flops of
+# neighbouring units with this unit's flops within the clock uncertainty.
+set reference {}
+set reference_name {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {$reference eq {} || [string compare $name $reference_name] < 0} {
+    set reference $pin
+    set reference_name $name
+  }
+}
+if {$reference eq {}} {
+  error "unit.sdc: [current_design] has no flop to reference its ports to"
+}
+
+# Set the input delays of ports from a driver budget and an allowance
+proc budget_inputs {ports budget hold reference} {
+  set_input_delay -max $budget -clock clk -reference_pin $reference $ports
+  set_input_delay -min $hold -clock clk -reference_pin $reference $ports
+}
+
+# Set the output delays of ports from their budget
+# The unit's hold check adds the uncertainty, so the minimum delay is the
+# uncertainty less the hold time to keep the data exactly that long.
+proc budget_outputs {ports budget hold reference period uncertainty} {
+  set_output_delay -max [expr {$period - $uncertainty - $budget}] -clock clk \
+    -reference_pin $reference $ports
+  set_output_delay -min [expr {$uncertainty - $hold}] -clock clk \
+    -reference_pin $reference $ports
+}
+
 # default budgets
 set data_inputs [all_inputs -no_clocks]
-set unit_inputs [ports_except $data_inputs $chip_inputs]
+set unit_inputs [ports_except $data_inputs [concat $chip_inputs i_rst_n]]
 set unit_outputs [ports_except [all_outputs] $chip_outputs]
 if {[llength $unit_inputs]} {
-  set_input_delay -max [expr {$flop + $glue}] -clock unit_clk $unit_inputs
-  set_input_delay -min $hold -clock unit_clk $unit_inputs
+  budget_inputs $unit_inputs [expr {$flop + [dict get $glue wire]}] $hold $reference
 }
 if {[llength $unit_outputs]} {
-  set_output_delay -max [expr {$period - $uncertainty - $flop - ($late - $early)}] \
-    -clock unit_clk $unit_outputs
-  set_output_delay -min [expr {$late - $early + $uncertainty - $hold}] -clock unit_clk \
-    $unit_outputs
+  budget_outputs $unit_outputs $flop $hold $reference $period $uncertainty
+}
+
+# reset from the synchronizer flop of imb_top
+set reset [get_ports -quiet i_rst_n]
+if {[llength $reset]} {
+  budget_inputs $reset [expr {$flop + [dict get $glue reset]}] $hold $reference
 }
 
 # budgets of this unit
 set unit [current_design]
 if {[dict exists $budgets $unit]} {
   set names {}
+  set allowance {}
   foreach word [regsub -all -line {^\s*#.*$} [dict get $budgets $unit] {}] {
+    if {[dict exists $glue $word]} {
+      set allowance [dict get $glue $word]
+      continue
+    }
     if {![string is double -strict $word]} {
       lappend names $word
       continue
@@ -169,13 +227,16 @@ if {[dict exists $budgets $unit]} {
         error "unit.sdc: $unit has no port $name"
       }
       if {[string match i_* $name]} {
-        set_input_delay -max [expr {$word + $glue}] -clock unit_clk $ports
+        if {$allowance eq {}} {
+          error "unit.sdc: $unit gives input $name no glue allowance"
+        }
+        budget_inputs $ports [expr {$word + $allowance}] $hold $reference
       } else {
-        set_output_delay -max [expr {$period - $uncertainty - $word - ($late - $early)}] \
-          -clock unit_clk $ports
+        budget_outputs $ports $word $hold $reference $period $uncertainty
       }
     }
     set names {}
+    set allowance {}
   }
 }
 
@@ -183,15 +244,15 @@ if {[dict exists $budgets $unit]} {
 foreach name $chip_inputs {
   set ports [port_group $name]
   if {[llength $ports]} {
-    set_input_delay -max 3.0 -clock clk $ports
-    set_input_delay -min 0.5 -clock clk $ports
+    set_input_delay -max 3.0 -clock chip_clk $ports
+    set_input_delay -min 0.5 -clock chip_clk $ports
   }
 }
 foreach name [concat $chip_outputs $chip_unit_outputs] {
   set ports [port_group $name]
   if {[llength $ports]} {
-    set_output_delay -max 3.0 -clock clk -add_delay $ports
-    set_output_delay -min 0.0 -clock clk -add_delay $ports
+    set_output_delay -max 3.0 -clock chip_clk -add_delay $ports
+    set_output_delay -min 0.0 -clock chip_clk -add_delay $ports
   }
 }
 
