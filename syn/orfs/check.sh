@@ -99,12 +99,15 @@ if grep -H -i -E "^(error|\[error)" "$out/final.log" "$out/corners.log" >&2; the
   exit 1
 fi
 
-# Allow only the warnings on the antenna diodes
+# Allow only the warnings on the antenna diodes and the chip clock
 # The diodes are physical cells that the final netlist leaves out, so the
-# SPEF names them and the timer drops their pin load. Any other warning
-# stops the check.
+# SPEF names them and the timer drops their pin load. The flow writes
+# set_propagated_clock for every clock, and the virtual clock of the chip
+# pins cannot be propagated. Any other warning stops the check.
 diode='^Warning [0-9]+: .*6_final\.spef line [0-9]+, (instance ANTENNA_[0-9]+:A|net ANTENNA_[0-9]+) not found\.$'
-if grep -H -i -E "^(warning|\[warning)" "$out/final.log" "$out/corners.log" | grep -v -E ":${diode#^}" >&2; then
+virtual='^Warning 450: .*6_final\.sdc line [0-9]+, virtual clock chip_clk can not be propagated\.$'
+if grep -H -i -E "^(warning|\[warning)" "$out/final.log" "$out/corners.log" |
+  grep -v -E -e ":${diode#^}" -e ":${virtual#^}" >&2; then
   echo "[pnr] $unit: the warnings above are not expected" >&2
   exit 1
 fi
