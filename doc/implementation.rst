@@ -251,90 +251,72 @@ Flow settings
 Timing constraints
 ------------------
 
-Every block is laid out with ``syn/orfs/unit.sdc``. Its ports are timed
-against a virtual clock ``unit_clk`` that stands for the flops of the
-neighbouring blocks, and the two sides of every path between blocks add up
-to the period. An output of a block has a budget, the latest time after the
-late edge of ``unit_clk`` at which it may settle. The input that it drives
-arrives at that budget plus an allowance of 0.5 ns for the glue of imb_top
-and imb_ctrl (at most two gates, such as the CORDIC client select or the
-``run`` qualifier) and the wires between blocks. A path from block A to
-block B thus meets the period in the chip when A meets its output budget and
-B meets its input delay in their own layouts.
+Every block is laid out with ``syn/orfs/unit.sdc``. An output of a block has
+a budget, the latest time after the block's own clock edge at which it may
+settle. The input that it drives arrives at that budget plus a glue
+allowance for the gates of imb_top and imb_ctrl and the wires between the
+blocks. A path from block A to block B thus meets the period in the chip
+when A meets its output budget and B meets its input delay in their own
+layouts, and every pair of budgets leaves the 12.25 ns of the period less
+the uncertainty.
 
-The source latency of ``unit_clk`` bounds the clock insertion delay of every
-block. It was measured with ``make cts`` on the smallest and the largest
-trees, with placement parasitics, and rounded out:
+The port delays of a block are referenced to the clock pin of one of its own
+flops (``-reference_pin``), the first in sorted order of the clock pins that
+``all_registers`` returns. Before clock tree synthesis this is the ideal
+edge. Afterwards a port path is launched or captured at the propagated
+clock arrival on that pin, so the block's own insertion delay appears on
+both sides of a port path and hold repair does not pad a shallow input by
+it. This models a neighbouring flop behind the same insertion delay as the
+block's own flops, which places a requirement on the chip:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 20 30
+.. important::
 
-   * - Block
-     - Slow corner
-     - Fast corner
-     - Latest and earliest sink
-   * - imb_seq
-     - 0.56 to 0.62 ns
-     - 0.25 to 0.29 ns
-     - flops
-   * - imb_rec
-     - 0.28 to 0.40 ns
-     - 0.17 to 0.20 ns
-     - the macro clock ``A_CLK`` is the earliest
-   * - imb_regs
-     - 1.09 to 1.46 ns
-     - 0.65 to 0.99 ns
-     - flops of the coefficient banks
+   The chip's clock tree must deliver ``clk`` to the flops of every block
+   and to the glue flops of imb_top within the clock uncertainty of 0.25 ns
+   of one another. No layout of a single block checks this, and no
+   top-level layout exists, so the skew between blocks must be checked
+   when the blocks are joined.
 
-A setup path from a port is launched at the late latency (1.60 ns) and one
-to a port captured at the early latency (0.15 ns), and hold is checked the
-other way round. OpenSTA gives a source latency one value for every corner,
-so the hold checks at the slow corner assume the early edge of the fast
-corner and the setup checks at the fast corner the late edge of the slow
-corner. Both are pessimistic. The bounds assume that the chip's clock tree
-reaches the clock pin of every block, and every glue flop, at the same
-time, so that a neighbour's flop sees the clock between 0.15 and 1.60 ns
-after the block's own clock pin.
+The chip pins of a block are timed against the virtual clock ``chip_clk``,
+which has no latency and stands for the chip's clock pin. The clock
+insertion delay from the chip's clock pin to a block's flops therefore
+counts against the chip's port constraints, as it will in the chip.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 20 45
+   :widths: 35 25 40
 
    * - Constraint
      - Value
      - Applies to
    * - Clock ``clk``
-     - 12.5 ns
+     - 12.5 ns, uncertainty 0.25 ns
      - ``i_clk``
-   * - Virtual clock ``unit_clk``
-     - 12.5 ns, source latency 0.15 ns early and 1.60 ns late
-     - Every port that is not a chip pin
-   * - Clock uncertainty
-     - 0.25 ns
-     - ``clk`` and ``unit_clk``
+   * - Virtual clock ``chip_clk``
+     - 12.5 ns, uncertainty 0.25 ns
+     - Ports that are chip pins
    * - Output delay, maximum
-     - 12.5 - 0.25 - budget - (1.60 - 0.15) ns, so 10.8 ns less the budget
-     - Every output that is not a chip pin, on ``unit_clk``
+     - 12.5 - 0.25 - budget
+     - Every output that is not a chip pin, on ``clk`` at the reference pin
    * - Output delay, minimum
-     - 1.60 - 0.15 + 0.25 - 0.3 = 1.4 ns, so an output must not change
-       before 0.3 ns after the early edge
-     - Every output that is not a chip pin, on ``unit_clk``
+     - 0.25 - 0.1 = 0.15 ns, so that with the uncertainty that the block's
+       own hold check adds, the output must not change before 0.1 ns
+     - Every output that is not a chip pin, on ``clk`` at the reference pin
    * - Input delay, maximum
-     - budget of the driving output + 0.5 ns
-     - Every input that is not a chip pin, on ``unit_clk``
+     - budget of the driving output + glue allowance
+     - Every input that is not a chip pin, on ``clk`` at the reference pin
    * - Input delay, minimum
-     - 0.3 ns
-     - Every input that is not a chip pin, on ``unit_clk``
+     - 0.1 ns
+     - Every input that is not a chip pin, on ``clk`` at the reference pin
    * - Input delay, maximum and minimum
      - 3.0 ns, 0.5 ns
-     - APB inputs of imb_regs, on ``clk``, as in ``syn/imb_top.sdc``
+     - APB inputs of imb_regs, on ``chip_clk``, as in ``syn/imb_top.sdc``
    * - Output delay, maximum and minimum
      - 3.0 ns, 0 ns
      - ``o_pready``, ``o_prdata``, ``o_pslverr``, ``o_irq``, ``o_sd_clk``,
-       ``o_sync``, ``o_trip`` and ``o_gate`` on ``clk``, as in
+       ``o_sync``, ``o_trip`` and ``o_gate`` on ``chip_clk``, as in
        ``syn/imb_top.sdc``. ``o_gate`` also drives imb_prot and keeps its
-       budget on ``unit_clk`` as well
+       budget on ``clk`` as well
    * - Driving cell
      - ``sg13g2_buf_2``
      - Every input but ``i_clk``
@@ -342,119 +324,199 @@ after the block's own clock pin.
      - 0.02 pF
      - Every output
 
+The hold contract between blocks is 0.1 ns: no port of a block changes
+earlier than 0.1 ns after the edge, and every block may rely on it. At the
+fast corner a flop reaches its output port in 0.13 ns or more, and the
+shortest paths from a port to a flop take 0.01 to 0.3 ns, so the 0.25 ns of
+hold uncertainty and the hold margin of the flow are paid by a few delay
+cells on each side rather than by the insertion delay.
+
+The glue allowances cover the gates of imb_top and imb_ctrl on a
+connection, timed in the netlist of ``make synth`` at the slow corner with
+ideal clocks, and the wires between blocks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Connection
+     - Allowance
+     - Glue
+   * - Direct
+     - 0.5 ns
+     - Wires only
+   * - One or two gates
+     - 0.8 ns
+     - The edge detectors into ``i_evt`` of imb_regs (0.17 to 0.20 ns), the
+       cut flags of ``imb_regs_cut`` (0.26 ns) and the CORDIC valid
+       qualifier into ``i_cordic_valid`` of imb_sync (0.17 ns)
+   * - ``run``
+     - 0.9 ns
+     - ``GATE_EN`` and not ``o_gate_block`` (0.30 to 0.34 ns), on a net
+       that reaches ``i_run`` of five blocks
+   * - ``los_evt``
+     - 1.0 ns
+     - The edge detector of the loss of sync into ``i_los_evt`` of imb_prot
+   * - CORDIC request merge
+     - 1.5 ns
+     - The buffer tree of the select from ``o_cordic_req`` of imb_sync into
+       98 multiplexers (0.72 to 0.94 ns), into every input of imb_cordic
+       but ``i_start``
+   * - Reset
+     - 1.2 ns
+     - The reset synchronizer of imb_top to ``i_rst_n`` of every block,
+       which must be buffered across the chip
+
 The asynchronous pins of the chip (``i_rst_n``, ``i_sd_clk``, ``i_sd_data``,
 ``i_sync``, ``i_desat``, ``i_trip_n``) reach only the synchronizers of
 imb_top, so every block sees them as outputs of a glue flop with the flop
 budget.
 
-An output that a flop drives has a budget of 0.8 ns, which leaves a block
-with a tree of 1.46 ns about 0.9 ns from its clock pin to the port. The
-table below lists every other budget. The budgets were taken from the
-clock-to-port and port-to-port delays of each block in the hierarchical
-netlist of ``make synth`` at the slow corner with ideal clocks, with a
-margin for the wires inside the block, and a block that passes an input
-through to an output gets at least the budget of that input plus its
-allowance. An input in the table takes the budget of its driver.
+An output that a flop drives has a budget of 0.8 ns (0.32 to 0.51 ns of
+clock to port at the slow corner), and an input that it drives directly has
+1.3 ns. The table below lists every other budget. Each output budget covers
+its clock-to-port delay, and each through path of a block fits between the
+input delay and the output budget, within 85 % in the netlist of ``make
+synth``, which leaves the rest for placement and wires.
 
-.. list-table:: Budgets other than 0.8 ns, after the late edge of ``unit_clk``
+.. list-table:: Budgets other than 0.8 ns, after the block's own clock edge
    :header-rows: 1
    :widths: 17 27 9 47
 
    * - Block
      - Outputs
      - Budget
-     - Driven by, and the inputs that take the budget
+     - Inputs that take the budget, with their allowance
+   * - imb_sdm
+     - ``o_sat``, ``o_stat``
+     - 1.0 ns
+     - ``i_sat`` of imb_prot, ``i_sdm_stat`` of imb_regs (direct)
+   * - imb_seq
+     - ``o_stat``, ``o_outer_phase``
+     - 1.0 ns
+     - ``i_seq_stat`` of imb_regs, ``i_outer_phase`` of imb_outer (direct)
    * - imb_cc
-     - ``o_done``, ``o_exp[7:6]`` (cut flags)
-     - 1.6 ns
-     - A compare after the flops. ``i_cc_done`` of imb_seq and imb_outer,
-       ``i_cc_exp[7:6]`` of imb_mod and imb_outer
+     - ``o_done``
+     - 1.2 ns
+     - ``i_cc_done`` of imb_seq and imb_outer (direct)
+   * - imb_cc
+     - ``o_exp[7:6]`` (cut flags)
+     - 1.4 ns
+     - ``i_cc_exp[7:6]`` of imb_mod and imb_outer (direct), bits 22 and 21
+       of ``i_evt`` of imb_regs (gates)
    * - imb_mod
-     - ``o_shadow_req``, ``o_cmp_sat``
+     - ``o_shadow_req``
+     - 1.4 ns
+     - ``i_shadow_req`` of imb_seq (direct)
+   * - imb_mod
+     - ``o_cmp_sat``
      - 1.6 ns
-     - A decode after the flops. ``i_shadow_req`` of imb_seq, bit 5 of
-       ``i_evt`` of imb_regs
+     - Bit 5 of ``i_evt`` of imb_regs (gates)
+   * - imb_prot
+     - ``o_tripped``
+     - 1.8 ns
+     - ``i_tripped`` of imb_outer (direct), bit 10 of ``i_evt`` of imb_regs
+       (gates)
+   * - imb_cc
+     - ``o_exp[16:9]`` (cut tick)
+     - 2.0 ns
+     - The reference tick of imb_outer, passed through. ``i_cc_exp[16:9]``
+       of imb_mod and imb_outer (direct)
+   * - imb_seq
+     - ``o_shadow_wr``
+     - 2.0 ns
+     - Follows ``i_apex``. ``i_shadow_wr`` of imb_pwm (direct)
    * - imb_sdm
      - ``o_bits``, ``o_bit_push``
      - 2.2 ns
      - Passed through from the pin synchronizers. ``i_bits``,
-       ``i_bit_push`` of imb_prot
+       ``i_bit_push`` of imb_prot (direct)
    * - imb_pwm
      - ``o_to_apex``
      - 2.2 ns
-     - A subtractor after the flops. ``i_to_apex`` of imb_sdm
-   * - imb_cc
-     - ``o_exp[16:9]`` (cut tick)
-     - 2.2 ns
-     - The reference tick of imb_outer, passed through.
-       ``i_cc_exp[16:9]`` of imb_mod and imb_outer
-   * - imb_prot
-     - ``o_tripped``
-     - 2.0 ns
-     - A decode after the flops. ``i_tripped`` of imb_outer, bit 10 of
-       ``i_evt`` of imb_regs
-   * - imb_seq
-     - ``o_shadow_wr``
-     - 2.4 ns
-     - Follows ``i_apex``. ``i_shadow_wr`` of imb_pwm
-   * - imb_rec
-     - ``o_busy``
-     - 2.4 ns
-     - Follows ``i_apex``. ``i_rec_busy`` of imb_regs
+     - ``i_to_apex`` of imb_sdm (direct)
    * - imb_prot
      - ``o_gate_block``
+     - 3.0 ns
+     - ``i_trip`` of imb_pwm (direct), ``i_run`` of imb_prot, imb_sync,
+       imb_cc, imb_mod and imb_outer (``run``)
+   * - imb_rec
+     - ``o_busy``
      - 3.2 ns
-     - A decode after the flops, and the ``run`` qualifier of imb_top.
-       ``i_trip`` of imb_pwm, ``i_run`` of imb_prot, imb_sync, imb_cc,
-       imb_mod and imb_outer
+     - Follows ``i_apex`` and the reset. ``i_rec_busy`` of imb_regs (direct)
    * - imb_pwm
      - ``o_apex_peak``
      - 3.2 ns
-     - A compare after the flops. Not connected in imb_top
-   * - imb_regs
-     - ``o_rec_rd``
-     - 3.4 ns
-     - Decoded from the APB pins (3.0 ns after the ideal edge).
-       ``i_rd`` of imb_rec
+     - Not connected in imb_top
    * - imb_sync, imb_mod
      - ``o_cordic_*``
-     - 3.5 ns
-     - Operands selected from the engine registers. Every input of
-       imb_cordic but ``i_start``, through the client select of imb_ctrl
+     - 3.2 ns
+     - Every input of imb_cordic but ``i_start`` (CORDIC request merge)
+   * - imb_regs
+     - ``o_rec_rd``
+     - 4.8 ns
+     - Decoded from the APB pins (3.0 ns after the chip's clock edge) and
+       ``i_rec_busy``. ``i_rd`` of imb_rec (direct)
    * - imb_prot
      - ``o_stat``
      - 5.5 ns
-     - Follows the configuration inputs. ``i_prot_stat`` and
-       ``i_glb_stat`` of imb_regs, ``i_obs`` of imb_rec
-   * - imb_rec
-     - ``o_rd_data``
-     - 5.6 ns
-     - The macro, 6.42 to 6.56 ns from ``A_CLK`` to ``A_DOUT`` at the slow
-       corner after a clock insertion of about 0.3 ns. ``i_rec_data`` of
-       imb_regs
+     - ``i_prot_stat`` and ``i_glb_stat`` of imb_regs, ``i_obs`` of imb_rec
+       (direct)
    * - imb_prot
      - ``o_clear_refused_evt``
      - 6.2 ns
-     - Follows the configuration and gate inputs. Bit 16 of ``i_evt`` of
-       imb_regs
+     - Bit 16 of ``i_evt`` of imb_regs (direct)
+   * - imb_rec
+     - ``o_rd_data``
+     - 7.2 ns
+     - The macro, 6.42 to 6.56 ns from ``A_CLK`` to ``A_DOUT`` at the slow
+       corner. ``i_rec_data`` of imb_regs (direct)
    * - imb_prot
      - ``o_fault_evt``
-     - 7.1 ns
-     - Follows the configuration, gate and fault inputs. ``i_fault_evt`` of
-       imb_rec, bit 15 of ``i_evt`` of imb_regs
+     - 7.5 ns
+     - ``i_fault_evt`` of imb_rec, bit 15 of ``i_evt`` of imb_regs (direct)
    * - imb_rec
      - ``o_trigger_evt``, ``o_done_evt``
-     - 10.2 ns
-     - Follow ``i_fault_evt``. Bits 20 and 19 of ``i_evt`` of imb_regs
+     - 10.6 ns
+     - Bits 20 and 19 of ``i_evt`` of imb_regs (direct)
 
-Three chains cross more than two blocks in one clock and set the largest
-budgets. The recorder read runs from the macro through the read multiplexer
-of imb_regs to ``o_prdata``: the port of imb_rec settles by 7.2 ns after the
-ideal edge, and imb_regs has 1.55 ns from its input to the chip pin, whose
-output delay leaves 9.25 ns. A fault runs from the configuration flops of
-imb_regs through imb_prot (``o_fault_evt``) and imb_rec (``o_done_evt``)
-into the event flops of imb_regs. The ``run`` qualifier runs from
-``o_gate_block`` of imb_prot through imb_top into every engine block.
+The reset input ``i_rst_n`` of every block arrives at 2.0 ns (flop budget
+and reset allowance).
+
+Four chains cross more than two blocks in one clock and set the largest
+budgets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Chain
+     - Shares of the 12.25 ns (ns)
+   * - ``o_prot_cfg`` of imb_regs, ``i_cfg`` to ``o_fault_evt`` of
+       imb_prot, ``i_fault_evt`` to ``o_done_evt`` of imb_rec, ``i_evt`` to
+       the arm flop of imb_regs
+     - 0.8 + 0.5 + 6.2 (5.22 used) + 0.5 + 2.6 (2.17 used) + 0.5 + 1.15
+       (0.53 used)
+   * - ``o_apex`` of imb_pwm, ``i_apex`` to ``o_busy`` of imb_rec,
+       ``i_rec_busy`` to ``o_rec_rd`` of imb_regs, ``i_rd`` to the macro
+     - 0.8 + 0.5 + 1.9 (0.93 used) + 0.5 + 1.1 (0.26 used) + 0.5 + 6.95
+       (0.66 used)
+   * - ``o_gate_block`` of imb_prot, ``run``, ``i_run`` to ``o_fault_evt``
+       of imb_prot, then as the first chain
+     - 3.0 + 0.9 + 3.6 (1.90 used) + 0.5 + 2.6 + 0.5 + 1.15
+   * - The macro of imb_rec to ``o_rd_data``, ``i_rec_data`` to the chip
+       pin ``o_prdata`` through the read multiplexer of imb_regs
+     - 7.2 (6.47 used) + 0.5 + 1.55 (0.44 used) against the 9.25 ns that
+       the output delay of the chip pin leaves, less the clock insertion
+       of imb_regs
+
+Two sides do not fit within 85 % of their budget in the netlist of ``make
+synth``. The macro of imb_rec uses 6.47 to 6.56 ns of the 7.2 ns of
+``o_rd_data`` (90 to 91 %), and the path from ``i_cc_exp`` of imb_mod to the
+damping bound register of its limiter takes 10.50 ns of the 10.95 ns after
+its input delay (96 %). The recorder read also pays the clock insertion of
+imb_regs from the chip's clock pin out of its 1.55 ns, because ``o_prdata``
+is a chip pin, so an imb_regs tree of more than about 1.1 ns cannot meet it.
 
 Blocks
 ------
@@ -617,7 +679,9 @@ The check fails, with a message naming the file, when any of these holds:
 - Either tool prints a line that begins with an error, or a warning other
   than the SPEF lines that name antenna diodes (the final netlist leaves
   the diodes out, so the timer drops their pin load, and the check prints
-  how many such lines it read).
+  how many such lines it read) and the refusal to propagate the virtual
+  clock ``chip_clk``, which the flow writes into ``6_final.sdc`` with every
+  other clock.
 - A figure is missing, given twice or cannot be read as a number.
 - A ``result`` line carries a key that the check does not know.
 - The slack is about 1e30, which OpenSTA reports when no path is
@@ -627,9 +691,10 @@ Results
 -------
 
 The flow is the installed OpenROAD flow scripts with OpenROAD 26Q2 and
-Yosys 0.69, the same for every run. Cells exclude fill and decap cells and
-include tie and hold-buffer cells. RTL is the commit of the tree that was
-laid out, as written to ``commit.txt`` by ``pnr.sh``.
+Yosys 0.69, the same for every run. Every row is a layout with the
+constraints of this tree (see Timing constraints above). Cells exclude fill
+and decap cells and include tie and hold-buffer cells. RTL is the commit of
+the tree that was laid out, as written to ``commit.txt`` by ``pnr.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -647,223 +712,39 @@ laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - Setup slack slow / fast (ns)
      - Hold slack slow / fast (ns)
      - Flow time
-   * - ``imb_cordic``
-     - 083670b
-     - ``make pnr PNR_UNITS=imb_cordic``
-     - 10,902
-     - 111,827
-     - 520.0 x 520.0
-     - 49 %
-     - 0
-     - 0
-     - +2.972 / +7.666
-     - +0.361 / +0.130
-     - 47 min on 3 cores
-   * - ``imb_prot``
-     - 9f23549
-     - ``make pnr PNR_UNITS=imb_prot``
-     - 8,936
-     - 96,766
-     - 468.5 x 468.5
-     - 53 %
-     - 0
-     - 0
-     - +0.503 / +3.997
-     - +0.321 / +0.142
-     - 56 min on 3 cores
-   * - ``imb_sdm``
-     - 083670b
-     - ``make pnr PNR_UNITS=imb_sdm``
-     - 13,393
-     - 181,208
-     - 585.3 x 585.3
-     - 62 %
-     - 0
-     - 0
-     - +1.664 / +5.576
-     - +0.427 / +0.127
-     - 44 min on 3 cores
    * - ``imb_seq``
-     - 9f23549
+     - 79c3486
      - ``make pnr PNR_UNITS=imb_seq``
-     - 2,286
-     - 30,039
-     - 249.9 x 249.9
+     - 2,384
+     - 30,736
+     - 252.4 x 252.4
      - 70 %
      - 0
      - 0
-     - +5.132 / +5.986
-     - +0.254 / +0.141
-     - 20 min on 3 cores
-   * - ``imb_pwm``
-     - 7922016
-     - ``make pnr PNR_UNITS=imb_pwm``
-     - 7,080
-     - 83,497
-     - 429.8 x 429.8
-     - 56 %
-     - 0
-     - 0
-     - +3.091 / +6.828
-     - +0.220 / +0.133
-     - 129 min on 3 cores
-   * - ``imb_rec``
-     - 03eafee
-     - ``make pnr PNR_UNITS=imb_rec``
-     - 5,062
-     - 194,446
-     - 900.0 x 400.0
-     - 64 %
-     - 0
-     - 0
-     - +2.114 / +4.720
-     - +0.150 / +0.194
-     - 40 min on 2 cores
-   * - ``imb_sync``
-     - 215ffe4
-     - ``make pnr PNR_UNITS=imb_sync``
-     - 29,148
-     - 353,367
-     - 941.6 x 941.6
-     - 44 %
-     - 0
-     - 0
-     - +1.086 / +6.028
-     - +0.473 / +0.152
-     - 90 min on 3 cores
-   * - ``imb_mod``
-     - a9eacbb
-     - ``make pnr PNR_UNITS=imb_mod``
-     - 27,164
-     - 314,916
-     - 911.6 x 911.6
-     - 42 %
-     - 0
-     - 0
-     - +0.314 / +5.569
-     - +0.625 / +0.111
-     - 52 min on 4 cores
-   * - ``imb_outer``
-     - 14b0a4a
-     - ``make pnr PNR_UNITS=imb_outer``
-     - 25,160
-     - 283,596
-     - 850.6 x 850.6
-     - 43 %
-     - 0
-     - 0
-     - +1.015 / +6.131
-     - +0.638 / +0.117
-     - 35 min on 4 cores
-   * - ``imb_cc``
-     - 14b0a4a
-     - ``make pnr PNR_UNITS=imb_cc``
-     - 36,045
-     - 418,303
-     - 1,100.9 x 1,100.9
-     - 37 %
-     - 0
-     - 0
-     - -0.056 / +5.562
-     - +0.319 / +0.122
-     - 52 min on 4 cores
-   * - ``imb_regs``
-     - 5ae51d4
-     - ``make pnr PNR_UNITS=imb_regs``
-     - 45,989
-     - 619,913
-     - 1,180.0 x 1,180.0
-     - 48 %
-     - 0
-     - 0
-     - +0.742 / +4.032
-     - +0.350 / +0.068
-     - 145 min on 3 cores
+     - +0.114 / +0.524
+     - +0.323 / +0.081
+     - 19 min on 2 cores
 
-The imb_sync row is of the tree before the normalisation of channel 11
-(step 54 of its table and the ``A_EXT`` operand 10), so imb_sync has to be
-laid out again. Its first two runs failed in the detailed router: 26,242 violations
-after the first pass at the common density of 0.60, and 23,294 at 0.42,
-nearly all Metal2 shorts and spacing violations, while the global router
-had put less than 5 % of its demand on Metal4 and Metal5. The platform's
-global-route script sets a layer adjustment of 0.05 on every layer and
-overrides ``ROUTING_LAYER_ADJUSTMENT``, so the 0.30 of the engine units did
-not apply. With the script left out (``FASTROUTE_TCL`` empty, as for
-imb_rec) the detailed router went from 18,323 violations after its first
-pass to 0 after its sixth.
+The blocks run one after the other, at most two at a time, in the order of
+the list below, each with ``NUM_CORES=2``.
 
-The imb_outer row is of the final imb_outer, with the shifted integral gain
-in SAG and RECOVERY. Its run of tree 9ed91f2, before that change, was clean
-as well (setup +0.498 ns slow, hold +0.115 ns fast). A first run of the
-final unit stopped in the detailed router when the disk of the machine
-filled up, and the row is of the second.
-
-The imb_mod row is of the final imb_mod, with the limit towards the anchor.
-Since its commit imb_mod has not changed. Its layout before the rewrite
-(tree 215ffe4, 29,142 cells) had +0.279 ns of slow setup slack, so the
-rewrite, 2,000 cells smaller, gained a little.
-
-The first imb_regs run that routed clean (tree 215ffe4) missed setup at the
-slow corner by 14 ps on the path from the input port ``i_paddr[2]`` (3.0 ns
-of input delay) through nine placement buffers across the die to the read
-multiplexer and into the registered read data, with five hold-repair delay
-cells on the same path. The read address is now registered in every clock
-and the read data selected from it in the first access clock, so a
-register read has one wait state (doc/interface.rst), and the row above is
-of that RTL. Since its commit the outer bank has gained ``REF_STEP`` and the
-mod bank has lost ``RESERVE``, so imb_regs of the final tree holds the same
-number of bank words with other reset values and write masks. That block
-has not been laid out again.
-
-The imb_cc row misses slow setup, so imb_cc is not signed off (below). The
-first imb_cc run of the final unit (tree d28f831, 35,771 cells) routed
-clean but missed setup at the slow corner by 19 ps, on the path from the bank
-port ``i_coef`` (3.0 ns of input delay) through the negation of the grid
-reactance, the operand select and four hold-repair delay cells into the
-B-operand register of the engine. The negated resistance, grid resistance
-and grid reactance are now registered (54 flops). The bank words change only
-at an apex and the cut reads them from its step 9, so the values are the
-same one clock later, and an assertion checks it. The second run (the row
-above) routed clean as well and misses by 56 ps on a path of the same kind,
-from the imb_sync export port ``i_sync_exp`` (3.0 ns of input delay) through
-a negation and the operand select and two hold-repair delay cells into the
-same B-operand register.
-
-Commit 03eafee of the imb_rec run is not in the history of this tree. The
-run had the 1,173 unit pins of the imb_rec of this tree, with its thirty
-observation words. The imb_rec row was judged by the check as described
-above, run again by hand on the finished run folder because the warning and DRC-report rules
-were added after the run started. The run counted 227 of 346 pins on tracks,
-because its script still left the two clock pins out, but its origin and
-blockages are the same as above. The imb_rec area includes the macro
-(150,102 um2), and its timing reads 80 SPEF lines on the 20 antenna diodes
-that the final netlist leaves out. The five other rows were judged by the
-check of their time, which lacked the warning, error, DRC-report,
-clock-period and unconstrained-slack rules. The imb_pwm row comes from an
-earlier tree. Since then imb_pwm has changed only in code under the formal
-defines, and the layout configuration only in the imb_rec part, so the
-synthesized unit is the same.
 
 Units without a signed-off layout
 ---------------------------------
 
-Two blocks of the final tree are not signed off. The known issues of the
-README list them.
+Every block that is not in the Results table has not been laid out with the
+constraints of this tree, so it is not signed off:
 
-- imb_cc misses setup at the slow corner after two runs, by 19 ps on the
-  first (tree d28f831) and by 56 ps on the second (tree 14b0a4a). Every
-  other check of both runs passes. The cause is the same in both: operands
-  that come from a port of the unit with 3.0 ns of input delay (the
-  coefficient bank, the exports of imb_sync) are negated or rounded and
-  selected in the clock in which they enter the B-operand register of the
-  engine, and the hold repair puts delay cells on the same paths. The fix
-  is to register every B operand that is formed from a port, as was done
-  for the three bank words, at about 18 flops per operand. The earlier
-  imb_cc runs (trees bf413dd and 77ea15c) were stopped in the detailed
-  router.
-- imb_regs of the final tree has not been laid out again. Since its clean
-  run (tree 5ae51d4) the reset values of ``KP_DC`` and ``KI_TS_DC`` and the
-  reset values and write masks of the last bank-word change have changed,
-  and one status field was renamed, so it holds the same registers with
-  other constants. Its run of the final tree was stopped to free a slot for
-  imb_mod, and no slot was free again in time for a run of about two hours.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Block
+     - State
+   * - imb_rec
+     - Running
+   * - imb_cc
+     - Running
+   * - imb_mod, imb_outer, imb_cordic, imb_sdm, imb_prot, imb_sync,
+       imb_pwm, imb_regs
+     - Not started
