@@ -724,9 +724,24 @@ the tree that was laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - +0.114 / +0.524
      - +0.323 / +0.081
      - 19 min on 2 cores
+   * - ``imb_rec``
+     - 79c3486
+     - ``make pnr PNR_UNITS=imb_rec``
+     - 5,219
+     - 197,320
+     - 900.0 x 400.0
+     - 65 %
+     - 0
+     - 0
+     - +0.108 / +0.516
+     - +0.357 / +0.091
+     - 46 min on 2 cores
 
-The blocks run one after the other, at most two at a time, in the order of
-the list below, each with ``NUM_CORES=2``.
+The blocks run one after the other, at most two at a time, each with
+``NUM_CORES=2``. The imb_rec area includes the macro (150,102 um2), and its
+timing reads 37 SPEF lines on the antenna diodes that the final netlist
+leaves out. Its read data ``o_rd_data`` settles 0.444 ns before its budget
+at the slow corner, with 6.485 ns from ``A_CLK`` to ``A_DOUT``.
 
 
 Units without a signed-off layout
@@ -741,10 +756,8 @@ constraints of this tree, so it is not signed off:
 
    * - Block
      - State
-   * - imb_rec
+   * - imb_cc, imb_mod
      - Running
-   * - imb_cc
-     - Running
-   * - imb_mod, imb_outer, imb_cordic, imb_sdm, imb_prot, imb_sync,
-       imb_pwm, imb_regs
+   * - imb_outer, imb_cordic, imb_sdm, imb_prot, imb_sync, imb_pwm,
+       imb_regs
      - Not started
