@@ -80,7 +80,7 @@ foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
 read_verilog $results/6_final.v
 link_design $unit
 read_sdc $results/6_final.sdc
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
 read_spef $results/6_final.spef
 puts "result clock-period [format %.3f [get_property [get_clocks clk] period]]"
 foreach corner {slow fast} {
@@ -99,12 +99,15 @@ if grep -H -i -E "^(error|\[error)" "$out/final.log" "$out/corners.log" >&2; the
   exit 1
 fi
 
-# Allow only the warnings on the antenna diodes
+# Allow only the warnings on the antenna diodes and the chip clock
 # The diodes are physical cells that the final netlist leaves out, so the
-# SPEF names them and the timer drops their pin load. Any other warning
-# stops the check.
+# SPEF names them and the timer drops their pin load. The flow writes
+# set_propagated_clock for every clock, and the virtual clock of the chip
+# pins cannot be propagated. Any other warning stops the check.
 diode='^Warning [0-9]+: .*6_final\.spef line [0-9]+, (instance ANTENNA_[0-9]+:A|net ANTENNA_[0-9]+) not found\.$'
-if grep -H -i -E "^(warning|\[warning)" "$out/final.log" "$out/corners.log" | grep -v -E ":${diode#^}" >&2; then
+virtual='^Warning 450: .*6_final\.sdc line [0-9]+, virtual clock chip_clk can not be propagated\.$'
+if grep -H -i -E "^(warning|\[warning)" "$out/final.log" "$out/corners.log" |
+  grep -v -E -e ":${diode#^}" -e ":${virtual#^}" >&2; then
   echo "[pnr] $unit: the warnings above are not expected" >&2
   exit 1
 fi
@@ -144,7 +147,7 @@ fi
 # Require the clock of the SDC and a finite slack on every check
 # OpenSTA gives a slack of about 1e30 when no path is constrained, which
 # would otherwise pass as a large positive figure.
-period=$(sed -n 's/^create_clock .*-period \([0-9.]*\) .*/\1/p' "$out/src/syn/orfs/unit.sdc" 2>/dev/null || true)
+period=$(sed -n 's/^create_clock -name clk .*-period \([0-9.]*\) .*/\1/p' "$out/src/syn/orfs/unit.sdc" 2>/dev/null || true)
 if [[ -z $period ]] || ! awk -v a="$period" -v b="${value[clock-period]}" 'BEGIN { exit !(a == b) }'; then
   echo "[pnr] $unit: clock period '${value[clock-period]}' ns is not the '${period}' ns of unit.sdc" >&2
   exit 1
