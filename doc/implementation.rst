@@ -735,8 +735,32 @@ constraints of this tree, so it is not signed off:
 
    * - Block
      - State
-   * - imb_cc, imb_mod
-     - Running
+   * - imb_cc
+     - One run started and not finished. After global route it missed
+       slow setup by 1.143 ns on ``o_exp[7]``, whose decode (nor4, nand4,
+       or2) drives a 0.107 pF wire across the 1.1 mm die against a budget
+       of 1.4 ns taken from a netlist without wires. Clock tree synthesis
+       added 2,112 hold buffers (9 % of the area), many on flop-driven
+       ``o_exp`` outputs, which then missed their 0.8 ns budget by up to
+       0.27 ns, because the output side of the 0.1 ns hold contract also
+       pays the flow's 0.2 ns hold margin.
+   * - imb_mod
+     - One run started and not finished. After global route it had 229
+       setup violators, the worst -0.361 ns at ``o_exp[63]``, of the same
+       kind as in imb_cc.
    * - imb_outer, imb_cordic, imb_sdm, imb_prot, imb_sync, imb_pwm,
        imb_regs
-     - Not started
+     - Not laid out with these constraints.
+
+These misses come from the constraints, not from the RTL. The next version
+of the budgets must set the output side of the hold contract so that a
+flop-driven output is never padded (the padding belongs on the shallow
+inputs, which have setup room), and must give the decoded outputs of the
+large blocks room for wires across the die (about 3.5 ns for ``o_exp[7:6]``
+of imb_cc) or register them. imb_seq and imb_rec are then laid out again.
+Two paths are tight in the budgets themselves: the recorder read leaves
+imb_regs 1.55 ns from ``i_rec_data`` to ``o_prdata`` less its own clock
+insertion, which was 1.46 ns at the slow corner in a clock tree of the
+first version of these constraints, and imb_mod's path from ``i_cc_exp``
+to ``damp_bound_r`` uses 10.50 of its 10.95 ns in the synthesized
+netlist. No ECO or metal-change script or patch exists for any block.

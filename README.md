@@ -176,7 +176,7 @@ runs, which are named where they are given.
 | Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree 178ce2d, whose RTL is that of this tree) | 0 ns or more | +0.975 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,153 cells, 1.965 mm2 with the recorder macro (tree 178ce2d), exactly four multipliers, one in each engine | `make synth` |
 | Synthesized netlist of tree 178ce2d started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
-| Layout of each unit, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_cordic, imb_prot, imb_sdm, imb_seq, imb_pwm, imb_sync, imb_rec with the macro, and the final imb_mod (setup +0.314 ns slow, hold +0.111 ns fast) and imb_outer (setup +1.015 ns slow, hold +0.117 ns fast) meet every target. The final imb_cc routes clean but misses slow setup after two runs, by 19 ps at best (56 ps on this tree). imb_regs meets every target (setup +0.742 ns slow, hold +0.068 ns fast) on RTL whose bank constants changed since, and the final imb_regs has not been laid out again | `make pnr` |
+| Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_seq (setup +0.114 ns slow, hold +0.081 ns fast) and imb_rec with the macro (setup +0.108 ns slow, hold +0.091 ns fast) meet every target. imb_cc and imb_mod were started and not finished, and both missed setup at global route through the budgets (Known issues). The other seven blocks have not been laid out with these budgets | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 10 minutes 1 second, `.ci/run` 16 minutes 8 seconds, both beside two layouts, so `make test` misses its aim by 1 second there | `.ci/run` |
 | `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 89.5 CPU-minutes of user and system time (`make test` 73.1 of them, 56.4 in 165 runs, 11.7 in builds and 5.0 in checks, longest run `top_cut_night` at 301 CPU-seconds), so about 45 minutes on two cores of this machine and about 61 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
@@ -233,11 +233,16 @@ list. These items hold it back:
   (`top_export_unbal`).
 - The model tests `model_ride` (10 of 37 required cases) and `model_loop`
   fail.
-- imb_cc misses setup at the slow corner after two runs of its final RTL,
-  by 19 ps at best, on paths from its input ports through a negation of the
-  operand into the B-operand register of its engine, which hold repair also
-  pads. imb_regs of the final tree, whose bank constants changed after its
-  clean layout, has not been laid out again (doc/implementation.rst).
+- The unit port budgets make the two sides of every path between
+  blocks add up within the period, referenced to each block's own clock
+  tree. Only imb_seq and imb_rec have been laid out with them. imb_cc and
+  imb_mod missed setup at global route, because the output side of the
+  hold contract lets hold repair pad flop-driven outputs and a decoded
+  output of imb_cc has no room for its wire across the die. The budgets
+  need a third version before the other blocks are laid out
+  (doc/implementation.rst, Units without a signed-off layout). They assume
+  a chip clock tree that keeps the skew between blocks within the 0.25 ns
+  uncertainty, which no layout checks.
 
 The items in detail, and the weaknesses found so far:
 
