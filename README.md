@@ -121,15 +121,12 @@ make lint elab test coverage formal mutants
 
 Each figure names the make target that measured it, and every target is
 a figure or bound of the specification. Unless a row says otherwise, the
-figures come from one run of `.ci/run` on a clean clone of tree 53e5a43 with
-an empty `HOME` on an 8-core machine, beside two layouts, and the tests on
-the known-issues list ran in it. After that run the negated resistance and
-grid reactance words of imb_cc were registered to meet timing in its layout,
-so they carry the same values one clock later, and one mutant (M63) was
-drawn on the changed lines. A last `.ci/run` on a clean clone of tree
-14b0a4a, which has that change, passed with an empty `HOME` beside two
-layouts and gave the coverage, mutant and time rows. Only documents and
-the wording of the known-issues list changed after it. The reported sag cases and the synthesis rows come from other
+figures come from one run of `.ci/run` on a clean clone of tree a8f5a20
+with an empty `HOME` on an 8-core machine, which ran beside layouts and
+other builds at a load of 9 to 12 for most of its time, and the tests on
+the known-issues list ran in it. After that run only the layout flow
+files under `syn/orfs` and documents changed. The reported sag cases, the
+synthesis rows and rows marked otherwise come from other
 runs, which are named where they are given.
 
 | Figure | Target | Measured | Make target |
@@ -172,13 +169,13 @@ runs, which are named where they are given.
 | RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,733 of 1,745) and 97.4 % of branches (988 of 1,014), without the reported cases of `make report` | `make coverage` |
 | Cover points of the test plan | every point hit or excluded with a reason | all 82 points hit | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes under one CPU-second with a proved lemma on its tick age | `make formal` |
-| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 63 rows, 45 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build) | `make mutants` |
+| Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 64 rows, 46 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build) | `make mutants` |
 | Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree 178ce2d, whose RTL is that of this tree) | 0 ns or more | +0.975 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,153 cells, 1.965 mm2 with the recorder macro (tree 178ce2d), exactly four multipliers, one in each engine | `make synth` |
 | Synthesized netlist of tree 178ce2d started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_seq (setup +0.114 ns slow, hold +0.081 ns fast) and imb_rec with the macro (setup +0.108 ns slow, hold +0.091 ns fast) meet every target. imb_cc and imb_mod were started and not finished, and both missed setup at global route through the budgets (Known issues). The other seven blocks have not been laid out with these budgets | `make pnr` |
-| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 10 minutes 1 second, `.ci/run` 16 minutes 8 seconds, both beside two layouts, so `make test` misses its aim by 1 second there | `.ci/run` |
-| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 89.5 CPU-minutes of user and system time (`make test` 73.1 of them, 56.4 in 165 runs, 11.7 in builds and 5.0 in checks, longest run `top_cut_night` at 301 CPU-seconds), so about 45 minutes on two cores of this machine and about 61 on two cores of the slower machine that took 1.36 times the CPU time before. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
+| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 35 minutes 28 seconds, `.ci/run` 51 minutes 44 seconds, both on a machine loaded by layouts and other builds (Known issues) | `.ci/run` |
+| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 217.8 CPU-minutes of user and system time (`make test` 174.8 of them, 131.6 in 168 runs, 29.8 in builds and 13.4 in checks, longest run `top_cut_night` at 701 CPU-seconds), on a machine at a load of 9 to 12, where the CPU time of the same runs is about twice that of the last run on an idle machine (89.5 CPU-minutes, `top_cut_night` 301 CPU-seconds). Split over two cores it comes to about 109 minutes, within 120 but not well within, against about 45 from the idle run. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case.
 The four required cases run in CI (`make test-top_sag`), the five reported
@@ -304,9 +301,12 @@ The items in detail, and the weaknesses found so far:
 - About 571 flops (4.0 %) could go without a change at the pins, among them
   257 frame words of imb_sdm and one shared divide helper for imb_cc and
   imb_outer (doc/implementation.rst, Flops that could go). None has been removed.
-- `make test` took 10 minutes 1 second in the last `.ci/run` on 8 cores,
-  beside two layouts, against the aim of 10 minutes (9 minutes 38 seconds in
-  the run before it, also beside two layouts).
+- `make test` took 35 minutes 28 seconds and `.ci/run` 51 minutes 44
+  seconds in the last `.ci/run` on 8 cores, against the aims of 10 and 30
+  minutes, on a machine loaded by layouts and other builds. The last run on
+  an idle machine took 10 minutes 1 second and 16 minutes 8 seconds, and
+  the mutant row of imb_top now adds one whole-chip build of about 400
+  CPU-seconds to `make mutants`.
 - Mutant M47 is waived with its reason. M34 and M44 are shown equivalent
   from reset on a cut of their module only.
 - Started from X, the inner gates become known only when the internal
