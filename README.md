@@ -175,7 +175,7 @@ runs, which are named where they are given.
 | Synthesized netlist of tree 178ce2d started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_seq (setup +0.114 ns slow, hold +0.081 ns fast) and imb_rec with the macro (setup +0.108 ns slow, hold +0.091 ns fast) meet every target. imb_cc and imb_mod were started and not finished, and both missed setup at global route through the budgets (Known issues). The other seven blocks have not been laid out with these budgets | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 35 minutes 28 seconds, `.ci/run` 51 minutes 44 seconds, both on a machine loaded by layouts and other builds (Known issues) | `.ci/run` |
-| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 217.8 CPU-minutes of user and system time (`make test` 174.8 of them, 131.6 in 168 runs, 29.8 in builds and 13.4 in checks, longest run `top_cut_night` at 701 CPU-seconds), on a machine at a load of 9 to 12, where the CPU time of the same runs is about twice that of the last run on an idle machine (89.5 CPU-minutes, `top_cut_night` 301 CPU-seconds). Split over two cores it comes to about 109 minutes, within 120 but not well within, against about 45 from the idle run. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
+| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 217.8 CPU-minutes of user and system time (`make test` 174.8 of them, 131.6 in 168 runs, 29.8 in builds and 13.4 in checks, longest run `top_cut_night` at 701 CPU-seconds), on a machine at a load of 9 to 12, where the CPU time of the same runs is about twice that of the run before it at a lower load, beside two layouts (89.5 CPU-minutes, `top_cut_night` 301 CPU-seconds). Split over two cores it comes to about 109 minutes, within 120 but not well within, against about 45 from the run before it. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case.
 The four required cases run in CI (`make test-top_sag`), the five reported
@@ -303,8 +303,8 @@ The items in detail, and the weaknesses found so far:
   imb_outer (doc/implementation.rst, Flops that could go). None has been removed.
 - `make test` took 35 minutes 28 seconds and `.ci/run` 51 minutes 44
   seconds in the last `.ci/run` on 8 cores, against the aims of 10 and 30
-  minutes, on a machine loaded by layouts and other builds. The last run on
-  an idle machine took 10 minutes 1 second and 16 minutes 8 seconds, and
+  minutes, on a machine loaded by layouts and other builds. The run before
+  it, beside two layouts, took 10 minutes 1 second and 16 minutes 8 seconds, and
   the mutant row of imb_top now adds one whole-chip build of about 400
   CPU-seconds to `make mutants`.
 - Mutant M47 is waived with its reason. M34 and M44 are shown equivalent
