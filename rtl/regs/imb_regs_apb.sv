@@ -81,6 +81,7 @@ module imb_regs_apb
   logic                       wr;
   logic                       err;
   logic                       rec_data;
+  logic                       rec_req;
   logic    [REGION_SEL_W-1:0] region;
   logic    [  BANK_SEL_W-1:0] bank;
   logic    [REGION_IDX_W-1:0] region_word;
@@ -123,7 +124,7 @@ module imb_regs_apb
 
   // The error is sampled in every clock of a transfer that does not
   // complete, so the access clock drives it from a flop.
-  assign o_pready = i_rst_n && !wait_r && !read_wait_r;
+  assign o_pready = i_rst_n && !wait_r && !read_wait_r && !rec_rd_r;
   assign sample = i_psel && !(i_penable && o_pready);
   assign complete = i_psel && i_penable && o_pready;
   assign wr = complete && i_pwrite && !err_r;
@@ -340,9 +341,14 @@ module imb_regs_apb
 
   assign read_load = read_open_r && !o_pready;
 
+  // A recorder read waits one clock, in which the word that the macro
+  // returns is taken into the response flops. The macro settles too late in
+  // the clock to reach the pins of the chip.
   always_ff @(posedge i_clk) begin
     if (read_load) begin
       prdata_r <= (!i_rst_n && own) ? rdata_reset : rdata;
+    end else if (rec_rd_r) begin
+      prdata_r <= rec_hi_r ? i_rec_data[63:32] : i_rec_data[31:0];
     end else begin
       prdata_r <= '0;
     end
@@ -351,19 +357,20 @@ module imb_regs_apb
     rec_hi_r <= 32'(region_word) == REC_DATA_HI_WORD;
   end
 
-  // A recorder read in the clock of a record write waits one clock,
+  // A recorder read in the clock of a record write waits one more clock,
   // because the macro has one port and the write goes first.
-  assign o_rec_rd = sample && !i_pwrite && rec_data && !i_rec_busy;
+  assign rec_req  = sample && !i_pwrite && rec_data && !rec_rd_r;
+  assign o_rec_rd = rec_req && !i_rec_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= 1'b0;
     end else begin
-      wait_r <= sample && !i_pwrite && rec_data && i_rec_busy;
+      wait_r <= rec_req && i_rec_busy;
     end
   end
 
-  assign o_prdata  = rec_rd_r ? (rec_hi_r ? i_rec_data[63:32] : i_rec_data[31:0]) : prdata_r;
+  assign o_prdata  = prdata_r;
   assign o_pslverr = err_r;
 
 `ifndef SYNTHESIS
@@ -402,10 +409,14 @@ module imb_regs_apb
   assert property (disable iff (!i_rst_n) i_psel && !i_penable && i_pwrite |=> o_pready || !i_rst_n);
 
   a_wait_only_for_read :
-  assert property (disable iff (!i_rst_n) !o_pready |-> read_wait_r || $past(i_rec_busy));
+  assert property (disable iff (!i_rst_n) !o_pready |-> read_wait_r || rec_rd_r || $past(i_rec_busy));
 
   a_one_wait_at_most :
-  assert property (disable iff (!i_rst_n) i_psel && i_penable && !o_pready |=> o_pready || !i_rst_n);
+  assert property (disable iff (!i_rst_n) i_psel && i_penable && !o_pready && !wait_r
+      |=> o_pready || !i_rst_n);
+
+  a_recorder_read_after_wait :
+  assert property (disable iff (!i_rst_n) wait_r |-> o_rec_rd);
 
   a_recorder_read_free :
   assert property (disable iff (!i_rst_n) o_rec_rd |-> !i_rec_busy);

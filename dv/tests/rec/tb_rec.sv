@@ -164,6 +164,9 @@ module tb_rec;
   // expected response of the transfer in flight
   bit t_sampled;
   bit t_wait;
+  bit t_hold;
+  bit hold_now;
+  int t_expect;
   bit t_check;
   logic [31:0] t_data;
   int t_waits;
@@ -246,14 +249,19 @@ module tb_rec;
     end
 
     if (!rst_n) begin
-      // a transfer held over reset is answered against the reset state
+      // a transfer held over reset is answered against the reset state, and
+      // a data read reads the macro in every other clock of the reset
       model_reset();
+      hold_now = t_hold;
+      t_hold   = 1'b0;
       if (psel) begin
         word = (int'(paddr) - int'(REC_BASE)) / 4;
         data_read = !pwrite && (word == REC_DATA_LO_WORD || word == REC_DATA_HI_WORD);
         t_sampled = 1'b1;
         t_check = data_read && m_written[0];
         t_data = (word == REC_DATA_HI_WORD) ? m_ring[0][63:32] : m_ring[0][31:0];
+        t_hold = data_read && !hold_now;
+        t_expect = t_hold ? 1 : 0;
       end
     end else begin
       // check the recorder outputs against the model
@@ -275,9 +283,9 @@ module tb_rec;
             report($sformatf("read %h: %h, expected %h", paddr, prdata, t_data));
         end
         if (pslverr !== 1'b0) report($sformatf("PSLVERR on %h", paddr));
-        if (data_read && t_waits != (t_wait ? 1 : 0))
+        if (data_read && t_waits != t_expect)
           report($sformatf(
-                 "read %h took %0d wait states, expected %0d", paddr, t_waits, t_wait ? 1 : 0));
+                 "read %h took %0d wait states, expected %0d", paddr, t_waits, t_expect));
         t_sampled = 1'b0;
         t_wait = 1'b0;
         t_waits = 0;
@@ -285,8 +293,12 @@ module tb_rec;
         t_waits++;
       end
 
+      // the clock after a macro read takes its word and samples nothing
+      hold_now = t_hold;
+      t_hold   = 1'b0;
+
       // sample the data of a read in the clock that reads the macro
-      if (sample && !t_wait) begin
+      if (sample && !t_wait && !hold_now) begin
         t_sampled = 1'b1;
         t_check   = 1'b0;
         if (!pwrite && word == REC_STATUS_WORD) begin
@@ -305,12 +317,15 @@ module tb_rec;
       end
 
       // a data read in a clock without a record write reads the macro now
-      if (sample && data_read && !write) begin
+      // and waits for its word, one clock more after a collision
+      if (sample && data_read && !write && !hold_now) begin
         int pos;
         pos = read_pos();
         t_sampled = 1'b1;
         t_check = m_written[pos];
         t_data = (word == REC_DATA_HI_WORD) ? m_ring[pos][63:32] : m_ring[pos][31:0];
+        t_hold = 1'b1;
+        t_expect = t_wait ? 2 : 1;
       end
 
       // recorder step of this clock

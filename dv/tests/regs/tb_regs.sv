@@ -375,6 +375,7 @@ module tb_regs;
   bit m_rec_start;
   bit m_rec_trigger;
   bit m_wait;
+  bit m_rec_hold;
   bit m_cut_valid;
   bit m_cut;
   bit m_cut_ilim;
@@ -583,8 +584,12 @@ module tb_regs;
       end
 
       // sample the response, the lock is the commit state of the next clock
+      // a recorder read takes the word of the macro in the clock after its
+      // read and does not sample again there
       m_wait = 1'b0;
-      if (sample) begin
+      if (sample && m_rec_hold) begin
+        m_rec_hold = 1'b0;
+      end else if (sample) begin
         model_read(paddr, exp_data, exp_err);
         if (pwrite && kind == K_PEND && rst_n && m_pending && !apex) exp_err = 1'b1;
         t_valid = 1'b1;
@@ -597,9 +602,10 @@ module tb_regs;
           m_wait  = 1'b1;
           read_waits++;
         end
-        if (!pwrite && kind == K_REC_DATA && rec_busy) begin
+        if (!pwrite && kind == K_REC_DATA) begin
           m_wait = 1'b1;
-          rec_waits++;
+          m_rec_hold = !rec_busy;
+          if (rec_busy) rec_waits++;
         end
       end
     end
