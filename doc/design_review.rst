@@ -19,7 +19,8 @@ towards the anchor of imb_cc, the rule on the source voltage through a
 programmable grid impedance, the outer clamp against an uncut reference),
 and rows 54 to 56 from running that change on the top-level testbench.
 Row 57 comes from the restart near the PV open-circuit voltage, which
-failed its settling bound with the reset DC-link gains.
+failed its settling bound with the reset DC-link gains, and row 58 from the
+port budgets of the unit layouts.
 Each row gives the failing case, its severity, the fix and the test or run
 that checks it. The fixes are part of the specification. A test of the last
 column that fails is on the known-issues list (``dv/known_issues.txt``), and
@@ -748,3 +749,17 @@ its row says so.
      - ``make test-top_restart_voc`` (within 2 % from tick 143),
        ``make test-top_sag_bare`` (lowest link 902 V), ``make test-outer``
        and ``make test-model_outer``
+   * - 58
+     - A recorder data read drove ``o_prdata`` straight from the macro. The
+       macro returns its word 6.42 to 6.56 ns after its clock at the slow
+       corner, so with the 3.0 ns output delay of the chip pin the read
+       multiplexer, the buffers and the wires had about 0.4 ns after a
+       clock insertion of 1.1 ns, less than the clock tree of imb_regs
+       alone takes.
+     - high
+     - The word is taken into the response flops of imb_regs in the first
+       access clock, so a recorder data read waits one clock (two after a
+       record write) and ``o_prdata`` comes from flops for every read. No
+       flop is added.
+     - ``make test-regs``, ``make test-rec``, ``make test-top_rec_read``
+       (wait states at the pins), ``make pnr PNR_UNITS=imb_regs``

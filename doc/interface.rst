@@ -169,12 +169,14 @@ apex.
 APB timing
 ----------
 
-The APB port follows APB4. A write completes in its first access clock. A
-register read waits one clock, because the block registers the address in
-the setup clock and selects the read data from the registered address in
-the first access clock, so your host must sample ``o_pready``. The response
-ports are driven from flops, or from the recorder macro for a recorder data
-read, so no combinational path runs from an input port to them.
+The APB port follows APB4. A write completes in its first access clock.
+Every read waits at least one clock, so your host must sample ``o_pready``.
+A register read waits because the block registers the address in the setup
+clock and selects the read data from the registered address in the first
+access clock. A recorder data read waits because the macro returns its word
+late in the clock after its read, too late for a chip pin, so the word is
+taken into the response flops first. The response ports are driven from
+flops, so no combinational path runs from an input port to them.
 
 .. list-table::
    :header-rows: 1
@@ -196,25 +198,19 @@ read, so no combinational path runs from an input port to them.
      - The register as it stands in the first access clock. ``o_pslverr``
        and ``o_prdata`` 0 for an unmapped address.
    * - Read of ``REC_DATA_LO`` or ``REC_DATA_HI``
-     - 0
-     - First access clock
+     - 1
+     - Second access clock
      - The record that the macro returns for a read in the setup clock.
    * - Read of ``REC_DATA_LO`` or ``REC_DATA_HI`` whose setup clock writes a
        record
-     - 1
-     - Second access clock
+     - 2
+     - Third access clock
      - The record that the macro returns for a read in the first access
        clock, after the write.
    * - Any transfer in its access phase while the reset is asserted
      - Until the reset ends
-     - First clock after the reset
+     - First clock after the reset, or the second for a recorder data read
      - Answered against the reset state.
-
-The wait of a register read was added when the read address was registered
-to meet timing. Before that change a register read completed in its first
-access clock and returned the register as it stood in the setup clock. The
-timing of writes, recorder data reads, ``o_pslverr`` and the reset did not
-change.
 
 Register map
 ------------
@@ -333,8 +329,9 @@ outcome is fixed as below. The unit pages give the full rules.
      - The read returns the register as it stands in its first access clock
        (doc/regs.rst).
    * - Recorder data read whose setup clock writes a record
-     - The write goes first, the read waits one clock with ``o_pready``
-       low and returns the record after the write (doc/regs.rst).
+     - The write goes first, the read waits one more clock with
+       ``o_pready`` low and returns the record after the write
+       (doc/regs.rst).
    * - Recorder trigger in a record write clock
      - That record is the trigger record (doc/regs.rst).
    * - ``REC_CTRL`` write in the clock in which the recorder enters DONE
@@ -377,7 +374,8 @@ outcome is fixed as below. The unit pages give the full rules.
        fails on a request outside its own slot (doc/cordic.rst).
    * - APB transfer in its access phase when the reset starts
      - Waits with ``o_pready`` low and completes against the reset state in
-       the first clock after the reset ends.
+       the first clock after the reset ends, a recorder data read in the
+       first or the second.
 
 Observation points
 ------------------

@@ -142,16 +142,17 @@ clock, and its result is held in a flop that drives ``o_prdata`` in the
 second access clock, so a register read waits exactly one clock.
 ``o_pslverr`` is decoded from ``i_paddr``, ``i_pwrite`` and the commit state
 in the setup clock and held in a flop, so a write completes in its first
-access clock. No path runs from an APB input through the read multiplexer,
-and ``o_prdata``, ``o_pslverr`` and ``o_pready`` are driven from flops, or
-from the macro output for a recorder data read. The APB timing section of
-the Interface page gives the wait states of every kind of access.
+access clock. A recorder data read takes the macro word into the same flop
+at the end of its first access clock, so it also waits one clock. No path
+runs from an APB input through the read multiplexer, and ``o_prdata``,
+``o_pslverr`` and ``o_pready`` are driven from flops. The APB timing section
+of the Interface page gives the wait states of every kind of access.
 
 Read data of a register is its content in the first access clock, before
 any update that this clock makes. An event or auto-offset result in the
 setup clock therefore shows in the read, and one in either access clock
-shows in the next read. A recorder data read reads the macro in the last
-clock before the clock that completes it (doc/regs_rec.rst). A write to a
+shows in the next read. A recorder data read reads the macro two clocks
+before the clock that completes it (doc/regs_rec.rst). A write to a
 pending bank is refused when a commit is still pending in its access clock,
 so the refusal depends on the commit state of the access clock. A write
 updates the register at the end of the access clock, so the new value is
@@ -161,7 +162,9 @@ While ``i_rst_n`` is low, ``o_pready`` is low, no write takes effect, and a
 transfer that is in its access phase waits. It completes in the first clock
 after the reset ends, against the reset state. A register read whose setup
 clock is the last reset clock has its wait clock after the reset, as any
-register read. In a reset clock the sampled read data of a register that
+register read. A recorder data read held over the reset reads the macro in
+every other reset clock, so it completes in the first or the second clock
+after the reset. In a reset clock the sampled read data of a register that
 imb_regs holds is its reset value. Status words of other units are sampled
 as they are, because those units are in reset too.
 
@@ -175,8 +178,8 @@ secure or privileged registers.
 * a write to a pending bank while a commit is pending.
 
 A transfer answered with an error changes no state. ``o_prdata`` is 0 for a
-write, for a read that is answered with an error, in the wait clock of a
-register read and outside the access phase. It is undefined while a
+write, for a read that is answered with an error, in the wait clocks of a
+read and outside the access phase. It is undefined while a
 transfer waits for the reset. ``o_pslverr`` is high only in access clocks.
 
 Access types
@@ -410,7 +413,8 @@ Collisions
      - The bit stays set.
    * - Transfer in its access phase when the reset starts
      - The transfer waits with ``o_pready`` low. It completes against the
-       reset state in the first clock after the reset ends.
+       reset state in the first clock after the reset ends, a recorder data
+       read in the first or the second.
    * - Event, auto-offset result or status input change during a register
        read
      - The read returns the register as it stands in its first access
@@ -418,8 +422,9 @@ Collisions
        status input change in the second access clock, show in the next
        read.
    * - Recorder data read whose setup clock is a record write clock
-     - The write goes first. The read waits one clock with ``o_pready``
-       low and returns the record after the write (doc/regs_rec.rst).
+     - The write goes first. The read waits one more clock with
+       ``o_pready`` low and returns the record after the write
+       (doc/regs_rec.rst).
 
 Reset
 -----

@@ -249,18 +249,19 @@ record at a given index moves by one position at every record write. Records
 that were not written since arming return old contents. The macro is not
 reset, so before the first recording they are undefined.
 
-The macro has one port. A data read reads the macro in the clock before its
-access clock completes, which is normally its setup clock, at the position
-P of that clock, and the access clock drives the selected half of the macro
-output. When the setup clock is also a record write clock, the write goes
-first. The read then reads the macro in the next clock, the transfer is held
-with ``o_pready`` low for exactly one clock, and it completes in its second
-access clock with the record as it stands after the write (so with B and
-``NEXT`` advanced). Every write completes without wait states, and every
-other recorder read waits one clock as any register read. Two record writes
-are a whole tick apart, so a read waits at most once.
+The macro has one port. A data read reads the macro in its setup clock, at
+the position P of that clock. The selected half of the macro output is taken
+into the response flops of imb_regs in the first access clock, so the
+transfer waits one clock and completes in its second access clock. When the
+setup clock is also a record write clock, the write goes first. The read
+then reads the macro in the first access clock, the transfer waits one more
+clock, and it completes in its third access clock with the record as it
+stands after the write (so with B and ``NEXT`` advanced). Every write
+completes without wait states, and every other recorder read waits one clock
+as any register read. Two record writes are a whole tick apart, so a read
+meets at most one of them.
 
-``REC_DATA_HI`` advances ``INDEX`` at the end of its access clock.
+``REC_DATA_HI`` advances ``INDEX`` at the end of the clock that completes it.
 ``REC_DATA_LO`` leaves it alone, so you can read slots 0 and 1 again.
 
 Reset
