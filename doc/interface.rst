@@ -209,7 +209,7 @@ flops, so no combinational path runs from an input port to them.
        clock, after the write.
    * - Any transfer in its access phase while the reset is asserted
      - Until the reset ends
-     - First clock after the reset, or the second for a recorder data read
+     - First clock after the reset, the second for a recorder data read
      - Answered against the reset state.
 
 Register map
@@ -375,7 +375,7 @@ outcome is fixed as below. The unit pages give the full rules.
    * - APB transfer in its access phase when the reset starts
      - Waits with ``o_pready`` low and completes against the reset state in
        the first clock after the reset ends, a recorder data read in the
-       first or the second.
+       second.
 
 Observation points
 ------------------

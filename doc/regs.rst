@@ -162,8 +162,8 @@ While ``i_rst_n`` is low, ``o_pready`` is low, no write takes effect, and a
 transfer that is in its access phase waits. It completes in the first clock
 after the reset ends, against the reset state. A register read whose setup
 clock is the last reset clock has its wait clock after the reset, as any
-register read. A recorder data read held over the reset reads the macro in
-every other reset clock, so it completes in the first or the second clock
+register read. A recorder data read held over the reset reads the macro at
+the reset position in every reset clock, so it completes in the second clock
 after the reset. In a reset clock the sampled read data of a register that
 imb_regs holds is its reset value. Status words of other units are sampled
 as they are, because those units are in reset too.
@@ -414,7 +414,7 @@ Collisions
    * - Transfer in its access phase when the reset starts
      - The transfer waits with ``o_pready`` low. It completes against the
        reset state in the first clock after the reset ends, a recorder data
-       read in the first or the second.
+       read in the second.
    * - Event, auto-offset result or status input change during a register
        read
      - The read returns the register as it stands in its first access

@@ -358,8 +358,10 @@ module imb_regs_apb
   end
 
   // A recorder read in the clock of a record write waits one more clock,
-  // because the macro has one port and the write goes first.
-  assign rec_req  = sample && !i_pwrite && rec_data && !rec_rd_r;
+  // because the macro has one port and the write goes first. A read held
+  // over the reset reads again in every reset clock, so that its word is
+  // read at the reset position.
+  assign rec_req  = sample && !i_pwrite && rec_data && !(rec_rd_r && i_rst_n);
   assign o_rec_rd = rec_req && !i_rec_busy;
 
   always_ff @(posedge i_clk) begin

@@ -250,17 +250,16 @@ module tb_rec;
 
     if (!rst_n) begin
       // a transfer held over reset is answered against the reset state, and
-      // a data read reads the macro in every other clock of the reset
+      // a data read reads the macro in every clock of the reset
       model_reset();
-      hold_now = t_hold;
-      t_hold   = 1'b0;
+      t_hold = 1'b0;
       if (psel) begin
         word = (int'(paddr) - int'(REC_BASE)) / 4;
         data_read = !pwrite && (word == REC_DATA_LO_WORD || word == REC_DATA_HI_WORD);
         t_sampled = 1'b1;
         t_check = data_read && m_written[0];
         t_data = (word == REC_DATA_HI_WORD) ? m_ring[0][63:32] : m_ring[0][31:0];
-        t_hold = data_read && !hold_now;
+        t_hold = data_read;
         t_expect = t_hold ? 1 : 0;
       end
     end else begin

@@ -587,7 +587,7 @@ module tb_regs;
       // a recorder read takes the word of the macro in the clock after its
       // read and does not sample again there
       m_wait = 1'b0;
-      if (sample && m_rec_hold) begin
+      if (sample && m_rec_hold && rst_n) begin
         m_rec_hold = 1'b0;
       end else if (sample) begin
         model_read(paddr, exp_data, exp_err);
