@@ -64,6 +64,7 @@
   // pin state kept by the monitor
   logic [1:0] apb_pin_history = 2'b00;
   bit apb_reset_prev = 1;
+  longint apb_reset_end = 0;
   longint apb_valley = 0;
   bit apb_valley_valid = 0;
   int unsigned apb_apex_count = 0;
@@ -179,6 +180,8 @@
     logic [31:0] rdata = apb_out_rdata;
     logic err = apb_out_err;
 
+    if (!in_reset && apb_reset_prev) apb_reset_end = now;
+
     // follow the apexes from the valley pulse of o_sync
     if (apb_out_sync && !in_reset) begin
       if (apb_valley_valid && now - apb_valley != 2 * APB_T_HALF)
@@ -213,7 +216,8 @@
       apb_wdata = pwdata;
       apb_strb = pstrb;
       apb_expect_done = now + 1;
-      if (!pwrite && (!rec_data_addr(paddr) || apb_flight.record_setup)) apb_expect_done++;
+      if (!pwrite) apb_expect_done++;
+      if (!pwrite && rec_data_addr(paddr) && apb_flight.record_setup) apb_expect_done++;
     end
     if (!access) return;
 
@@ -232,20 +236,21 @@
       if (!apb_flight.access_reset && now >= apb_expect_done)
         apb_error($sformatf("%s 0x%03x: PREADY low in clock %0d after the setup, expected to complete",
                             apb_flight.write ? "write" : "read", apb_flight.addr, now - apb_flight.setup));
-      if (apb_flight.access_reset && !in_reset && apb_reset_prev)
-        apb_error($sformatf("%s 0x%03x: PREADY low in the first clock after the reset",
-                            apb_flight.write ? "write" : "read", apb_flight.addr));
-      if (!apb_flight.write && !rec_data_addr(apb_flight.addr) && !apb_flight.access_reset &&
-          now == apb_flight.setup + 1 && rdata !== 32'h0)
-        apb_error($sformatf("read 0x%03x: PRDATA %08x in the wait clock", apb_flight.addr, rdata));
+      if (apb_flight.access_reset && !in_reset && now - apb_reset_end >= apb_reset_slack())
+        apb_error($sformatf("%s 0x%03x: PREADY low in clock %0d after the reset",
+                            apb_flight.write ? "write" : "read", apb_flight.addr, now - apb_reset_end + 1));
+      if (!apb_flight.write && rdata !== 32'h0)
+        apb_error($sformatf("read 0x%03x: PRDATA %08x in wait clock %0d", apb_flight.addr, rdata,
+                            now - apb_flight.setup));
       return;
     end
 
     // completing clock
     if (apb_flight.access_reset) begin
-      if (!apb_reset_prev)
-        apb_error($sformatf("%s 0x%03x: completed %0d clocks after the reset, expected the first clock",
-                            apb_flight.write ? "write" : "read", apb_flight.addr, now - apb_flight.setup));
+      if (in_reset || now - apb_reset_end > apb_reset_slack())
+        apb_error($sformatf("%s 0x%03x: completed in clock %0d after the reset, expected %s",
+                            apb_flight.write ? "write" : "read", apb_flight.addr, now - apb_reset_end + 1,
+                            apb_reset_slack() > 0 ? "the first or second" : "the first"));
     end else if (now != apb_expect_done) begin
       apb_error($sformatf("%s 0x%03x: %0d wait clocks, expected %0d", apb_flight.write ? "write" : "read",
                           apb_flight.addr, now - apb_flight.setup - 1, apb_expect_done - apb_flight.setup - 1));
@@ -265,6 +270,12 @@
     apb_last = apb_flight;
     apb_seen_count++;
     apb_active = 0;
+  endfunction
+
+  // A recorder data read held over the reset may complete one clock later
+  // than other transfers.
+  function automatic int apb_reset_slack();
+    return !apb_flight.write && rec_data_addr(apb_flight.addr) ? 1 : 0;
   endfunction
 
   function automatic void apb_print(longint waits);
@@ -550,10 +561,10 @@
     pin_write(A_REC_INDEX, 32'h0, "index");
     for (int p = 0; p < 6; p++) begin
       apb_xfer(0, A_REC_DATA_LO, 32'h0, 0, 32'h0, "readout", 4'h0, 0);
-      apb_expect_waits(0, "REC_DATA_LO");
+      apb_expect_waits(1, "REC_DATA_LO");
       apb_old_lo[p] = apb_last.rdata;
       apb_xfer(0, A_REC_DATA_HI, 32'h0, 0, 32'h0, "readout", 4'h0, 0);
-      apb_expect_waits(0, "REC_DATA_HI");
+      apb_expect_waits(1, "REC_DATA_HI");
       apb_old_hi[p] = apb_last.rdata;
       $display("  record %0d: %08x %08x", p, apb_old_hi[p], apb_old_lo[p]);
     end
@@ -561,9 +572,9 @@
     apb_xfer(0, A_REC_DATA_LO, 32'h0, 0, 32'h0, "readout", 4'h0, 0);
     pin_read(A_REC_INDEX, 32'd6, "REC_DATA_LO leaves the index");
     apb_xfer(0, A_REC_DATA_LO | 12'h3, 32'h0, 0, 32'h0, "readout", 4'h0, 0);
-    apb_expect_waits(0, "REC_DATA_LO at an unaligned address");
+    apb_expect_waits(1, "REC_DATA_LO at an unaligned address");
     apb_xfer(0, A_REC_DATA_HI | 12'h2, 32'h0, 0, 32'h0, "readout", 4'h0, 0);
-    apb_expect_waits(0, "REC_DATA_HI at an unaligned address");
+    apb_expect_waits(1, "REC_DATA_HI at an unaligned address");
     pin_read(A_REC_INDEX, 32'd7, "REC_DATA_HI at an unaligned address advances the index");
 
     // A data read whose access phase spans the reset reads position 0.
@@ -614,31 +625,33 @@
           // setup before the record write clock reads the old record
           apb_at(apex - 1);
           pin_read(A_REC_DATA_LO, apb_old_lo[0], {label, ", LO read in the clock before"});
-          apb_expect_waits(0, label);
+          apb_expect_waits(1, label);
           pin_read(A_REC_DATA_LO, 32'h0, {label, ", LO read next"});
-          apb_expect_waits(0, label);
+          apb_expect_waits(1, label);
         end
         1: begin
           apb_at(apex);
           pin_read(A_REC_DATA_LO, 32'h0, {label, ", LO read in the write clock"});
-          apb_expect_waits(1, label);
+          apb_expect_waits(2, label);
           if (!apb_last.record_setup) apb_error({label, ": setup clock not seen as a record write"});
           pin_read(A_REC_DATA_LO, 32'h0, {label, ", LO read again"});
-          apb_expect_waits(0, label);
+          apb_expect_waits(1, label);
         end
         2: begin
           apb_at(apex);
           pin_read(A_REC_DATA_HI, 32'h0, {label, ", HI read in the write clock"});
-          apb_expect_waits(1, label);
+          apb_expect_waits(2, label);
           pin_read(A_REC_INDEX, 32'd3, {label, ", index after the HI read"});
         end
         3: begin
           apb_at(apex - 2);
+          // The LO read completes in the write clock, so the HI read is set
+          // up in the clock after it and reads the new record.
           pin_read(A_REC_DATA_LO, apb_old_lo[3], {label, ", LO read two clocks before"});
-          apb_expect_waits(0, label);
-          pin_read(A_REC_DATA_HI, 32'h0, {label, ", HI read next in the write clock"});
           apb_expect_waits(1, label);
-          if (apb_last.setup != apex) apb_error({label, ": the second read missed the write clock"});
+          pin_read(A_REC_DATA_HI, 32'h0, {label, ", HI read next after the write clock"});
+          apb_expect_waits(1, label);
+          if (apb_last.setup != apex + 1) apb_error({label, ": the second read not set up after the write clock"});
           pin_read(A_REC_INDEX, 32'd4, {label, ", index after the HI read"});
         end
         4: begin
@@ -660,7 +673,7 @@
             apb_error($sformatf("%s: NEXT %0d with the first access clock in the write clock, expected 5", label,
                                 status[12:4]));
           pin_read(A_REC_DATA_HI, 32'h0, {label, ", HI read after the status"});
-          apb_expect_waits(0, label);
+          apb_expect_waits(1, label);
           pin_read(A_REC_INDEX, 32'd6, {label, ", index after the HI read"});
         end
         6: begin
@@ -725,7 +738,7 @@
       apb_at(apex);
       apb_xfer(0, high[j] ? A_REC_DATA_HI : A_REC_DATA_LO, 32'h0, 0, 32'h0, label, 4'h0, 0);
       got[j] = apb_last.rdata;
-      apb_expect_waits(1, label);
+      apb_expect_waits(2, label);
       if (!apb_last.record_setup) apb_error({label, ": setup clock not seen as a record write"});
     end
     pin_read_value(A_REC_STATUS, status, "status");

@@ -1278,7 +1278,7 @@
     $display("fault trigger before PRE records");
     rec_run(32'h1C0C_0916, 200, 60, 1, "fault trigger");
 
-    // A read whose setup clock is a record write waits one clock and sees
+    // A read whose setup clock is a record write waits two clocks and sees
     // the new record.
     $display("read in the apex clock");
     apb_write(rec_addr(REC_PRE_WORD), 10);
@@ -1297,11 +1297,11 @@
     #1;
     if (apex_log[apex_log.size()-1].clock != clock)
       fail($sformatf("apex in clock %0d, expected %0d", apex_log[apex_log.size()-1].clock, clock));
-    if (waited != 1) fail($sformatf("read in the apex clock took %0d wait states", waited));
+    if (waited != 2) fail($sformatf("read in the apex clock took %0d wait states", waited));
     if (data != {rec_slot(apex_log[apex_log.size()-1], int'(rec_select[15:8])),
                  rec_slot(apex_log[apex_log.size()-1], int'(rec_select[7:0]))})
       fail($sformatf("read in the apex clock returned %08x, not the new record", data));
-    $display("  one wait state, new record returned");
+    $display("  two wait states, new record returned");
 
     // A reset stops the recording and the first access after it sees IDLE.
     $display("reset while recording");
