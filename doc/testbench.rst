@@ -27,6 +27,9 @@ Structure
      - Protection, trip-bus and recorder cases, included in ``imb_tb_top``.
    * - ``imb_tb_cases_apb.svh``
      - APB port case and its pin monitor, included in ``imb_tb_top``.
+   * - ``imb_tb_cases_rec.svh``
+     - Recorder data read case at the pins, on the monitor of the APB case
+       and the apex log of the recorder cases, included in ``imb_tb_top``.
    * - ``imb_tb_cases_meas.svh``
      - Calibration, PLL clamp, window-comparator and supervisor-trigger
        cases with their checkers, included in ``imb_tb_top``.
@@ -802,8 +805,8 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        clock against the APB timing of doc/interface.rst: the wait clocks of
        every kind of transfer, ``o_pready`` low in every clock of the
        synchronized reset (the pin two clocks late), ``o_prdata`` 0 outside
-       the access phase, in the access clocks of a write, in the wait clock
-       of a register read and with an error, and ``o_pslverr`` only in
+       the access phase, in the access clocks of a write, in every wait
+       clock of a read and with an error, and ``o_pslverr`` only in
        access clocks and for unmapped addresses. The response ports must
        not move inside a clock when the request lines change 1 ns after
        the edge. Apexes are taken from ``o_sync`` and the reset T_HALF. The
@@ -820,12 +823,33 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        access clocks, or end just before or in the setup clock, of a
        register read and write, an unmapped read and write, a pending-bank
        write and the recorder data reads, one of them a read that met a
-       record write on the wrapped ring. A write or ``REC_DATA_HI`` read
+       record write on the wrapped ring. A transfer held over the reset must
+       complete in the first clock after it, a recorder data read in the
+       first or second. A write or ``REC_DATA_HI`` read
        that completes after the reset is expected to take effect. The
        traffic runs with each of the three idle modes of the host. Two runs
        with different random initial states, 2.76 M clocks and about 7.5
        CPU-seconds each (``make test-top_apb``).
      - 15, 18
+   * - ``top_rec_read``
+     - Recorder data reads at the pins, with the gates off and the monitor
+       of ``top_apb``. ``REC_SELECT`` 0x1901_1900 records va, the PLL
+       angle, vb and the angle again, so both data words change in every
+       tick. A first recording of 30 ticks is stopped and read back, every
+       record through ``REC_DATA_LO`` twice and then ``REC_DATA_HI``. Each
+       word must equal the log of ``u_ctrl.o_obs`` at every apex that
+       ``top_rec`` keeps, and each read must wait one clock. A second
+       recording then writes over the first, and at 24 record writes reads
+       are placed on the write: set up in the clock before it or in it, as
+       the second of two reads back to back, after an index write, a status
+       read or a ``REC_DATA_HI`` read, and of the next position. A data read
+       set up in a record write clock must wait two clocks and return the
+       record after the write, and one set up earlier must wait one clock
+       and return the record before it. Three data reads held over a reset
+       must complete in the first or second clock after it and read
+       position 0. ``o_prdata`` must be 0 in every clock that completes no
+       read. Two runs with different random initial states.
+     -
    * - ``top_regmap``
      - Builds its own testbench, imb_top with the APB host and the
        modulators at zero input and no plant. After a reset of 400 clocks
@@ -2389,7 +2413,7 @@ Cases
        supervisor state and the trip. ``TRIG_INDEX``, the states, the
        ``REC_TRIGGER`` and ``REC_DONE`` status bits and the stop after the
        last record are checked. A data read with its setup clock on an apex
-       must take exactly one wait state and return the record written in
+       must take exactly two wait states and return the record written in
        that apex. A reset while recording returns the state, the index and
        the configuration to their reset values from the first access after
        it.
@@ -2459,7 +2483,7 @@ after it (3 plus the dead time of 160).
      - 1,560
      - 7.81 M
      - 59.3 s
-     - Two rings of 512 records equal to the apex log, one wait state for a
+     - Two rings of 512 records equal to the apex log, two wait states for a
        read on an apex.
 
 The interlock source cannot be reached from the pins, because the sequencer

@@ -1505,6 +1505,7 @@ module imb_tb_top;
   `include "dv/tb/imb_tb_cases_apb.svh"
   `include "dv/tb/imb_tb_cases_meas.svh"
   `include "dv/tb/imb_tb_cases_gate.svh"
+  `include "dv/tb/imb_tb_cases_rec.svh"
 
   // Check every raw frame against the reference decimator. The window ends a
   // few bits before F, and the pin-to-capture delay is not fixed to the
@@ -1622,6 +1623,7 @@ module imb_tb_top;
       fork begin case_cut(test_case); end_run(); end join_none
       "recover_1ph", "export_unbal": fork begin case_limit(test_case); end_run(); end join_none
       "apb": fork begin case_apb(); end_run(); end join_none
+      "rec_read": fork begin case_rec_read(); end_run(); end join_none
       "meas_calib", "meas_pll_follow", "meas_pll_clamp", "meas_oc", "meas_rec_sup", "meas_rec_spare":
       fork begin case_meas(test_case); end_run(); end join_none
       "gate_time": fork begin case_gate_time(); end_run(); end join_none

@@ -1,0 +1,1 @@
+-f dv/tb/imb_tb_top.f
