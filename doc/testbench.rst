@@ -806,7 +806,8 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        every kind of transfer, ``o_pready`` low in every clock of the
        synchronized reset (the pin two clocks late), ``o_prdata`` 0 outside
        the access phase, in the access clocks of a write, in every wait
-       clock of a read and with an error, and ``o_pslverr`` only in
+       clock of a read outside the reset and with an error, and
+       ``o_pslverr`` only in
        access clocks and for unmapped addresses. The response ports must
        not move inside a clock when the request lines change 1 ns after
        the edge. Apexes are taken from ``o_sync`` and the reset T_HALF. The
@@ -848,7 +849,8 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        and return the record before it. Three data reads held over a reset
        must complete in the first or second clock after it and read
        position 0. ``o_prdata`` must be 0 in every clock that completes no
-       read. Two runs with different random initial states.
+       read, except an access clock in reset, where the register page leaves
+       it undefined. Two runs with different random initial states.
      -
    * - ``top_regmap``
      - Builds its own testbench, imb_top with the APB host and the

@@ -239,7 +239,7 @@
       if (apb_flight.access_reset && !in_reset && now - apb_reset_end >= apb_reset_slack())
         apb_error($sformatf("%s 0x%03x: PREADY low in clock %0d after the reset",
                             apb_flight.write ? "write" : "read", apb_flight.addr, now - apb_reset_end + 1));
-      if (!apb_flight.write && rdata !== 32'h0)
+      if (!apb_flight.write && !in_reset && rdata !== 32'h0)
         apb_error($sformatf("read 0x%03x: PRDATA %08x in wait clock %0d", apb_flight.addr, rdata,
                             now - apb_flight.setup));
       return;

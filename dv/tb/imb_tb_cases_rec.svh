@@ -12,16 +12,20 @@
   int unsigned rr_write_placed = 0;
   int unsigned rr_reset_reads = 0;
 
-  // o_prdata outside the completing clocks, judged independently of the
-  // monitor of the APB case
+  // Judge o_prdata in every clock that completes no read, apart from the
+  // monitor of the APB case. An access clock in reset is left out, because
+  // the register page leaves o_prdata undefined while a transfer waits for
+  // the reset.
   bit rr_watch = 0;
   int unsigned rr_clocks = 0;
   int unsigned rr_wait_clocks = 0;
 
   always @(negedge clk) begin
+    bit waits_for_reset;
     if (rr_watch) begin
+      waits_for_reset = !apb_pin_history[1] && psel === 1'b1 && penable === 1'b1;
       rr_clocks++;
-      if (!(psel === 1'b1 && penable === 1'b1 && pready === 1'b1)) begin
+      if (!(psel === 1'b1 && penable === 1'b1 && pready === 1'b1) && !waits_for_reset) begin
         if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b0 && rec_data_addr(paddr)) rr_wait_clocks++;
         if (prdata !== 32'h0)
           apb_error($sformatf("PRDATA %08x in clock %0d, which completes no read", prdata, cycle));
