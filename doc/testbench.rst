@@ -850,7 +850,8 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        must complete in the first or second clock after it and read
        position 0. ``o_prdata`` must be 0 in every clock that completes no
        read, except an access clock in reset, where the register page leaves
-       it undefined. Two runs with different random initial states.
+       it undefined. Two runs with different random initial states, 0.30 M
+       clocks and about 2 CPU-seconds each (``make test-top_rec_read``).
      -
    * - ``top_regmap``
      - Builds its own testbench, imb_top with the APB host and the
