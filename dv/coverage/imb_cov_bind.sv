@@ -59,7 +59,7 @@ bind imb_regs imb_cov_regs u_cov_regs (
     .i_status_event_clear(status_wr && (i_pwdata & strb_mask & status & u_status.evt_in) != '0),
     .i_status_read_event (complete && !i_pwrite && region == GLB_REGION
         && 32'(region_word) == GLB_STATUS_WORD && (u_status.evt_in & ~status) != '0),
-    .i_rec_read_wait     (u_apb.sample && !i_pwrite && u_apb.rec_data && i_rec_busy),
+    .i_rec_read_wait     (u_apb.rec_req && i_rec_busy),
     .i_lat_limit_clamp   (wr && region == SEQ_REGION && 32'(region_word) < SEQ_CFG_WORDS
         && seq_clamped != seq_cfg_t'(seq_merged))
 );
