@@ -347,7 +347,7 @@ module imb_regs_apb
   always_ff @(posedge i_clk) begin
     if (read_load) begin
       prdata_r <= (!i_rst_n && own) ? rdata_reset : rdata;
-    end else if (rec_rd_r) begin
+    end else if (rec_rd_r && i_rst_n) begin
       prdata_r <= rec_hi_r ? i_rec_data[63:32] : i_rec_data[31:0];
     end else begin
       prdata_r <= '0;
