@@ -826,7 +826,7 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        write and the recorder data reads, one of them a read that met a
        record write on the wrapped ring. A transfer held over the reset must
        complete in the first clock after it, a recorder data read in the
-       first or second. A write or ``REC_DATA_HI`` read
+       second. A write or ``REC_DATA_HI`` read
        that completes after the reset is expected to take effect. The
        traffic runs with each of the three idle modes of the host. Two runs
        with different random initial states, 2.76 M clocks and about 7.5
@@ -847,7 +847,7 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        set up in a record write clock must wait two clocks and return the
        record after the write, and one set up earlier must wait one clock
        and return the record before it. Three data reads held over a reset
-       must complete in the first or second clock after it and read
+       must complete in the second clock after it and read
        position 0. ``o_prdata`` must be 0 in every clock that completes no
        read, except an access clock in reset, where the register page leaves
        it undefined. Two runs with different random initial states, 0.30 M

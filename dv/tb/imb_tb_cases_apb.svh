@@ -247,10 +247,10 @@
 
     // completing clock
     if (apb_flight.access_reset) begin
-      if (in_reset || now - apb_reset_end > apb_reset_slack())
+      if (in_reset || now - apb_reset_end != apb_reset_slack())
         apb_error($sformatf("%s 0x%03x: completed in clock %0d after the reset, expected %s",
                             apb_flight.write ? "write" : "read", apb_flight.addr, now - apb_reset_end + 1,
-                            apb_reset_slack() > 0 ? "the first or second" : "the first"));
+                            apb_reset_slack() > 0 ? "the second" : "the first"));
     end else if (now != apb_expect_done) begin
       apb_error($sformatf("%s 0x%03x: %0d wait clocks, expected %0d", apb_flight.write ? "write" : "read",
                           apb_flight.addr, now - apb_flight.setup - 1, apb_expect_done - apb_flight.setup - 1));
@@ -272,7 +272,7 @@
     apb_active = 0;
   endfunction
 
-  // A recorder data read held over the reset may complete one clock later
+  // A recorder data read held over the reset completes one clock later
   // than other transfers.
   function automatic int apb_reset_slack();
     return !apb_flight.write && rec_data_addr(apb_flight.addr) ? 1 : 0;
