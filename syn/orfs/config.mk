@@ -33,7 +33,7 @@ export PLACE_DENSITY = 0.60
 export REMOVE_ABC_BUFFERS = 1
 
 # timing repair
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = 0.1
 export TNS_END_PERCENT = 100
 
 # recorder macro

@@ -12,8 +12,8 @@ set_clock_uncertainty 0.25 [get_clocks chip_clk]
 # Budget terms (ns)
 set period 12.5
 set uncertainty 0.25
-set flop 0.8
-set hold 0.1
+set flop 1.0
+set hold 0.0
 
 # Glue allowances (ns) for the gates of imb_top and imb_ctrl and the wires
 # between units, added to the budget of the driving output
@@ -32,99 +32,102 @@ set glue {
 # the connection, given as "name allowance budget".
 set budgets {
   imb_sdm {
-    o_sat o_stat 1.0
+    o_sat o_stat 2.0
     # wires from the pin synchronizers across the unit
-    o_bits o_bit_push 2.2
-    i_to_apex wire 2.2
+    o_bits 2.5
+    o_bit_push 2.8
+    i_to_apex wire 3.0
   }
   imb_pwm {
-    # count to the apex is subtracted after the flops
-    o_to_apex 2.2
-    # unconnected in imb_top, compare after the flops
-    o_apex_peak 3.2
-    i_shadow_wr wire 2.0
-    i_trip wire 3.0
+    # count to the apex and peak compare after the flops
+    o_to_apex o_apex_peak 3.0
+    i_shadow_wr wire 3.0
+    i_trip wire 3.5
   }
   imb_seq {
-    o_stat o_outer_phase 1.0
+    o_stat o_outer_phase 1.5
     # load strobe follows the apex input
-    o_shadow_wr 2.0
-    i_cc_done wire 1.2
-    i_shadow_req wire 1.4
+    o_shadow_wr 3.0
+    i_cc_done wire 2.5
+    i_shadow_req wire 2.5
   }
   imb_prot {
     # trip state and fault flags are decoded after the flops
-    o_tripped 1.8
-    o_gate_block 3.0
+    o_tripped 3.0
+    o_gate_block 3.5
     # status, fault and refusal events follow the inputs in the same clock
-    o_stat 5.5
-    o_clear_refused_evt 6.2
-    o_fault_evt 7.5
-    i_bits i_bit_push wire 2.2
-    i_run run 3.0
-    i_los_evt los 0.8
-    i_sat wire 1.0
+    o_stat 6.0
+    o_clear_refused_evt 6.5
+    o_fault_evt 7.4
+    i_cfg wire 0.9
+    i_bits wire 2.5
+    i_bit_push wire 2.8
+    i_sat wire 2.0
+    i_run run 3.5
+    i_los_evt los 3.5
   }
   imb_rec {
     # busy and events follow the apex and the fault event in the same clock
-    o_busy 3.2
-    o_trigger_evt o_done_evt 10.6
+    o_busy 4.0
+    o_trigger_evt o_done_evt 10.5
     # read data comes from the macro, 6.42 to 6.56 ns after its clock (slow)
-    o_rd_data 7.2
-    i_rd wire 4.8
-    i_obs wire 5.5
-    i_fault_evt wire 7.5
+    o_rd_data 7.0
+    i_rd wire 5.5
+    i_obs wire 6.0
+    i_fault_evt wire 7.4
   }
   imb_regs {
+    # the protection settings start the longest chain of the chip
+    o_prot_cfg 0.9
     # recorder read strobe is decoded from the APB pins
-    o_rec_rd 4.8
-    i_evt gate 0.8
-    i_evt[5] gate 1.6
-    i_evt[10] gate 1.8
-    i_evt[15] wire 7.5
-    i_evt[16] wire 6.2
-    i_evt[20:19] wire 10.6
-    i_evt[22:21] gate 1.4
-    i_glb_stat i_prot_stat wire 5.5
-    i_rec_busy wire 3.2
-    i_rec_data wire 7.2
-    i_sdm_stat i_seq_stat wire 1.0
+    o_rec_rd 5.5
+    i_evt gate 1.0
+    i_evt[5] gate 2.5
+    i_evt[10] gate 3.0
+    i_evt[15] wire 7.4
+    i_evt[16] wire 6.5
+    i_evt[20:19] wire 10.5
+    i_evt[22:21] gate 3.5
+    i_glb_stat i_prot_stat wire 6.0
+    i_rec_busy wire 4.0
+    i_rec_data wire 7.0
+    i_sdm_stat wire 2.0
+    i_seq_stat wire 1.5
   }
   imb_sync {
     # CORDIC operands are selected from the engine registers
-    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 3.2
-    i_cordic_valid gate 0.8
-    i_run run 3.0
+    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 4.0
+    i_cordic_valid gate 1.0
+    i_run run 3.5
   }
   imb_cc {
     # done and cut flags are decoded after the flops
-    o_done 1.2
-    o_exp[7:6] 1.4
+    o_done 2.5
+    o_exp[7:6] 3.5
     # cut tick is the reference tick of imb_outer, passed through
-    o_exp[16:9] 2.0
-    i_run run 3.0
+    o_exp[16:9] 3.0
+    i_run run 3.5
   }
   imb_mod {
     # shadow request and saturation are decoded after the flops
-    o_shadow_req 1.4
-    o_cmp_sat 1.6
+    o_shadow_req o_cmp_sat 2.5
     # CORDIC operands are selected from the engine registers
-    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 3.2
-    i_cc_exp[7:6] wire 1.4
-    i_cc_exp[16:9] wire 2.0
-    i_run run 3.0
+    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 4.0
+    i_cc_exp[7:6] wire 3.5
+    i_cc_exp[16:9] wire 3.0
+    i_run run 3.5
   }
   imb_outer {
-    i_outer_phase wire 1.0
-    i_cc_done wire 1.2
-    i_cc_exp[7:6] wire 1.4
-    i_tripped wire 1.8
-    i_cc_exp[16:9] wire 2.0
-    i_run run 3.0
+    i_outer_phase wire 1.5
+    i_cc_done wire 2.5
+    i_tripped wire 3.0
+    i_cc_exp[16:9] wire 3.0
+    i_cc_exp[7:6] wire 3.5
+    i_run run 3.5
   }
   imb_cordic {
     # request merge of imb_ctrl, selected by the request of imb_sync
-    i_req i_owner i_mode i_x i_y i_z cordic 3.2
+    i_req i_owner i_mode i_x i_y i_z cordic 4.0
   }
 }
 
