@@ -27,14 +27,15 @@ set glue {
 }
 
 # Output budgets of every unit, in ns after the unit's own clock edge. A port
-# that is not listed is driven by a flop and has the flop budget. An input
-# takes the budget of the output that drives it plus the glue allowance of
-# the connection, given as "name allowance budget".
+# that is not listed is driven by a flop, or by one gate after flops, and has
+# the flop budget. An input takes the budget of the output that drives it
+# plus the glue allowance of the connection, given as "name allowance
+# budget".
 set budgets {
   imb_sdm {
     o_sat o_stat 2.0
     # wires from the pin synchronizers across the unit
-    o_bits 2.5
+    o_bits 3.0
     o_bit_push 2.8
     i_to_apex wire 3.0
   }
@@ -60,19 +61,19 @@ set budgets {
     o_clear_refused_evt 6.5
     o_fault_evt 7.4
     i_cfg wire 0.9
-    i_bits wire 2.5
+    i_bits wire 3.0
     i_bit_push wire 2.8
     i_sat wire 2.0
     i_run run 3.5
-    i_los_evt los 3.5
+    i_los_evt los 1.0
   }
   imb_rec {
-    # busy and events follow the apex and the fault event in the same clock
+    # busy follows the apex, the events the fault event in the same clock
     o_busy 4.0
     o_trigger_evt o_done_evt 10.5
     # read data comes from the macro, 6.42 to 6.56 ns after its clock (slow)
     o_rd_data 7.0
-    i_rd wire 5.5
+    i_rd wire 6.0
     i_obs wire 6.0
     i_fault_evt wire 7.4
   }
@@ -80,7 +81,7 @@ set budgets {
     # the protection settings start the longest chain of the chip
     o_prot_cfg 0.9
     # recorder read strobe is decoded from the APB pins
-    o_rec_rd 5.5
+    o_rec_rd 6.0
     i_evt gate 1.0
     i_evt[5] gate 2.5
     i_evt[10] gate 3.0
@@ -96,7 +97,7 @@ set budgets {
   }
   imb_sync {
     # CORDIC operands are selected from the engine registers
-    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 4.0
+    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 5.0
     i_cordic_valid gate 1.0
     i_run run 3.5
   }
@@ -112,7 +113,7 @@ set budgets {
     # shadow request and saturation are decoded after the flops
     o_shadow_req o_cmp_sat 2.5
     # CORDIC operands are selected from the engine registers
-    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 4.0
+    o_cordic_req o_cordic_mode o_cordic_x o_cordic_y o_cordic_z 5.0
     i_cc_exp[7:6] wire 3.5
     i_cc_exp[16:9] wire 3.0
     i_run run 3.5
@@ -127,7 +128,7 @@ set budgets {
   }
   imb_cordic {
     # request merge of imb_ctrl, selected by the request of imb_sync
-    i_req i_owner i_mode i_x i_y i_z cordic 4.0
+    i_req i_owner i_mode i_x i_y i_z cordic 5.0
   }
 }
 
