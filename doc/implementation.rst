@@ -221,8 +221,11 @@ Flow settings
      - 35 %, 0.42, 0.30
      - The spread and router headroom that made the imb_rec block clean.
    * - ``HOLD_SLACK_MARGIN``, ``TNS_END_PERCENT``
-     - 0.2 ns, 100
-     - Hold is repaired with margin on every failing endpoint.
+     - 0.1 ns, 100
+     - Hold is repaired with margin on every failing endpoint. A flop and
+       its output buffer meet the output side of the hold contract with
+       this margin, so the padding falls on the inputs (see Timing
+       constraints).
    * - ``CORNERS``
      - slow fast
      - slow is 1.08 V and 125 C, fast is 1.32 V and -40 C.
@@ -278,14 +281,14 @@ counts against the chip's port constraints, as it will in the chip.
      - 12.5 - 0.25 - budget
      - Every output that is not a chip pin, on ``clk`` at the reference pin
    * - Output delay, minimum
-     - 0.25 - 0.1 = 0.15 ns, so that with the uncertainty that the block's
-       own hold check adds, the output must not change before 0.1 ns
+     - 0.25 ns, equal to the uncertainty that the block's own hold check
+       adds, so that the output is checked against the reference edge
      - Every output that is not a chip pin, on ``clk`` at the reference pin
    * - Input delay, maximum
      - budget of the driving output + glue allowance
      - Every input that is not a chip pin, on ``clk`` at the reference pin
    * - Input delay, minimum
-     - 0.1 ns
+     - 0 ns
      - Every input that is not a chip pin, on ``clk`` at the reference pin
    * - Input delay, maximum and minimum
      - 3.0 ns, 0.5 ns
@@ -303,12 +306,15 @@ counts against the chip's port constraints, as it will in the chip.
      - 0.02 pF
      - Every output
 
-The hold contract between blocks is 0.1 ns: no port of a block changes
-earlier than 0.1 ns after the edge, and every block may rely on it. At the
-fast corner a flop reaches its output port in 0.13 ns or more, and the
-shortest paths from a port to a flop take 0.01 to 0.3 ns, so the 0.25 ns of
-hold uncertainty and the hold margin of the flow are paid by a few delay
-cells on each side rather than by the insertion delay.
+The hold contract between blocks is that no port of a block changes before
+the reference clock edge, and every block may rely on it. The flow repairs
+hold with a margin of 0.1 ns (``HOLD_SLACK_MARGIN``). At the fast corner a
+flop and the output buffer that the flow inserts after it take about
+0.19 ns (in the imb_seq layout of ``make pnr PNR_UNITS=imb_seq``, 0.114 ns
+from clock to Q and 0.075 ns through the buffer), so a flop-driven output
+meets its side of the contract with the margin and is not padded. The 0.25 ns of hold
+uncertainty and the margin are paid on the input side instead, by delay
+cells on the shallow paths from an input to a flop, which have setup room.
 
 The glue allowances cover the gates of imb_top and imb_ctrl on a
 connection, timed in the netlist of ``make synth`` at the slow corner with
@@ -351,14 +357,16 @@ The asynchronous pins of the chip (``i_rst_n``, ``i_sd_clk``, ``i_sd_data``,
 imb_top, so every block sees them as outputs of a glue flop with the flop
 budget.
 
-An output that a flop drives has a budget of 0.8 ns (0.32 to 0.51 ns of
-clock to port at the slow corner), and an input that it drives directly has
-1.3 ns. The table below lists every other budget. Each output budget covers
-its clock-to-port delay, and each through path of a block fits between the
-input delay and the output budget, within 85 % in the netlist of ``make
-synth``, which leaves the rest for placement and wires.
+An output that a flop drives has the flop budget of 1.0 ns. It covers the
+clock to port delay at the slow corner (0.32 to 0.51 ns in the synthesized
+netlist, and up to 0.65 ns on the heavily loaded ``o_tick[1:0]`` of
+imb_seq), the output buffer that the flow inserts (about 0.18 ns in the
+imb_seq layout) and a wire, so an input that a flop drives directly arrives
+at 1.5 ns. The table below lists every other budget. A decoded
+output has room for its output buffer and a wire across the die, taken from
+sinks that have room.
 
-.. list-table:: Budgets other than 0.8 ns, after the block's own clock edge
+.. list-table:: Budgets other than 1.0 ns, after the block's own clock edge
    :header-rows: 1
    :widths: 17 27 9 47
 
@@ -366,104 +374,114 @@ synth``, which leaves the rest for placement and wires.
      - Outputs
      - Budget
      - Inputs that take the budget, with their allowance
-   * - imb_sdm
-     - ``o_sat``, ``o_stat``
-     - 1.0 ns
-     - ``i_sat`` of imb_prot, ``i_sdm_stat`` of imb_regs (direct)
+   * - imb_regs
+     - ``o_prot_cfg``
+     - 0.9 ns
+     - Starts the longest chain of the chip (below). ``i_cfg`` of imb_prot
+       (direct)
    * - imb_seq
      - ``o_stat``, ``o_outer_phase``
-     - 1.0 ns
+     - 1.5 ns
      - ``i_seq_stat`` of imb_regs, ``i_outer_phase`` of imb_outer (direct)
+   * - imb_sdm
+     - ``o_sat``, ``o_stat``
+     - 2.0 ns
+     - ``i_sat`` of imb_prot, ``i_sdm_stat`` of imb_regs (direct)
    * - imb_cc
      - ``o_done``
-     - 1.2 ns
+     - 2.5 ns
      - ``i_cc_done`` of imb_seq and imb_outer (direct)
-   * - imb_cc
-     - ``o_exp[7:6]`` (cut flags)
-     - 1.4 ns
-     - ``i_cc_exp[7:6]`` of imb_mod and imb_outer (direct), bits 22 and 21
-       of ``i_evt`` of imb_regs (gates)
    * - imb_mod
-     - ``o_shadow_req``
-     - 1.4 ns
-     - ``i_shadow_req`` of imb_seq (direct)
-   * - imb_mod
-     - ``o_cmp_sat``
-     - 1.6 ns
-     - Bit 5 of ``i_evt`` of imb_regs (gates)
+     - ``o_shadow_req``, ``o_cmp_sat``
+     - 2.5 ns
+     - ``i_shadow_req`` of imb_seq (direct), bit 5 of ``i_evt`` of imb_regs
+       (gates)
+   * - imb_sdm
+     - ``o_bits``
+     - 2.5 ns
+     - Passed through from the pin synchronizers. ``i_bits`` of imb_prot
+       (direct)
+   * - imb_sdm
+     - ``o_bit_push``
+     - 2.8 ns
+     - Passed through from the pin synchronizers. ``i_bit_push`` of
+       imb_prot (direct)
    * - imb_prot
      - ``o_tripped``
-     - 1.8 ns
+     - 3.0 ns
      - ``i_tripped`` of imb_outer (direct), bit 10 of ``i_evt`` of imb_regs
        (gates)
    * - imb_cc
      - ``o_exp[16:9]`` (cut tick)
-     - 2.0 ns
+     - 3.0 ns
      - The reference tick of imb_outer, passed through. ``i_cc_exp[16:9]``
        of imb_mod and imb_outer (direct)
    * - imb_seq
      - ``o_shadow_wr``
-     - 2.0 ns
+     - 3.0 ns
      - Follows ``i_apex``. ``i_shadow_wr`` of imb_pwm (direct)
-   * - imb_sdm
-     - ``o_bits``, ``o_bit_push``
-     - 2.2 ns
-     - Passed through from the pin synchronizers. ``i_bits``,
-       ``i_bit_push`` of imb_prot (direct)
    * - imb_pwm
-     - ``o_to_apex``
-     - 2.2 ns
-     - ``i_to_apex`` of imb_sdm (direct)
+     - ``o_to_apex``, ``o_apex_peak``
+     - 3.0 ns
+     - ``i_to_apex`` of imb_sdm (direct). ``o_apex_peak`` is not connected
+       in imb_top
+   * - imb_cc
+     - ``o_exp[7:6]`` (cut flags)
+     - 3.5 ns
+     - ``i_cc_exp[7:6]`` of imb_mod and imb_outer (direct), bits 22 and 21
+       of ``i_evt`` of imb_regs (gates)
    * - imb_prot
      - ``o_gate_block``
-     - 3.0 ns
+     - 3.5 ns
      - ``i_trip`` of imb_pwm (direct), ``i_run`` of imb_prot, imb_sync,
        imb_cc, imb_mod and imb_outer (``run``)
    * - imb_rec
      - ``o_busy``
-     - 3.2 ns
+     - 4.0 ns
      - Follows ``i_apex`` and the reset. ``i_rec_busy`` of imb_regs (direct)
-   * - imb_pwm
-     - ``o_apex_peak``
-     - 3.2 ns
-     - Not connected in imb_top
    * - imb_sync, imb_mod
      - ``o_cordic_*``
-     - 3.2 ns
+     - 4.0 ns
      - Every input of imb_cordic but ``i_start`` (CORDIC request merge)
    * - imb_regs
      - ``o_rec_rd``
-     - 4.8 ns
+     - 5.5 ns
      - Decoded from the APB pins (3.0 ns after the chip's clock edge) and
        ``i_rec_busy``. ``i_rd`` of imb_rec (direct)
    * - imb_prot
      - ``o_stat``
-     - 5.5 ns
+     - 6.0 ns
      - ``i_prot_stat`` and ``i_glb_stat`` of imb_regs, ``i_obs`` of imb_rec
        (direct)
    * - imb_prot
      - ``o_clear_refused_evt``
-     - 6.2 ns
+     - 6.5 ns
      - Bit 16 of ``i_evt`` of imb_regs (direct)
    * - imb_rec
      - ``o_rd_data``
-     - 7.2 ns
+     - 7.0 ns
      - The macro, 6.42 to 6.56 ns from ``A_CLK`` to ``A_DOUT`` at the slow
        corner. ``i_rec_data`` of imb_regs (direct)
    * - imb_prot
      - ``o_fault_evt``
-     - 7.5 ns
+     - 7.4 ns
      - ``i_fault_evt`` of imb_rec, bit 15 of ``i_evt`` of imb_regs (direct)
    * - imb_rec
      - ``o_trigger_evt``, ``o_done_evt``
-     - 10.6 ns
+     - 10.5 ns
      - Bits 20 and 19 of ``i_evt`` of imb_regs (direct)
 
-The reset input ``i_rst_n`` of every block arrives at 2.0 ns (flop budget
+One input is given more than its driver needs. ``i_los_evt`` of imb_prot
+arrives at 4.5 ns (3.5 ns and the ``los_evt`` allowance), although the loss
+of sync flag behind it comes from a flop of imb_sync. This only tightens the
+imb_prot layout.
+
+The reset input ``i_rst_n`` of every block arrives at 2.2 ns (flop budget
 and reset allowance).
 
 Four chains cross more than two blocks in one clock and set the largest
-budgets:
+budgets. Each adds up to the 12.25 ns. The figure in parentheses is the
+delay that the side takes in the synthesized netlist (below).
 
 .. list-table::
    :header-rows: 1
@@ -472,30 +490,56 @@ budgets:
    * - Chain
      - Shares of the 12.25 ns (ns)
    * - ``o_prot_cfg`` of imb_regs, ``i_cfg`` to ``o_fault_evt`` of
-       imb_prot, ``i_fault_evt`` to ``o_done_evt`` of imb_rec, ``i_evt`` to
-       the arm flop of imb_regs
-     - 0.8 + 0.5 + 6.2 (5.22 used) + 0.5 + 2.6 (2.17 used) + 0.5 + 1.15
+       imb_prot, ``i_fault_evt`` to ``o_done_evt`` and ``o_trigger_evt``
+       of imb_rec, ``i_evt`` to the arm flop of imb_regs
+     - 0.9 + 0.5 + 6.0 (5.22 used) + 0.5 + 2.6 (2.17 used) + 0.5 + 1.25
        (0.53 used)
    * - ``o_apex`` of imb_pwm, ``i_apex`` to ``o_busy`` of imb_rec,
        ``i_rec_busy`` to ``o_rec_rd`` of imb_regs, ``i_rd`` to the macro
-     - 0.8 + 0.5 + 1.9 (0.93 used) + 0.5 + 1.1 (0.26 used) + 0.5 + 6.95
+     - 1.0 + 0.5 + 2.5 (0.93 used) + 0.5 + 1.0 (0.26 used) + 0.5 + 6.25
        (0.66 used)
    * - ``o_gate_block`` of imb_prot, ``run``, ``i_run`` to ``o_fault_evt``
        of imb_prot, then as the first chain
-     - 3.0 + 0.9 + 3.6 (1.90 used) + 0.5 + 2.6 + 0.5 + 1.15
-   * - The macro of imb_rec to ``o_rd_data``, ``i_rec_data`` to the chip
-       pin ``o_prdata`` through the read multiplexer of imb_regs
-     - 7.2 (6.47 used) + 0.5 + 1.55 (0.44 used) against the 9.25 ns that
-       the output delay of the chip pin leaves, less the clock insertion
-       of imb_regs
+     - 3.5 + 0.9 + 3.0 (1.90 used) + 0.5 + 2.6 + 0.5 + 1.25
+   * - The macro of imb_rec to ``o_rd_data``, ``i_rec_data`` to the APB
+       response flops of imb_regs
+     - 7.0 (6.47 used) + 0.5 + 4.75
 
-Two sides do not fit within 85 % of their budget in the netlist of ``make
-synth``. The macro of imb_rec uses 6.47 to 6.56 ns of the 7.2 ns of
-``o_rd_data`` (90 to 91 %), and the path from ``i_cc_exp`` of imb_mod to the
-damping bound register of its limiter takes 10.50 ns of the 10.95 ns after
-its input delay (96 %). The recorder read also pays the clock insertion of
-imb_regs from the chip's clock pin out of its 1.55 ns, because ``o_prdata``
-is a chip pin, so an imb_regs tree of more than about 1.1 ns cannot meet it.
+A recorder data read waits one clock, and imb_regs takes the word into its
+APB response flops, so no path runs from the macro to the chip pin
+``o_prdata``.
+
+Every output budget covers its clock to port delay, and every path through
+a block fits between its input delay and its output budget. The figures
+here and in the chain table come from the netlist of ``make synth`` (the
+run in Synthesis above), timed block by block with ``unit.sdc`` at the slow
+corner in OpenSTA. No make target runs this timing. A side that ends at a
+flop or a macro pin includes the setup time of that pin. Every side of a
+port path takes at most 85 % of its share, which leaves the rest for
+placement and wires, except these four:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Block
+     - Side
+     - Delay of the share
+   * - imb_mod
+     - ``i_cc_exp`` to ``damp_bound_r`` of the limiter
+     - 10.50 of 10.75 ns (98 %)
+   * - imb_rec
+     - The macro to ``o_rd_data``
+     - 6.47 of 7.0 ns (92 %)
+   * - imb_pwm
+     - Flops to ``o_apex_peak``
+     - 2.68 of 3.0 ns (89 %)
+   * - imb_prot
+     - ``i_cfg`` to ``o_fault_evt``
+     - 5.22 of 6.0 ns (87 %)
+
+``o_apex_peak`` is not connected in imb_top, so only the imb_pwm layout has
+to meet it.
 
 Blocks
 ------
