@@ -397,15 +397,15 @@ sinks that have room.
      - ``i_shadow_req`` of imb_seq (direct), bit 5 of ``i_evt`` of imb_regs
        (gates)
    * - imb_sdm
-     - ``o_bits``
-     - 2.5 ns
-     - Passed through from the pin synchronizers. ``i_bits`` of imb_prot
-       (direct)
-   * - imb_sdm
      - ``o_bit_push``
      - 2.8 ns
      - Passed through from the pin synchronizers. ``i_bit_push`` of
        imb_prot (direct)
+   * - imb_sdm
+     - ``o_bits``
+     - 3.0 ns
+     - Passed through from the pin synchronizers, with a delay cell of hold
+       repair. ``i_bits`` of imb_prot (direct)
    * - imb_prot
      - ``o_tripped``
      - 3.0 ns
@@ -441,13 +441,14 @@ sinks that have room.
      - Follows ``i_apex`` and the reset. ``i_rec_busy`` of imb_regs (direct)
    * - imb_sync, imb_mod
      - ``o_cordic_*``
-     - 4.0 ns
+     - 5.0 ns
      - Every input of imb_cordic but ``i_start`` (CORDIC request merge)
    * - imb_regs
      - ``o_rec_rd``
-     - 5.5 ns
+     - 6.0 ns
      - Decoded from the APB pins (3.0 ns after the chip's clock edge) and
-       ``i_rec_busy``. ``i_rd`` of imb_rec (direct)
+       ``i_rec_busy``, with a delay cell of hold repair. ``i_rd`` of imb_rec
+       (direct)
    * - imb_prot
      - ``o_stat``
      - 6.0 ns
@@ -471,10 +472,12 @@ sinks that have room.
      - 10.5 ns
      - Bits 20 and 19 of ``i_evt`` of imb_regs (direct)
 
-One input is given more than its driver needs. ``i_los_evt`` of imb_prot
-arrives at 4.5 ns (3.5 ns and the ``los_evt`` allowance), although the loss
-of sync flag behind it comes from a flop of imb_sync. This only tightens the
-imb_prot layout.
+A through path that is shorter than the hold contract at the fast corner
+(``o_exp[16:9]`` of imb_cc, ``o_bits`` of imb_sdm, ``o_rec_rd`` of imb_regs,
+the CORDIC operands of imb_mod) gets a delay cell of about 0.73 ns at the
+slow corner from hold repair, and its budget has room for it. ``i_los_evt``
+of imb_prot takes the flop budget and the ``los_evt`` allowance, because
+the loss of sync flag behind it comes from a flop of imb_sync.
 
 The reset input ``i_rst_n`` of every block arrives at 2.2 ns (flop budget
 and reset allowance).
@@ -496,7 +499,7 @@ delay that the side takes in the synthesized netlist (below).
        (0.53 used)
    * - ``o_apex`` of imb_pwm, ``i_apex`` to ``o_busy`` of imb_rec,
        ``i_rec_busy`` to ``o_rec_rd`` of imb_regs, ``i_rd`` to the macro
-     - 1.0 + 0.5 + 2.5 (0.93 used) + 0.5 + 1.0 (0.26 used) + 0.5 + 6.25
+     - 1.0 + 0.5 + 2.5 (0.93 used) + 0.5 + 1.5 (0.26 used) + 0.5 + 5.75
        (0.66 used)
    * - ``o_gate_block`` of imb_prot, ``run``, ``i_run`` to ``o_fault_evt``
        of imb_prot, then as the first chain
