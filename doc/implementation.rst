@@ -2,7 +2,7 @@ Implementation
 ==============
 
 The chip is laid out with the OpenROAD flow scripts on IHP SG13G2 at the one
-80 MHz clock. At 124,958 cells (``make synth``, table below) it is past the
+80 MHz clock. At 123,732 cells (``make synth``, table below) it is past the
 40,000 cells up to which the specification lays a design out whole, so it is
 cut into eleven blocks.
 Each block is laid out alone from the same configuration
@@ -19,9 +19,9 @@ Synthesis
 it to the SG13G2 cells, times it at the slow corner (1.08 V, 125 C) at
 80 MHz before placement, and lists the area of every unit and the
 multipliers that synthesis inferred. It needs ``$PDK_ROOT`` and takes
-about five minutes. The table below comes from one run on tree 178ce2d,
+about five minutes. The table below comes from one run on tree c151cb8,
 whose RTL is that of this tree. The worst path runs from the write-control
-pipeline of the imb_mod engine to its register file, with +0.975 ns of
+pipeline of the imb_mod engine to its register file, with +1.111 ns of
 slack, and no path runs from an input port to an output port. Exactly four
 32x18 multipliers are inferred, one in each engine.
 
@@ -50,17 +50,17 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 8,992
      - 137,469
    * - imb_eng in imb_mod
-     - 12,106
-     - 188,852
+     - 12,939
+     - 192,645
    * - imb_cordic
-     - 7,200
-     - 85,220
+     - 7,153
+     - 84,890
    * - imb_sync
-     - 2,985
-     - 41,635
+     - 3,035
+     - 42,041
    * - imb_cc
-     - 3,565
-     - 41,057
+     - 3,528
+     - 40,696
    * - imb_outer
      - 5,545
      - 72,820
@@ -71,8 +71,8 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 1,122
      - 17,334
    * - imb_regs
-     - 27,366
-     - 421,029
+     - 27,146
+     - 418,446
    * - imb_rec without the macro
      - 2,034
      - 21,608
@@ -83,17 +83,15 @@ slack, and no path runs from an input port to an output port. Exactly four
      - 250
      - 5,334
    * - Total
-     - 123,153
-     - 1,965,401
+     - 123,732
+     - 1,966,324
 
-Against the table before it (tree 14b0a4a less the registered negated words
-of imb_cc) the chip is 7,700 um2 smaller. imb_cc grew by 3,200 um2 for the
-three registered negated bank words (54 flops). imb_sync and its engine
-gained the normalisation of channel 11 (one table step and one engine
-operand, no flop) and came out 6,900 um2 smaller, and with the same RTL
-the imb_mod engine came out 3,800 um2 and imb_pwm 400 um2 smaller, which
-is the spread of ABC described below. imb_outer grew by 270 um2 with the
-fix of its written bit.
+Against the table before it (tree 178ce2d) the chip is 900 um2 larger.
+imb_regs lost 2,600 um2 with the multiplexer that drove the recorder word
+to ``o_prdata``, because the word now goes into the response flops. With
+the same RTL the imb_mod engine came out 3,800 um2 larger, imb_sync 400 um2
+larger, and imb_cc and imb_cordic a few hundred um2 smaller, which is the
+spread of ABC described below.
 
 The chip total moves by a few thousand um2 between runs of
 the same units (the imb_mod engine by 4,100 um2 between two runs with the
@@ -106,7 +104,7 @@ save about 90 flops and a 34-bit subtractor.
 Flops that could go
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` of tree 178ce2d maps 14,193 flops. Each unit was synthesized alone with a generic
+``make synth`` of tree c151cb8 maps 14,193 flops. Each unit was synthesized alone with a generic
 ``synth -flatten`` and its flops grouped by register, and each candidate
 below was checked against the rule that makes it safe. That rule was added
 as a simulation-only assertion on a copy of the tree and held in
@@ -584,7 +582,7 @@ Blocks
      - Unit of imb_top.
    * - ``imb_regs``
      - APB register block and coefficient banks
-     - Unit of imb_top, the largest (26,844 cells in ``make synth``).
+     - Unit of imb_top, the largest (27,146 cells in ``make synth``).
    * - ``imb_rec``
      - Recorder logic and the ``RM_IHPSG13_1P_512x64_c2_bm_bist`` macro
      - Only this block carries the macro views.

@@ -170,9 +170,9 @@ runs, which are named where they are given.
 | Cover points of the test plan | every point hit or excluded with a reason | all 82 points hit | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes under one CPU-second with a proved lemma on its tick age | `make formal` |
 | Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 64 rows, 46 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build) | `make mutants` |
-| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree 178ce2d, whose RTL is that of this tree) | 0 ns or more | +0.975 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
-| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,153 cells, 1.965 mm2 with the recorder macro (tree 178ce2d), exactly four multipliers, one in each engine | `make synth` |
-| Synthesized netlist of tree 178ce2d started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
+| Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree c151cb8, whose RTL is that of this tree) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
+| Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,732 cells, 1.966 mm2 with the recorder macro (tree c151cb8), exactly four multipliers, one in each engine | `make synth` |
+| Synthesized netlist of tree c151cb8 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_seq (setup +0.114 ns slow, hold +0.081 ns fast) and imb_rec with the macro (setup +0.108 ns slow, hold +0.091 ns fast) meet every target. imb_cc and imb_mod were started and not finished, and both missed setup at global route through the budgets (Known issues). The other seven blocks have not been laid out with these budgets | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 35 minutes 28 seconds, `.ci/run` 51 minutes 44 seconds, both on a machine loaded by layouts and other builds (Known issues) | `.ci/run` |
 | `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 217.8 CPU-minutes of user and system time (`make test` 174.8 of them, 131.6 in 168 runs, 29.8 in builds and 13.4 in checks, longest run `top_cut_night` at 701 CPU-seconds), on a machine at a load of 9 to 12, where the CPU time of the same runs is about twice that of the run before it at a lower load, beside two layouts (89.5 CPU-minutes, `top_cut_night` 301 CPU-seconds). Split over two cores it comes to about 109 minutes, within 120 but not well within, against about 45 from the run before it. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
