@@ -818,8 +818,9 @@ comparison (``imb_model.compare``), which fails on the first differing bit.
        that they would alias, writes to read-only registers and bits,
        recorder data reads in the clocks around a record write on a new and
        on a wrapped ring, writes to all four pending banks while a commit is
-       pending up to its apex clock, and reads of ``PENDING``, the active
-       copy and ``REC_STATUS.NEXT`` in and after the apex clock. Resets of
+       pending up to its apex clock, reads of ``PENDING``, the active
+       copy and ``REC_STATUS.NEXT`` in and after the apex clock, and a
+       write of the norm word with its own value in an apex clock. Resets of
        1 to 44 clocks fall on the setup clock, the wait clock or other
        access clocks, or end just before or in the setup clock, of a
        register read and write, an unmapped read and write, a pending-bank

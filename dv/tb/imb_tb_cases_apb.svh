@@ -854,6 +854,14 @@
       active = value;
     end
     pin_write(A_CC_KP, CC_KP_RESET, "restore kp");
+
+    // write the norm word back unchanged with its access clock on an apex
+    pin_read_value(sdm_addr(SDM_NORM_WORD), value, "norm word");
+    apex = apb_next_apex(60);
+    apb_at(apex - 1);
+    pin_write(sdm_addr(SDM_NORM_WORD), value, "norm word, access clock in the apex clock");
+    if (apb_last.setup != apex - 1) apb_error("norm word: write not set up in the clock before the apex");
+    pin_read(sdm_addr(SDM_NORM_WORD), value, "norm word after the apex");
     $display("  %0d errors so far", apb_errors);
   endtask
 
