@@ -665,7 +665,10 @@ Checking a run
 ``syn/orfs/check.sh <run folder> <block>`` judges a finished layout. It reads
 the final database in OpenROAD and times the routed netlist in OpenSTA with
 the extracted parasitics at both corners, then prints one figure per line and
-PASS or FAIL.
+PASS or FAIL. It times against the constraints that the run wrote
+(``6_final.sdc``). Give ``syn/orfs/unit.sdc`` of a later tree as a third
+argument to sign a finished layout off against budgets that changed after
+its run.
 
 .. list-table::
    :header-rows: 1

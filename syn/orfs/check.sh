@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
 # Check routing and timing of one unit layout
 set -euo pipefail
-out=${1:?usage: check.sh RUN_FOLDER UNIT}
-unit=${2:?usage: check.sh RUN_FOLDER UNIT}
+out=${1:?usage: check.sh RUN_FOLDER UNIT [SDC]}
+unit=${2:?usage: check.sh RUN_FOLDER UNIT [SDC]}
 results=$out/results/ihp-sg13g2/$unit/base
+
+# Time against the constraints of the run, or against a later unit.sdc
+sdc=${3:-$results/6_final.sdc}
 logs=$out/logs/ihp-sg13g2/$unit/base
 reports=$out/reports/ihp-sg13g2/$unit/base
 libs=${PDK_ROOT:?PDK_ROOT is not set}/ihp-sg13g2/libs.ref
@@ -12,7 +15,7 @@ fail=0
 
 # Require the routed and extracted design
 for file in "$results/6_final.odb" "$results/6_final.v" "$results/6_final.sdc" \
-  "$results/6_final.spef" "$logs/5_2_route.log"; do
+  "$results/6_final.spef" "$logs/5_2_route.log" "$sdc"; do
   if [[ ! -s $file ]]; then
     echo "[pnr] $unit: missing $file" >&2
     exit 1
@@ -79,7 +82,7 @@ foreach lib {$slow_libs} { read_liberty -corner slow \$lib }
 foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
 read_verilog $results/6_final.v
 link_design $unit
-read_sdc $results/6_final.sdc
+read_sdc $sdc
 set_propagated_clock [get_clocks clk]
 read_spef $results/6_final.spef
 puts "result clock-period [format %.3f [get_property [get_clocks clk] period]]"
