@@ -60,7 +60,7 @@ set budgets {
     o_stat 6.0
     o_clear_refused_evt 6.5
     o_fault_evt 7.4
-    i_cfg wire 0.9
+    i_cfg wire 1.0
     i_bits wire 3.0
     i_bit_push wire 2.8
     i_sat wire 2.0
@@ -79,7 +79,7 @@ set budgets {
   }
   imb_regs {
     # the protection settings start the longest chain of the chip
-    o_prot_cfg 0.9
+    o_prot_cfg 1.0
     # recorder read strobe is decoded from the APB pins
     o_rec_rd 6.0
     i_evt gate 1.0
@@ -129,6 +129,20 @@ set budgets {
   imb_cordic {
     # request merge of imb_ctrl, selected by the request of imb_sync
     i_req i_owner i_mode i_x i_y i_z cordic 5.0
+  }
+}
+
+# Hold contracts other than the reference edge, in ns after the unit's own
+# clock edge. The recorder events pass several gates after the flops, so the
+# unit guarantees that they hold that long, and the arm flop of imb_regs,
+# which has no setup room for a delay cell at the end of the longest chain,
+# relies on it.
+set holds {
+  imb_rec {
+    o_trigger_evt o_done_evt 0.3
+  }
+  imb_regs {
+    i_evt[20:19] 0.3
   }
 }
 
@@ -241,6 +255,30 @@ if {[dict exists $budgets $unit]} {
     }
     set names {}
     set allowance {}
+  }
+}
+
+# hold contracts of this unit
+if {[dict exists $holds $unit]} {
+  set names {}
+  foreach word [dict get $holds $unit] {
+    if {![string is double -strict $word]} {
+      lappend names $word
+      continue
+    }
+    foreach name $names {
+      set ports [port_group $name]
+      if {[llength $ports] == 0} {
+        error "unit.sdc: $unit has no port $name"
+      }
+      if {[string match i_* $name]} {
+        set_input_delay -min $word -clock clk -reference_pin $reference $ports
+      } else {
+        set_output_delay -min [expr {$uncertainty - $word}] -clock clk \
+          -reference_pin $reference $ports
+      }
+    }
+    set names {}
   }
 }
 
