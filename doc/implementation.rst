@@ -314,6 +314,13 @@ meets its side of the contract with the margin and is not padded. The 0.25 ns of
 uncertainty and the margin are paid on the input side instead, by delay
 cells on the shallow paths from an input to a flop, which have setup room.
 
+One connection has a later hold contract. The events ``o_trigger_evt`` and
+``o_done_evt`` of imb_rec pass several gates after the flops, so imb_rec
+guarantees that they do not change before 0.3 ns after its edge, and bits
+20 and 19 of ``i_evt`` of imb_regs rely on it. These bits end the longest
+chain (below), which leaves no setup room for a delay cell in front of the
+arm flop of the recorder.
+
 The glue allowances cover the gates of imb_top and imb_ctrl on a
 connection, timed in the netlist of ``make synth`` at the slow corner with
 ideal clocks, and the wires between blocks:
@@ -372,11 +379,6 @@ sinks that have room.
      - Outputs
      - Budget
      - Inputs that take the budget, with their allowance
-   * - imb_regs
-     - ``o_prot_cfg``
-     - 0.9 ns
-     - Starts the longest chain of the chip (below). ``i_cfg`` of imb_prot
-       (direct)
    * - imb_seq
      - ``o_stat``, ``o_outer_phase``
      - 1.5 ns
@@ -493,7 +495,7 @@ delay that the side takes in the synthesized netlist (below).
    * - ``o_prot_cfg`` of imb_regs, ``i_cfg`` to ``o_fault_evt`` of
        imb_prot, ``i_fault_evt`` to ``o_done_evt`` and ``o_trigger_evt``
        of imb_rec, ``i_evt`` to the arm flop of imb_regs
-     - 0.9 + 0.5 + 6.0 (5.22 used) + 0.5 + 2.6 (2.17 used) + 0.5 + 1.25
+     - 1.0 + 0.5 + 5.9 (5.22 used) + 0.5 + 2.6 (2.17 used) + 0.5 + 1.25
        (0.53 used)
    * - ``o_apex`` of imb_pwm, ``i_apex`` to ``o_busy`` of imb_rec,
        ``i_rec_busy`` to ``o_rec_rd`` of imb_regs, ``i_rd`` to the macro
@@ -537,7 +539,7 @@ placement and wires, except these four:
      - 2.68 of 3.0 ns (89 %)
    * - imb_prot
      - ``i_cfg`` to ``o_fault_evt``
-     - 5.22 of 6.0 ns (87 %)
+     - 5.22 of 5.9 ns (88 %)
 
 ``o_apex_peak`` is not connected in imb_top, so only the imb_pwm layout has
 to meet it.
@@ -718,20 +720,27 @@ Results
 -------
 
 The flow is the installed OpenROAD flow scripts with OpenROAD 26Q2 and
-Yosys 0.69, the same for every run. Every row is a layout with the
-constraints of this tree (see Timing constraints above). Cells exclude fill
-and decap cells and include tie and hold-buffer cells. RTL is the commit of
-the tree that was laid out, as written to ``commit.txt`` by ``pnr.sh``.
+Yosys 0.69, the same for every run. RTL is the commit of the tree that was
+laid out, as written to ``commit.txt`` by ``pnr.sh``. The RTL of each block
+in that tree is the RTL of this tree. The budgets of those trees differ from
+this tree's on a few ports (the CORDIC operands of imb_sync and imb_mod had
+4.0 ns, ``o_prot_cfg`` of imb_regs 0.9 ns, the recorder events no hold
+contract of their own), so every figure below comes from
+``syn/orfs/check.sh`` on the finished layout with ``syn/orfs/unit.sdc`` of
+this tree as its third argument. Cells exclude fill and decap cells and
+include tie and hold-buffer cells. The hold column gives the delay cells
+that hold repair inserted and their area.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 7 13 6 7 7 5 4 4 11 11 7
+   :widths: 8 7 12 6 7 8 7 5 4 4 10 10 7
 
    * - Block
      - RTL
      - Target
      - Cells
      - Area (um2)
+     - Hold cells (um2)
      - Die (um)
      - Util.
      - DRC
@@ -739,43 +748,146 @@ the tree that was laid out, as written to ``commit.txt`` by ``pnr.sh``.
      - Setup slack slow / fast (ns)
      - Hold slack slow / fast (ns)
      - Flow time
+   * - ``imb_sdm``
+     - 606887a
+     - ``make pnr PNR_UNITS=imb_sdm``
+     - 13,259
+     - 178,767
+     - 1,592 (25,997)
+     - 585.3 x 585.3
+     - 61 %
+     - 0
+     - 0
+     - +0.196 / +0.683
+     - +0.292 / +0.035
+     - 152 min on 2 cores
+   * - ``imb_prot``
+     - 606887a
+     - ``make pnr PNR_UNITS=imb_prot``
+     - 8,868
+     - 95,646
+     - 509 (8,312)
+     - 468.5 x 468.5
+     - 53 %
+     - 0
+     - 0
+     - +0.419 / +1.241
+     - +0.459 / +0.036
+     - 232 min on 2 cores
+   * - ``imb_pwm``
+     - 9f6d093
+     - ``make pnr PNR_UNITS=imb_pwm``
+     - 6,979
+     - 81,831
+     - 619 (10,108)
+     - 429.8 x 429.8
+     - 55 %
+     - 0
+     - 0
+     - +0.322 / +0.724
+     - +0.437 / +0.051
+     - 83 min on 2 cores
    * - ``imb_seq``
-     - 79c3486
+     - 606887a
      - ``make pnr PNR_UNITS=imb_seq``
-     - 2,384
-     - 30,736
+     - 2,300
+     - 29,479
+     - 296 (4,834)
      - 252.4 x 252.4
-     - 70 %
+     - 67 %
      - 0
      - 0
-     - +0.114 / +0.524
-     - +0.323 / +0.081
-     - 19 min on 2 cores
+     - +0.120 / +0.699
+     - +0.447 / +0.045
+     - 16 min on 2 cores
    * - ``imb_rec``
-     - 79c3486
+     - 606887a
      - ``make pnr PNR_UNITS=imb_rec``
-     - 5,219
-     - 197,320
+     - 5,200
+     - 197,065
+     - 368 (6,009)
      - 900.0 x 400.0
      - 65 %
      - 0
      - 0
-     - +0.108 / +0.516
-     - +0.357 / +0.091
-     - 46 min on 2 cores
+     - +0.102 / +0.725
+     - +0.412 / +0.043
+     - 36 min on 2 cores
+   * - ``imb_cordic``
+     - 606887a
+     - ``make pnr PNR_UNITS=imb_cordic``
+     - 11,211
+     - 113,090
+     - 356 (5,813)
+     - 535.8 x 535.8
+     - 46 %
+     - 0
+     - 0
+     - +0.448 / +0.755
+     - +0.444 / +0.055
+     - 149 min on 2 cores
+   * - ``imb_sync``
+     - 9f6d093
+     - ``make pnr PNR_UNITS=imb_sync``
+     - 28,769
+     - 347,659
+     - 2,063 (33,688)
+     - 938.4 x 938.4
+     - 43 %
+     - 0
+     - 0
+     - +0.213 / +0.659
+     - +0.462 / +0.028
+     - 341 min on 2 cores
+   * - ``imb_outer``
+     - 9f6d093
+     - ``make pnr PNR_UNITS=imb_outer``
+     - 24,658
+     - 276,535
+     - 1,599 (26,111)
+     - 849.2 x 849.2
+     - 42 %
+     - 0
+     - 0
+     - +0.373 / +0.744
+     - +0.400 / +0.004
+     - 338 min on 2 cores
+   * - ``imb_mod``
+     - 9f6d093
+     - ``make pnr PNR_UNITS=imb_mod``
+     - 27,098
+     - 313,321
+     - 1,472 (24,037)
+     - 911.6 x 911.6
+     - 42 %
+     - 0
+     - 0
+     - +0.074 / +0.621
+     - +0.415 / +0.054
+     - 353 min on 2 cores
 
-The blocks run one after the other, at most two at a time, each with
-``NUM_CORES=2``. The imb_rec area includes the macro (150,102 um2), and its
-timing reads 37 SPEF lines on the antenna diodes that the final netlist
-leaves out. Its read data ``o_rd_data`` settles 0.444 ns before its budget
-at the slow corner, with 6.485 ns from ``A_CLK`` to ``A_DOUT``.
+The blocks were laid out beside each other with ``NUM_CORES=2``
+(``NUM_CORES=3`` for imb_regs) on one 8-core machine that also ran up to
+eight other layouts and a ``.ci/run``, so a flow time is not the time of a
+block alone. The imb_rec area includes the macro (150,102 um2). Its read
+data ``o_rd_data`` settles 0.27 ns before its budget at the slow corner,
+with 6.47 ns from ``A_CLK`` to ``A_DOUT`` and the clock of the macro 0.15 ns
+ahead of the reference flop.
 
+Hold repair adds 8,874 delay cells (144,909 um2, about 9 % of the
+area of the signed-off blocks). They sit on flop-to-flop paths inside the
+blocks and on the shallow paths from inputs to flops, because every hold
+check adds the full 0.25 ns uncertainty and the hold contract between blocks
+puts all of it on the input side. The propagated clocks of a layout already
+give the skew inside a block, so a smaller hold uncertainty inside the
+blocks, with the skew between blocks paid once at the ports, would remove
+most of these cells. This tree keeps 0.25 ns for both checks.
 
 Units without a signed-off layout
 ---------------------------------
 
-Every block that is not in the Results table has not been laid out with the
-constraints of this tree, so it is not signed off:
+Two blocks are not signed off. Each is on the known-issues list of the
+README with its best figures.
 
 .. list-table::
    :header-rows: 1
@@ -783,32 +895,31 @@ constraints of this tree, so it is not signed off:
 
    * - Block
      - State
+   * - imb_regs
+     - Routed with 0 DRC and no unrouted net on tree 176e2bc (45,242 cells,
+       616,446 um2 with 5,112 hold cells of 83,477 um2, die 1,168.3 um,
+       49 %, 258 min on 3 cores). Against the constraints of this tree it
+       has setup slack +0.025 / +0.609 ns and hold slack +0.342 /
+       -0.010 ns, so it misses fast-corner hold by 10 ps. The path is the
+       feedback of the recorder arm flop ``u_rec_host.rec_arm_r`` through
+       two gates to its own D pin. Hold repair left it, because a delay
+       cell on that D pin did not fit the setup room of ``i_evt[20]``,
+       which ends the longest chain of the chip. Its run had the earlier
+       budgets, under which the same pin also missed hold by 0.066 ns from
+       ``i_evt[20]`` and ``o_prot_cfg[4]`` missed setup by 0.060 ns. The
+       budgets of this tree (``o_prot_cfg`` 1.0 ns, a hold contract of
+       0.3 ns on the recorder events) clear both of those on the finished
+       layout, and a new layout with them would let hold repair pad the
+       D pin. That layout has not been run. A layout of imb_regs with the
+       constraints before the unit budgets missed slow-corner setup by
+       14 ps.
    * - imb_cc
-     - One run started and not finished. After global route it missed
-       slow setup by 1.143 ns on ``o_exp[7]``, whose decode (nor4, nand4,
-       or2) drives a 0.107 pF wire across the 1.1 mm die against a budget
-       of 1.4 ns taken from a netlist without wires. Clock tree synthesis
-       added 2,112 hold buffers (9 % of the area), many on flop-driven
-       ``o_exp`` outputs, which then missed their 0.8 ns budget by up to
-       0.27 ns, because the output side of the 0.1 ns hold contract also
-       pays the flow's 0.2 ns hold margin.
-   * - imb_mod
-     - One run started and not finished. After global route it had 229
-       setup violators, the worst -0.361 ns at ``o_exp[63]``, of the same
-       kind as in imb_cc.
-   * - imb_outer, imb_cordic, imb_sdm, imb_prot, imb_sync, imb_pwm,
-       imb_regs
-     - Not laid out with these constraints.
+     - Not finished when this tree was written. Its run on tree 9f6d093
+       had passed global route with setup slack +0.02 ns and hold slack
+       +0.10 ns (flow report, slow and fast) and had brought the detailed
+       router to 0 violations after five passes, and was repairing
+       antennas. It is the second run of imb_cc with unit budgets. The
+       first, with the second version of the budgets, missed setup at
+       global route by 1.143 ns on ``o_exp[7]``, which the present budgets
+       give 3.5 ns.
 
-These misses come from the constraints, not from the RTL. The next version
-of the budgets must set the output side of the hold contract so that a
-flop-driven output is never padded (the padding belongs on the shallow
-inputs, which have setup room), and must give the decoded outputs of the
-large blocks room for wires across the die (about 3.5 ns for ``o_exp[7:6]``
-of imb_cc) or register them. imb_seq and imb_rec are then laid out again.
-Two paths are tight in the budgets themselves: the recorder read leaves
-imb_regs 1.55 ns from ``i_rec_data`` to ``o_prdata`` less its own clock
-insertion, which was 1.46 ns at the slow corner in a clock tree of the
-first version of these constraints, and imb_mod's path from ``i_cc_exp``
-to ``damp_bound_r`` uses 10.50 of its 10.95 ns in the synthesized
-netlist. No ECO or metal-change script or patch exists for any block.

@@ -60,7 +60,6 @@ set budgets {
     o_stat 6.0
     o_clear_refused_evt 6.5
     o_fault_evt 7.4
-    i_cfg wire 1.0
     i_bits wire 3.0
     i_bit_push wire 2.8
     i_sat wire 2.0
@@ -78,8 +77,6 @@ set budgets {
     i_fault_evt wire 7.4
   }
   imb_regs {
-    # the protection settings start the longest chain of the chip
-    o_prot_cfg 1.0
     # recorder read strobe is decoded from the APB pins
     o_rec_rd 6.0
     i_evt gate 1.0
