@@ -162,6 +162,7 @@ runs, which are named where they are given.
 | Carrier sync of one stage to a testbench master | every half within T_HALF plus or minus `SYNC_LIMIT`, follower valley on the master valley after each offset | largest correction 6 clocks with a limit of 6, on the master valley after every offset | `make test-top_gate_sync` |
 | Carrier sync of two chained stages, 100 clocks apart | locked within `\|e\| / 2M + 3` periods (doc/pwm.rst), no half changed by more than M | locked after 8 periods (bound 9), halves of 5,000 to 5,008 clocks with M of 8 | `make test-top_dual_sync` |
 | APB timing, wait states and resets in mid-transfer at the pins | every clock as the APB timing of doc/interface.rst | 2,254 transfers and 40 resets in mid-transfer in each of two runs, no error | `make test-top_apb` |
+| Recorder data reads at the pins: plain reads, reads set up in a record write clock, reads held over a reset | one wait clock, two after a record write, the second clock after a reset, each word the record of the apex log, `o_prdata` 0 outside completing clocks | 114 plain reads, 18 in a record write clock and 3 across a reset, 0 errors in 295,856 judged clocks | `make test-top_rec_read` |
 | Recorder codes 11, 10 and 0 with every channel driven, 16 records | each slot bits 27:12 of its channel normalised, from the testbench's own sinc3 | 64 of 64 slots equal | `make test-top_rec_spare` |
 | Loss of sync forced by the sync bank with `GATE_EN` 0, then from reset with `GATE_EN` 1 | `FLT_LOS` latched, `FIRST_FAULT` 12 and `o_trip` high within 20 ticks in both | both latch in tick 10 | `make test-top_prot_los` |
 | T_HALF 512 at OSR 32 for 40 ticks | a late overrun in every tick, the overrun trip alone, no assertion failure | 40 of 40 ticks late, `PROT_LATCHED` 0x0400 alone, no assertion failure | `make test-top_osr_t512` |
@@ -173,7 +174,7 @@ runs, which are named where they are given.
 | Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree c151cb8, whose RTL is that of this tree) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,732 cells, 1.966 mm2 with the recorder macro (tree c151cb8), exactly four multipliers, one in each engine | `make synth` |
 | Synthesized netlist of tree c151cb8 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
-| Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_seq (setup +0.114 ns slow, hold +0.081 ns fast) and imb_rec with the macro (setup +0.108 ns slow, hold +0.091 ns fast) meet every target. imb_cc and imb_mod were started and not finished, and both missed setup at global route through the budgets (Known issues). The other seven blocks have not been laid out with these budgets | `make pnr` |
+| Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_sdm, imb_prot, imb_pwm, imb_seq, imb_rec with the macro, imb_cordic, imb_sync, imb_outer and imb_mod meet every target against the budgets of this tree, the least setup slack +0.074 ns (imb_mod, slow) and the least hold slack +0.004 ns (imb_outer, fast). imb_regs is routed clean and misses fast-corner hold by 10 ps on one internal path. imb_cc was not finished when this tree was written (its detailed router had reached 0 violations) (Known issues). Hold repair adds 8,874 delay cells of 144,909 um2 to the signed-off blocks | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 35 minutes 28 seconds, `.ci/run` 51 minutes 44 seconds, both on a machine loaded by layouts and other builds (Known issues) | `.ci/run` |
 | `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 217.8 CPU-minutes of user and system time (`make test` 174.8 of them, 131.6 in 168 runs, 29.8 in builds and 13.4 in checks, longest run `top_cut_night` at 701 CPU-seconds), on a machine at a load of 9 to 12, where the CPU time of the same runs is about twice that of the run before it at a lower load, beside two layouts (89.5 CPU-minutes, `top_cut_night` 301 CPU-seconds). Split over two cores it comes to about 109 minutes, within 120 but not well within, against about 45 from the run before it. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
@@ -230,16 +231,12 @@ list. These items hold it back:
   (`top_export_unbal`).
 - The model tests `model_ride` (10 of 37 required cases) and `model_loop`
   fail.
-- The unit port budgets make the two sides of every path between
-  blocks add up within the period, referenced to each block's own clock
-  tree. Only imb_seq and imb_rec have been laid out with them. imb_cc and
-  imb_mod missed setup at global route, because the output side of the
-  hold contract lets hold repair pad flop-driven outputs and a decoded
-  output of imb_cc has no room for its wire across the die. The budgets
-  need a third version before the other blocks are laid out
-  (doc/implementation.rst, Units without a signed-off layout). They assume
-  a chip clock tree that keeps the skew between blocks within the 0.25 ns
-  uncertainty, which no layout checks.
+- Not every block has a signed-off layout. imb_regs misses fast-corner
+  hold by 10 ps on the feedback of its recorder arm flop, whose delay cell
+  did not fit the setup room at the end of the longest chain. imb_cc was not finished when this tree was written (its detailed router had reached 0 violations)
+  (doc/implementation.rst, Units without a signed-off layout). The port
+  budgets assume a chip clock tree that keeps the skew between blocks within
+  the 0.25 ns uncertainty, which no layout checks.
 
 The items in detail, and the weaknesses found so far:
 
@@ -298,6 +295,10 @@ The items in detail, and the weaknesses found so far:
 - The targets of the holds take the damping share from the plant's
   filtered damping bound over the judged window, which still carries the
   transient of the link step and moves the target by up to 0.038 pu.
+- Hold repair adds delay cells of about 9 % of the area of the
+  signed-off blocks, because every hold check adds the full 0.25 ns
+  uncertainty and the hold contract between blocks puts it on the input
+  side (doc/implementation.rst, Results).
 - About 571 flops (4.0 %) could go without a change at the pins, among them
   257 frame words of imb_sdm and one shared divide helper for imb_cc and
   imb_outer (doc/implementation.rst, Flops that could go). None has been removed.
