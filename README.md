@@ -81,7 +81,7 @@ and one iterative CORDIC, each on a fixed schedule.
   and maximum 480 clocks),
   overrun suppression and a watchdog.
 - APB4 register block with a registered read address and read data (one
-  wait state on a register read), double-buffered
+  wait state on every read), double-buffered
   coefficient banks committed at an apex, sticky status with an interrupt
   enable per bit, and a fault recorder of 512 ticks of four selectable
   16-bit signals in the SRAM macro (the channels as normalised, before
