@@ -161,7 +161,7 @@ runs, which are named where they are given.
 | Programmed dead time (1, 37 and 255 clocks) and minimum pulse at the pins | pins as doc/pwm.rst in every clock, shortest dead time equal to the programmed one | 1,055,004 clocks judged in each of two runs with no mismatch, shortest dead time as programmed | `make test-top_gate_time` |
 | Carrier sync of one stage to a testbench master | every half within T_HALF plus or minus `SYNC_LIMIT`, follower valley on the master valley after each offset | largest correction 6 clocks with a limit of 6, on the master valley after every offset | `make test-top_gate_sync` |
 | Carrier sync of two chained stages, 100 clocks apart | locked within `\|e\| / 2M + 3` periods (doc/pwm.rst), no half changed by more than M | locked after 8 periods (bound 9), halves of 5,000 to 5,008 clocks with M of 8 | `make test-top_dual_sync` |
-| APB timing, wait states and resets in mid-transfer at the pins | every clock as the APB timing of doc/interface.rst | 2,254 transfers and 40 resets in mid-transfer in each of two runs, no error | `make test-top_apb` |
+| APB timing, wait states and resets in mid-transfer at the pins | every clock as the APB timing of doc/interface.rst | 2,257 transfers and 40 resets in mid-transfer in each of two runs, no error | `make test-top_apb` |
 | Recorder data reads at the pins: plain reads, reads set up in a record write clock, reads held over a reset | one wait clock, two after a record write, the second clock after a reset, each word the record of the apex log, `o_prdata` 0 outside completing clocks | 114 plain reads, 18 in a record write clock and 3 across a reset, 0 errors in 295,856 judged clocks | `make test-top_rec_read` |
 | Recorder codes 11, 10 and 0 with every channel driven, 16 records | each slot bits 27:12 of its channel normalised, from the testbench's own sinc3 | 64 of 64 slots equal | `make test-top_rec_spare` |
 | Loss of sync forced by the sync bank with `GATE_EN` 0, then from reset with `GATE_EN` 1 | `FLT_LOS` latched, `FIRST_FAULT` 12 and `o_trip` high within 20 ticks in both | both latch in tick 10 | `make test-top_prot_los` |
