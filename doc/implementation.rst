@@ -869,7 +869,9 @@ that hold repair inserted and their area.
 The blocks were laid out beside each other with ``NUM_CORES=2``
 (``NUM_CORES=3`` for imb_regs) on one 8-core machine that also ran up to
 eight other layouts and a ``.ci/run``, so a flow time is not the time of a
-block alone. The imb_rec area includes the macro (150,102 um2). Its read
+block alone. Every layout is a whole run of the flow, and no ECO or
+metal-change script exists for any block. The imb_rec area includes the
+macro (150,102 um2). Its read
 data ``o_rd_data`` settles 0.27 ns before its budget at the slow corner,
 with 6.47 ns from ``A_CLK`` to ``A_DOUT`` and the clock of the macro 0.15 ns
 ahead of the reference flop.
