@@ -865,6 +865,19 @@ that hold repair inserted and their area.
      - +0.074 / +0.621
      - +0.415 / +0.054
      - 353 min on 2 cores
+   * - ``imb_cc``
+     - 9f6d093
+     - ``make pnr PNR_UNITS=imb_cc``
+     - 35,820
+     - 413,881
+     - 2,036 (33,247)
+     - 1100.9 x 1100.9
+     - 37 %
+     - 0
+     - 0
+     - +0.193 / +0.663
+     - +0.394 / +0.044
+     - 394 min on 2 cores
 
 The blocks were laid out beside each other with ``NUM_CORES=2``
 (``NUM_CORES=3`` for imb_regs) on one 8-core machine that also ran up to
@@ -876,7 +889,7 @@ data ``o_rd_data`` settles 0.27 ns before its budget at the slow corner,
 with 6.47 ns from ``A_CLK`` to ``A_DOUT`` and the clock of the macro 0.15 ns
 ahead of the reference flop.
 
-Hold repair adds 8,874 delay cells (144,909 um2, about 9 % of the
+Hold repair adds 10,910 delay cells (178,156 um2, about 9 % of the
 area of the signed-off blocks). They sit on flop-to-flop paths inside the
 blocks and on the shallow paths from inputs to flops, because every hold
 check adds the full 0.25 ns uncertainty and the hold contract between blocks
@@ -888,7 +901,7 @@ most of these cells. This tree keeps 0.25 ns for both checks.
 Units without a signed-off layout
 ---------------------------------
 
-Two blocks are not signed off. Each is on the known-issues list of the
+One block is not signed off. It is on the known-issues list of the
 README with its best figures.
 
 .. list-table::
@@ -915,13 +928,4 @@ README with its best figures.
        D pin. That layout has not been run. A layout of imb_regs with the
        constraints before the unit budgets missed slow-corner setup by
        14 ps.
-   * - imb_cc
-     - Not finished when this tree was written. Its run on tree 9f6d093
-       had passed global route with setup slack +0.02 ns and hold slack
-       +0.10 ns (flow report, slow and fast) and had brought the detailed
-       router to 0 violations after five passes, and was repairing
-       antennas. It is the second run of imb_cc with unit budgets. The
-       first, with the second version of the budgets, missed setup at
-       global route by 1.143 ns on ``o_exp[7]``, which the present budgets
-       give 3.5 ns.
 

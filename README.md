@@ -174,7 +174,7 @@ runs, which are named where they are given.
 | Whole chip, worst setup slack at the slow corner, 80 MHz, before placement (one run on tree c151cb8, whose RTL is that of this tree) | 0 ns or more | +1.111 ns (write control of the imb_mod engine to its register file), no path from an input port to an output port | `make synth` |
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,732 cells, 1.966 mm2 with the recorder macro (tree c151cb8), exactly four multipliers, one in each engine | `make synth` |
 | Synthesized netlist of tree c151cb8 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
-| Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_sdm, imb_prot, imb_pwm, imb_seq, imb_rec with the macro, imb_cordic, imb_sync, imb_outer and imb_mod meet every target against the budgets of this tree, the least setup slack +0.074 ns (imb_mod, slow) and the least hold slack +0.004 ns (imb_outer, fast). imb_regs is routed clean and misses fast-corner hold by 10 ps on one internal path. imb_cc was not finished when this tree was written (its detailed router had reached 0 violations) (Known issues). Hold repair adds 8,874 delay cells of 144,909 um2 to the signed-off blocks | `make pnr` |
+| Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_sdm, imb_prot, imb_pwm, imb_seq, imb_rec with the macro, imb_cordic, imb_sync, imb_outer, imb_mod and imb_cc meet every target against the budgets of this tree, the least setup slack +0.074 ns (imb_mod, slow) and the least hold slack +0.004 ns (imb_outer, fast). imb_regs is routed clean and misses fast-corner hold by 10 ps on one internal path. (Known issues). Hold repair adds 10,910 delay cells of 178,156 um2 to the signed-off blocks | `make pnr` |
 | `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 35 minutes 28 seconds, `.ci/run` 51 minutes 44 seconds, both on a machine loaded by layouts and other builds (Known issues) | `.ci/run` |
 | `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 217.8 CPU-minutes of user and system time (`make test` 174.8 of them, 131.6 in 168 runs, 29.8 in builds and 13.4 in checks, longest run `top_cut_night` at 701 CPU-seconds), on a machine at a load of 9 to 12, where the CPU time of the same runs is about twice that of the run before it at a lower load, beside two layouts (89.5 CPU-minutes, `top_cut_night` 301 CPU-seconds). Split over two cores it comes to about 109 minutes, within 120 but not well within, against about 45 from the run before it. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
@@ -231,11 +231,11 @@ list. These items hold it back:
   (`top_export_unbal`).
 - The model tests `model_ride` (10 of 37 required cases) and `model_loop`
   fail.
-- Not every block has a signed-off layout. imb_regs misses fast-corner
-  hold by 10 ps on the feedback of its recorder arm flop, whose delay cell
-  did not fit the setup room at the end of the longest chain. imb_cc was not finished when this tree was written (its detailed router had reached 0 violations)
-  (doc/implementation.rst, Units without a signed-off layout). The port
-  budgets assume a chip clock tree that keeps the skew between blocks within
+- imb_regs has no signed-off layout. It misses fast-corner hold by 10 ps
+  on the feedback of its recorder arm flop, whose delay cell did not fit
+  the setup room at the end of the longest chain (doc/implementation.rst,
+  Units without a signed-off layout). Ten of the eleven blocks are signed
+  off. The port budgets assume a chip clock tree that keeps the skew between blocks within
   the 0.25 ns uncertainty, which no layout checks.
 
 The items in detail, and the weaknesses found so far:
