@@ -121,11 +121,11 @@ make lint elab test coverage formal mutants
 
 Each figure names the make target that measured it, and every target is
 a figure or bound of the specification. Unless a row says otherwise, the
-figures come from one run of `.ci/run` on a clean clone of tree a8f5a20
-with an empty `HOME` on an 8-core machine, which ran beside layouts and
-other builds at a load of 9 to 12 for most of its time, and the tests on
-the known-issues list ran in it. After that run only the layout flow
-files under `syn/orfs` and documents changed. The reported sag cases, the
+figures come from one run of `.ci/run` on a clean clone of tree 6c4d32c
+with an empty `HOME` on an 8-core machine, which ran beside up to six unit
+layouts at a load of 14 to 22, and the tests on the known-issues list ran
+in it. After that run only documents and two entries of
+`syn/orfs/unit.sdc` that equal the default budgets changed. The reported sag cases, the
 synthesis rows and rows marked otherwise come from other
 runs, which are named where they are given.
 
@@ -167,7 +167,7 @@ runs, which are named where they are given.
 | Loss of sync forced by the sync bank with `GATE_EN` 0, then from reset with `GATE_EN` 1 | `FLT_LOS` latched, `FIRST_FAULT` 12 and `o_trip` high within 20 ticks in both | both latch in tick 10 | `make test-top_prot_los` |
 | T_HALF 512 at OSR 32 for 40 ticks | a late overrun in every tick, the overrun trip alone, no assertion failure | 40 of 40 ticks late, `PROT_LATCHED` 0x0400 alone, no assertion failure | `make test-top_osr_t512` |
 | Every documented register and the register header against the register tables | no difference | 213 reset values, 15,908 probes of mask and access type on 215 words and 79 committed words match, 0 of 1,429 header macros disagree | `make test-top_regmap` |
-| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,733 of 1,745) and 97.4 % of branches (988 of 1,014), without the reported cases of `make report` | `make coverage` |
+| RTL line and branch coverage over every run of `make test` | at least 90 % each | 99.3 % of lines (1,751 of 1,763) and 97.3 % of branches (1,000 of 1,028), without the reported cases of `make report` | `make coverage` |
 | Cover points of the test plan | every point hit or excluded with a reason | all 82 points hit | `make coverage` |
 | Formal proofs: gate interlock, no forbidden state at the pins, trip bound of imb_prot and imb_pwm, shadow atomicity, bank commit, no silent overrun, every gate low after 256 reset clocks | proved | 7 of 7 proved, by abc pdr (unbounded) or, for the bank commit and the reset from any state, by k-induction at depth 4. The overrun proof of imb_seq takes under one CPU-second with a proved lemma on its tick age | `make formal` |
 | Mutants killed or proved equivalent | 30, every survivor killed by a new test or proved equivalent, at most two waived | Of 64 rows, 46 killed, 4 proved equivalent (M01, M03 and M29 by eqy, M55 by equal netlists), M34 and M44 shown equivalent from reset on a cut of their module only, M47 waived (equivalent by its logic, but the eqy run over the whole of imb_cc did not finish) and 11 gone (M09, M16, M41, M42, M48, M53 and M54, whose lines no longer exist, and M31 and M56 to M58, which do not build) | `make mutants` |
@@ -175,8 +175,8 @@ runs, which are named where they are given.
 | Whole chip size and multipliers (area per unit in doc/implementation.rst) | least area, four 32x18 multipliers | 123,732 cells, 1.966 mm2 with the recorder macro (tree c151cb8), exactly four multipliers, one in each engine | `make synth` |
 | Synthesized netlist of tree c151cb8 started from X in Icarus, and the pins-only host-trip test on it | every control output known after reset, test passes | every control output known from clock 254 after reset, host-trip test passes after 20,378 clocks | `make netlist-x`, `make netlist-top` |
 | Layout of each unit with the port budgets of `syn/orfs/unit.sdc`, slow and fast corners, 80 MHz (doc/implementation.rst) | every net routed, no router DRC violation, no negative setup or hold slack | imb_sdm, imb_prot, imb_pwm, imb_seq, imb_rec with the macro, imb_cordic, imb_sync, imb_outer, imb_mod and imb_cc meet every target against the budgets of this tree, the least setup slack +0.074 ns (imb_mod, slow) and the least hold slack +0.004 ns (imb_outer, fast). imb_regs is routed clean and misses fast-corner hold by 10 ps on one internal path. (Known issues). Hold repair adds 10,910 delay cells of 178,156 um2 to the signed-off blocks | `make pnr` |
-| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 35 minutes 28 seconds, `.ci/run` 51 minutes 44 seconds, both on a machine loaded by layouts and other builds (Known issues) | `.ci/run` |
-| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | 217.8 CPU-minutes of user and system time (`make test` 174.8 of them, 131.6 in 168 runs, 29.8 in builds and 13.4 in checks, longest run `top_cut_night` at 701 CPU-seconds), on a machine at a load of 9 to 12, where the CPU time of the same runs is about twice that of the run before it at a lower load, beside two layouts (89.5 CPU-minutes, `top_cut_night` 301 CPU-seconds). Split over two cores it comes to about 109 minutes, within 120 but not well within, against about 45 from the run before it. Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
+| `make test` and `.ci/run` on 8 cores | at most 10 and 30 minutes | `make test` 49 minutes 49 seconds, `.ci/run` 68 minutes 25 seconds, both beside up to six unit layouts (Known issues) | `.ci/run` |
+| `.ci/run` CPU time | well within 120 minutes on a 2-core machine | `make test` took 198.1 CPU-minutes of user and system time (154.4 in 170 runs, 30.0 in builds and 13.8 in checks, longest run `top_cut_night` at 829 CPU-seconds) beside up to six unit layouts, where the CPU time of the same runs is about twice that of a run at a low load. The CPU time of coverage, formal and mutants was not measured in this run. `make test` alone split over two cores comes to about 99 minutes at this load, within 120 but not well within (Known issues). Both are estimates from the CPU time, not runs on two cores | `.ci/run` |
 
 Balanced-sag matrix, sag of 110 ms from a locked start, one job per case.
 The four required cases run in CI (`make test-top_sag`), the five reported
@@ -302,10 +302,11 @@ The items in detail, and the weaknesses found so far:
 - About 571 flops (4.0 %) could go without a change at the pins, among them
   257 frame words of imb_sdm and one shared divide helper for imb_cc and
   imb_outer (doc/implementation.rst, Flops that could go). None has been removed.
-- `make test` took 35 minutes 28 seconds and `.ci/run` 51 minutes 44
+- `make test` took 49 minutes 49 seconds and `.ci/run` 68 minutes 25
   seconds in the last `.ci/run` on 8 cores, against the aims of 10 and 30
-  minutes, on a machine loaded by layouts and other builds. The run before
-  it, beside two layouts, took 10 minutes 1 second and 16 minutes 8 seconds, and
+  minutes, beside up to six unit layouts, and its CPU time on two cores
+  would not be well within the 120 minutes of CI. An earlier run beside two
+  layouts took 10 minutes 1 second and 16 minutes 8 seconds, and
   the mutant row of imb_top now adds one whole-chip build of about 400
   CPU-seconds to `make mutants`.
 - Mutant M47 is waived with its reason. M34 and M44 are shown equivalent
