@@ -724,10 +724,10 @@ Yosys 0.69, the same for every run. RTL is the commit of the tree that was
 laid out, as written to ``commit.txt`` by ``pnr.sh``. The RTL of each block
 in that tree is the RTL of this tree. The budgets of those trees differ from
 this tree's on a few ports (the CORDIC operands of imb_sync and imb_mod had
-4.0 ns, ``o_prot_cfg`` of imb_regs 0.9 ns, the recorder events no hold
-contract of their own), so every figure below comes from
-``syn/orfs/check.sh`` on the finished layout with ``syn/orfs/unit.sdc`` of
-this tree as its third argument. Cells exclude fill and decap cells and
+4.0 ns, ``o_prot_cfg`` of imb_regs 0.9 ns and ``i_cfg`` of imb_prot 1.4 ns,
+the recorder events no hold contract of their own), so every figure below
+comes from ``syn/orfs/check.sh`` on the finished layout with
+``syn/orfs/unit.sdc`` of this tree as its third argument. Cells exclude fill and decap cells and
 include tie and hold-buffer cells. The hold column gives the delay cells
 that hold repair inserted and their area.
 
